@@ -1,0 +1,40 @@
+# =============================================================================
+# tools.mk: commands and options of the design tools
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Programs
+# -----------------------------------------------------------------------------
+
+SIM_PROGRAM      ?= poppy
+SYNTH_PROGRAM    ?= gatesyn
+VERILATOR        ?= verilator
+SLANG            ?= slang
+
+# Every program a target of the Makefile runs
+REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG)
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+# The test runner appends -f LIST --top TOP --seed N, the small-build define
+# and the extra arguments of the test.
+SIM              ?= $(SIM_PROGRAM) sim
+SIM_SMALL_DEFINE ?= +define+SL_BUILD_SMALL
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+VERILATOR_LINT   ?= $(VERILATOR) --lint-only -Wall --quiet
+SLANG_LINT       ?= $(SLANG) --quiet -Werror
+SMALL_DEFINE     ?= +define+SL_BUILD_SMALL
+
+# -----------------------------------------------------------------------------
+# Structural checks of synthesis
+# -----------------------------------------------------------------------------
+
+# Refuses latches, combinational loops, undriven and multiply driven nets
+SYNTH_LINT       ?= $(SYNTH_PROGRAM) lint --rules chip --no-latches
+SYNTH_SMALL_DEFINE ?= -D SL_BUILD_SMALL
