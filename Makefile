@@ -1,0 +1,107 @@
+# =============================================================================
+# Makefile: lint, structural checks and tests
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+
+TOP          ?= sl_tsn_switch
+FILELIST     ?= rtl/sl_tsn_switch.f
+BUILDS       ?= large small
+BUILD_DIR    ?= build
+PYTHON       ?= python3
+JOBS         ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+TESTS        ?=
+LINT_WAIVERS ?= lint/waivers.vlt
+
+# A single build can be picked with BUILD=large or BUILD=small
+ifdef BUILD
+  BUILDS := $(BUILD)
+endif
+
+ifneq ($(filter-out large small,$(BUILDS)),)
+  $(error unknown build '$(filter-out large small,$(BUILDS))', use large or small)
+endif
+
+define_for = $(if $(filter small,$(1)),$(2))
+
+# Fails the recipe when the first word of a command is not on PATH
+define require
+@command -v $(firstword $(1)) >/dev/null 2>&1 \
+	  || { echo "error: '$(firstword $(1))' not found on PATH" >&2; exit 1; }
+endef
+
+.PHONY: help lint elab test clean check-tools \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint   lint of the whole design, builds: $(BUILDS)"
+	@echo "make elab   structural checks of synthesis, builds: $(BUILDS)"
+	@echo "make test   every test of dv/*/tests.list (TESTS=pattern to filter)"
+	@echo "make clean  remove $(BUILD_DIR)/"
+	@echo "Tool settings are in tools/tools.mk, see tools/README.rst."
+
+check-tools:
+	@missing=0; \
+	for tool in $(REQUIRED_TOOLS); do \
+	  if ! command -v $$tool >/dev/null 2>&1; then \
+	    echo "error: required tool '$$tool' not found on PATH" >&2; missing=1; \
+	  fi; \
+	done; \
+	exit $$missing
+
+$(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test:
+	@mkdir -p $@
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: | $(BUILD_DIR)/lint
+	$(call require,$(VERILATOR_LINT))
+	$(call require,$(SLANG_LINT))
+	@test -f $(FILELIST) || { echo "error: missing file list $(FILELIST)" >&2; exit 1; }
+	@echo "lint $*: verilator"
+	$(VERILATOR_LINT) $(call define_for,$*,$(SMALL_DEFINE)) $(LINT_WAIVERS) \
+	  -f $(FILELIST) --top-module $(TOP) 2>&1 | tee $(BUILD_DIR)/lint/$*-verilator.log
+	@echo "lint $*: slang"
+	$(SLANG_LINT) $(call define_for,$*,$(SMALL_DEFINE)) \
+	  -f $(FILELIST) --top $(TOP) 2>&1 | tee $(BUILD_DIR)/lint/$*-slang.log
+	@echo "lint $*: passed"
+
+# -----------------------------------------------------------------------------
+# Structural checks of synthesis
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: | $(BUILD_DIR)/elab
+	$(call require,$(SYNTH_LINT))
+	@test -f $(FILELIST) || { echo "error: missing file list $(FILELIST)" >&2; exit 1; }
+	@echo "elab $*"
+	$(SYNTH_LINT) $(call define_for,$*,$(SYNTH_SMALL_DEFINE)) \
+	  --top $(TOP) -f $(FILELIST) 2>&1 | tee $(BUILD_DIR)/elab/$*.log
+	@echo "elab $*: passed"
+
+# -----------------------------------------------------------------------------
+# Simulation tests
+# -----------------------------------------------------------------------------
+
+test: | $(BUILD_DIR)/test
+	$(call require,$(SIM))
+	SIM='$(SIM)' SIM_SMALL_DEFINE='$(SIM_SMALL_DEFINE)' \
+	  $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,12 @@
+// =============================================================================
+// waivers.vlt: lint waivers that cannot stand inline
+// =============================================================================
+
+`verilator_config
+
+// The shared package holds sizes for every unit, and each unit uses a part
+lint_off -rule UNUSEDPARAM -file "*sl_pkg.sv"
+
+// The disable condition of every concurrent assertion reads the asynchronous
+// reset, which this check takes for a synchronous use
+lint_off -rule SYNCASYNCNET
