@@ -1,0 +1,8 @@
+// =============================================================================
+// tb_regs.f: files of the register unit testbench
+// =============================================================================
+
++incdir+rtl/common
+rtl/common/sl_pkg.sv
+-f rtl/regs/regs.f
+dv/regs/tb_regs.sv

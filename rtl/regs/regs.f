@@ -1,0 +1,5 @@
+// =============================================================================
+// regs.f: files of the register unit
+// =============================================================================
+
+rtl/regs/sl_regs.sv
