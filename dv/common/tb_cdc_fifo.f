@@ -1,0 +1,10 @@
+// =============================================================================
+// tb_cdc_fifo.f: files of the asynchronous FIFO testbench
+// =============================================================================
+
+dv/common/tb_timescale.sv
++incdir+rtl/common
+rtl/common/sl_sync.sv
+rtl/common/sl_reset_sync.sv
+rtl/common/sl_cdc_fifo.sv
+dv/common/tb_cdc_fifo.sv

@@ -1,0 +1,5 @@
+// =============================================================================
+// port.f: files of the per-port wrapper
+// =============================================================================
+
+rtl/port/sl_port.sv

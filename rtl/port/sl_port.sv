@@ -1,0 +1,358 @@
+// =============================================================================
+// sl_port.sv: one port, its MACs and clock crossings
+// =============================================================================
+
+module sl_port
+  import sl_pkg::*;
+(
+    // Core domain
+    input  logic                            clk_core_i,
+    input  logic                            rst_core_n_i,
+    input  sl_port_cfg_t                    cfg_i,
+    output logic                            port_up_o,
+    output logic                            hdr_valid_o,
+    output sl_hdr_rec_t                     hdr_o,
+    input  logic                            hdr_ready_i,
+    output logic                            cell_valid_o,
+    output sl_rx_cell_t                     cell_o,
+    input  logic                            cell_ready_i,
+    output logic                            estop_in_valid_o,
+    output sl_estop_word_t                  estop_in_o,
+    input  logic                            estop_in_ready_i,
+    input  logic           [NumClasses-1:0] eg_valid_i,
+    input  sl_tx_cell_t                     eg_cell_i        [NumClasses],
+    output logic           [NumClasses-1:0] eg_ready_o,
+    output logic           [  FifoCntW-1:0] eg_free_o        [NumClasses],
+    input  logic                            estop_out_valid_i,
+    input  sl_estop_word_t                  estop_out_i,
+    output logic                            estop_out_ready_o,
+    input  logic                            hold_i,
+    input  sl_tstamp_t                      time_i,
+    // Port domain
+    input  logic                            clk_port_i,
+    input  logic                            rst_port_n_i,
+    input  logic           [XgmiiDataW-1:0] xgmii_rxd_i,
+    input  logic           [ XgmiiCtlW-1:0] xgmii_rxc_i,
+    output logic           [XgmiiDataW-1:0] xgmii_txd_o,
+    output logic           [ XgmiiCtlW-1:0] xgmii_txc_o
+);
+
+  `include "sl_assert.svh"
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned PortUpDelay = 8;
+  localparam int unsigned PortUpCntW = $clog2(PortUpDelay + 1);
+
+  localparam int unsigned HdrCntW = $clog2(RxHdrFifoDepth) + 1;
+  localparam int unsigned RxCellCntW = $clog2(RxCellFifoDepth) + 1;
+  localparam int unsigned TxCntW = $clog2(TxCellFifoDepth) + 1;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  logic                            rst_port_n;
+
+  // Configuration and hold in the port domain
+  sl_port_cfg_t                    port_cfg;
+  logic                            port_cfg_update;
+  logic                            port_cfg_valid_q;
+  logic                            port_hold;
+  sl_tstamp_t                      port_time;
+
+  // Ingress MAC toward the crossings
+  logic                            rx_hdr_valid;
+  sl_hdr_rec_t                     rx_hdr;
+  logic                            rx_hdr_ready;
+  logic                            rx_cell_valid;
+  sl_rx_cell_t                     rx_cell;
+  logic                            rx_cell_ready;
+  logic                            rx_estop_valid;
+  sl_estop_word_t                  rx_estop;
+  logic                            rx_estop_ready;
+  logic                            rx_link_up;
+
+  // Crossing status
+  logic           [   HdrCntW-1:0] hdr_wr_free;
+  logic                            hdr_wr_connected;
+  logic                            hdr_rd_connected;
+  logic           [RxCellCntW-1:0] cell_wr_free;
+  logic                            cell_wr_connected;
+  logic                            cell_rd_connected;
+  logic                            estop_in_wr_connected;
+  logic                            estop_in_rd_connected;
+  logic           [NumClasses-1:0] eg_wr_connected;
+
+  // Egress crossings toward the egress MAC
+  logic           [NumClasses-1:0] tx_cell_valid;
+  sl_tx_cell_t                     tx_cell               [NumClasses];
+  logic           [NumClasses-1:0] tx_cell_ready;
+  logic           [  FifoCntW-1:0] tx_cell_count         [NumClasses];
+  logic                            tx_estop_valid;
+  sl_estop_word_t                  tx_estop;
+  logic                            tx_estop_ready;
+  logic                            tx_underrun;
+
+  // Port up
+  logic                            crossings_up;
+  logic           [PortUpCntW-1:0] up_count_q;
+
+  // ===========================================================================
+  // Port reset
+  // ===========================================================================
+
+  sl_reset_sync u_port_rst (
+      .clk_i  (clk_port_i),
+      .rst_n_i(rst_port_n_i),
+      .rst_n_o(rst_port_n)
+  );
+
+  // ===========================================================================
+  // Configuration, hold and time into the port domain
+  // ===========================================================================
+
+  sl_cdc_snapshot #(
+      .T(sl_port_cfg_t)
+  ) u_cfg_snapshot (
+      .src_clk_i   (clk_core_i),
+      .src_rst_n_i (rst_core_n_i),
+      .src_data_i  (cfg_i),
+      .dst_clk_i   (clk_port_i),
+      .dst_rst_n_i (rst_port_n),
+      .dst_data_o  (port_cfg),
+      .dst_update_o(port_cfg_update)
+  );
+
+  // The snapshot shows zero until its first transfer, and a valid setting is
+  // never zero because the frame length limit is at least 64. Frames are taken
+  // only once a setting has arrived.
+  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
+    if (!rst_port_n) begin
+      port_cfg_valid_q <= 1'b0;
+    end else if (port_cfg_update) begin
+      port_cfg_valid_q <= 1'b1;
+    end
+  end
+
+  sl_sync u_hold_sync (
+      .clk_i  (clk_port_i),
+      .rst_n_i(rst_port_n),
+      .d_i    (hold_i),
+      .q_o    (port_hold)
+  );
+
+  // Time replica (not built): the ingress MAC sees time zero, not locked
+  assign port_time = '0;
+
+  // ===========================================================================
+  // Ingress MAC
+  // ===========================================================================
+
+  assign rx_link_up = hdr_wr_connected & cell_wr_connected & estop_in_wr_connected &
+      port_cfg_valid_q;
+
+  sl_rx_mac u_rx_mac (
+      .clk_i        (clk_port_i),
+      .rst_n_i      (rst_port_n),
+      .xgmii_rxd_i  (xgmii_rxd_i),
+      .xgmii_rxc_i  (xgmii_rxc_i),
+      .cfg_i        (port_cfg),
+      .time_i       (port_time),
+      .link_up_i    (rx_link_up),
+      .hdr_valid_o  (rx_hdr_valid),
+      .hdr_o        (rx_hdr),
+      .hdr_ready_i  (rx_hdr_ready),
+      .hdr_free_i   (FifoCntW'(hdr_wr_free)),
+      .cell_valid_o (rx_cell_valid),
+      .cell_o       (rx_cell),
+      .cell_ready_i (rx_cell_ready),
+      .cell_free_i  (FifoCntW'(cell_wr_free)),
+      .estop_valid_o(rx_estop_valid),
+      .estop_o      (rx_estop),
+      .estop_ready_i(rx_estop_ready)
+  );
+
+  // ===========================================================================
+  // Ingress crossings
+  // ===========================================================================
+
+  // Counts and flags that the wrapper does not use are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  sl_cdc_fifo #(
+      .T    (sl_hdr_rec_t),
+      .Depth(RxHdrFifoDepth)
+  ) u_hdr_fifo (
+      .wr_clk_i      (clk_port_i),
+      .wr_rst_n_i    (rst_port_n),
+      .wr_valid_i    (rx_hdr_valid),
+      .wr_data_i     (rx_hdr),
+      .wr_ready_o    (rx_hdr_ready),
+      .wr_free_o     (hdr_wr_free),
+      .wr_connected_o(hdr_wr_connected),
+      .rd_clk_i      (clk_core_i),
+      .rd_rst_n_i    (rst_core_n_i),
+      .rd_valid_o    (hdr_valid_o),
+      .rd_data_o     (hdr_o),
+      .rd_ready_i    (hdr_ready_i),
+      .rd_count_o    (),
+      .rd_connected_o(hdr_rd_connected)
+  );
+
+  sl_cdc_fifo #(
+      .T    (sl_rx_cell_t),
+      .Depth(RxCellFifoDepth)
+  ) u_cell_fifo (
+      .wr_clk_i      (clk_port_i),
+      .wr_rst_n_i    (rst_port_n),
+      .wr_valid_i    (rx_cell_valid),
+      .wr_data_i     (rx_cell),
+      .wr_ready_o    (rx_cell_ready),
+      .wr_free_o     (cell_wr_free),
+      .wr_connected_o(cell_wr_connected),
+      .rd_clk_i      (clk_core_i),
+      .rd_rst_n_i    (rst_core_n_i),
+      .rd_valid_o    (cell_valid_o),
+      .rd_data_o     (cell_o),
+      .rd_ready_i    (cell_ready_i),
+      .rd_count_o    (),
+      .rd_connected_o(cell_rd_connected)
+  );
+
+  sl_cdc_fifo #(
+      .T    (sl_estop_word_t),
+      .Depth(EstopFifoDepth)
+  ) u_estop_in_fifo (
+      .wr_clk_i      (clk_port_i),
+      .wr_rst_n_i    (rst_port_n),
+      .wr_valid_i    (rx_estop_valid),
+      .wr_data_i     (rx_estop),
+      .wr_ready_o    (rx_estop_ready),
+      .wr_free_o     (),
+      .wr_connected_o(estop_in_wr_connected),
+      .rd_clk_i      (clk_core_i),
+      .rd_rst_n_i    (rst_core_n_i),
+      .rd_valid_o    (estop_in_valid_o),
+      .rd_data_o     (estop_in_o),
+      .rd_ready_i    (estop_in_ready_i),
+      .rd_count_o    (),
+      .rd_connected_o(estop_in_rd_connected)
+  );
+
+  // ===========================================================================
+  // Egress crossings
+  // ===========================================================================
+
+  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_eg_fifo
+    logic [TxCntW-1:0] wr_free;
+    logic [TxCntW-1:0] rd_count;
+
+    sl_cdc_fifo #(
+        .T    (sl_tx_cell_t),
+        .Depth(TxCellFifoDepth)
+    ) u_eg_fifo (
+        .wr_clk_i      (clk_core_i),
+        .wr_rst_n_i    (rst_core_n_i),
+        .wr_valid_i    (eg_valid_i[class_idx]),
+        .wr_data_i     (eg_cell_i[class_idx]),
+        .wr_ready_o    (eg_ready_o[class_idx]),
+        .wr_free_o     (wr_free),
+        .wr_connected_o(eg_wr_connected[class_idx]),
+        .rd_clk_i      (clk_port_i),
+        .rd_rst_n_i    (rst_port_n),
+        .rd_valid_o    (tx_cell_valid[class_idx]),
+        .rd_data_o     (tx_cell[class_idx]),
+        .rd_ready_i    (tx_cell_ready[class_idx]),
+        .rd_count_o    (rd_count),
+        .rd_connected_o()
+    );
+
+    assign eg_free_o[class_idx]     = FifoCntW'(wr_free);
+    assign tx_cell_count[class_idx] = FifoCntW'(rd_count);
+  end
+
+  sl_cdc_fifo #(
+      .T    (sl_estop_word_t),
+      .Depth(EstopFifoDepth)
+  ) u_estop_out_fifo (
+      .wr_clk_i      (clk_core_i),
+      .wr_rst_n_i    (rst_core_n_i),
+      .wr_valid_i    (estop_out_valid_i),
+      .wr_data_i     (estop_out_i),
+      .wr_ready_o    (estop_out_ready_o),
+      .wr_free_o     (),
+      .wr_connected_o(),
+      .rd_clk_i      (clk_port_i),
+      .rd_rst_n_i    (rst_port_n),
+      .rd_valid_o    (tx_estop_valid),
+      .rd_data_o     (tx_estop),
+      .rd_ready_i    (tx_estop_ready),
+      .rd_count_o    (),
+      .rd_connected_o()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Egress MAC
+  // ===========================================================================
+
+  sl_tx_mac u_tx_mac (
+      .clk_i        (clk_port_i),
+      .rst_n_i      (rst_port_n),
+      .cfg_i        (port_cfg),
+      .cell_valid_i (tx_cell_valid),
+      .cell_i       (tx_cell),
+      .cell_ready_o (tx_cell_ready),
+      .cell_count_i (tx_cell_count),
+      .estop_valid_i(tx_estop_valid),
+      .estop_i      (tx_estop),
+      .estop_ready_o(tx_estop_ready),
+      .hold_i       (port_hold),
+      .xgmii_txd_o  (xgmii_txd_o),
+      .xgmii_txc_o  (xgmii_txc_o),
+      .underrun_o   (tx_underrun)
+  );
+
+  // ===========================================================================
+  // Port up, core domain
+  // ===========================================================================
+
+  assign crossings_up = hdr_rd_connected & cell_rd_connected & estop_in_rd_connected &
+      (&eg_wr_connected);
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      up_count_q <= '0;
+    end else if (!crossings_up) begin
+      up_count_q <= '0;
+    end else if (up_count_q != PortUpCntW'(PortUpDelay)) begin
+      up_count_q <= up_count_q + 1'b1;
+    end
+  end
+
+  assign port_up_o = crossings_up & (up_count_q == PortUpCntW'(PortUpDelay));
+
+  // ===========================================================================
+  // Unused
+  // ===========================================================================
+
+  // The time replica and the underrun interrupt are not carried yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{time_i, tx_underrun};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_KNOWN(PortUpKnown, port_up_o, clk_core_i, rst_core_n_i)
+  `SL_ASSERT(PortUpNeedsCrossings, port_up_o |-> crossings_up, clk_core_i, rst_core_n_i)
+  `SL_ASSERT(LinkUpNeedsCrossings, rx_link_up |-> (hdr_wr_connected && cell_wr_connected),
+             clk_port_i, rst_port_n)
+
+endmodule
