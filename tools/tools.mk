@@ -23,6 +23,10 @@ REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG)
 SIM              ?= $(SIM_PROGRAM) sim
 SIM_SMALL_DEFINE ?= +define+SL_BUILD_SMALL
 
+# Random start state of one module, for tests.list entries random-init=MODULE;
+# the runner fills in the test's seed and the module
+SIM_RANDOM_INIT  ?= --two-state=random:{seed} --two-state-module {module}
+
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
