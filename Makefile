@@ -99,7 +99,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: | $(BUILD_DIR)/elab
 
 test: | $(BUILD_DIR)/test
 	$(call require,$(SIM))
-	SIM='$(SIM)' SIM_SMALL_DEFINE='$(SIM_SMALL_DEFINE)' \
+	SIM='$(SIM)' SIM_SMALL_DEFINE='$(SIM_SMALL_DEFINE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
 

@@ -156,11 +156,26 @@ def judge(returncode, log_text):
     return True, ""
 
 
+def expand_extra(test):
+    """Turns random-init=MODULE into the simulator's random start options."""
+    words = []
+    for word in test.extra:
+        if word.startswith("random-init="):
+            template = os.environ.get("SIM_RANDOM_INIT", "")
+            if not template:
+                raise RuntimeError("SIM_RANDOM_INIT is not set; run the tests through make test")
+            module = word.split("=", 1)[1]
+            words += shlex.split(template.format(seed=test.seed, module=module))
+        else:
+            words.append(word)
+    return words
+
+
 def run_test(test, sim, small_define, root, log_dir, timeout, stop_event):
     command = shlex.split(sim) + ["-f", test.file_list, "--top", test.top, "--seed", test.seed]
     if test.build == "small":
         command += shlex.split(small_define)
-    command += test.extra
+    command += expand_extra(test)
     log_path = os.path.join(log_dir, f"{test.name}.log")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
