@@ -1,0 +1,367 @@
+// =============================================================================
+// sl_rx_decode.sv: XGMII receive decode and lane alignment
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_rx_decode
+  import sl_pkg::*;
+  import sl_rx_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic         [XgmiiDataW-1:0] xgmii_rxd_i,
+    input  logic         [ XgmiiCtlW-1:0] xgmii_rxc_i,
+    input  sl_tstamp_t                    time_i,
+    output logic                          word_valid_o,
+    output sl_rx_word_t                   word_o,
+    output sl_rx_start_t                  start_o
+);
+
+  localparam int unsigned LaneW = $clog2(XgmiiLanes);
+  localparam int unsigned HalfW = XgmiiDataW / 2;
+  localparam int unsigned HalfLanes = XgmiiLanes / 2;
+  localparam logic [XgmiiLanes-1:0] LanesAboveZero = 8'hFE;
+  localparam logic [XgmiiLanes-1:0] LanesAboveFour = 8'hE0;
+  localparam logic [XgmiiLanes-1:0] LanesUpperHalf = 8'hF0;
+
+  typedef enum logic [1:0] {
+    DecIdle,
+    DecPre4,
+    DecData0,
+    DecData4
+  } dec_state_e;
+
+  typedef struct packed {
+    logic             found;
+    logic [LaneW-1:0] lane;
+  } lane_hit_t;
+
+  typedef struct packed {
+    sl_frame_kind_e kind;
+    logic           ok;
+  } sfd_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 first;
+    logic [WordByteW-1:0] nbytes;
+    logic                 err;
+  } tail_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic lane_hit_t first_lane(logic [XgmiiLanes-1:0] mask);
+    lane_hit_t hit;
+    hit = '0;
+    for (int i = XgmiiLanes - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        hit.found = 1'b1;
+        hit.lane  = LaneW'(i);
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [XgmiiLanes-1:0] lanes_below(lane_hit_t hit);
+    return hit.found ? ((XgmiiLanes'(1) << hit.lane) - XgmiiLanes'(1)) : '1;
+  endfunction
+
+  // Delimiter byte and the preamble byte before it
+  function automatic sfd_t sfd_decode(logic [7:0] sfd, logic [7:0] pos6, logic ctl);
+    sfd_t result;
+    logic pos6_count;
+    pos6_count = 1'b0;
+    for (int c = 0; c < 4; c++) pos6_count |= (pos6 == FragCount[c]);
+    result.kind = FrameExpress;
+    result.ok   = (sfd == SfdExpress) && (pos6 == PreambleByte);
+    for (int c = 0; c < 4; c++) begin
+      if (sfd == SmdStart[c]) begin
+        result.kind = FramePreStart;
+        result.ok   = (pos6 == PreambleByte);
+      end
+      if (sfd == SmdCont[c]) begin
+        result.kind = FramePreCont;
+        result.ok   = pos6_count;
+      end
+    end
+    result.ok &= !ctl;
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic       [XgmiiDataW-1:0] rxd_q;
+  logic       [ XgmiiCtlW-1:0] rxc_q;
+  sl_tstamp_t                  time_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rxd_q <= {XgmiiLanes{XgmiiIdle}};
+      rxc_q <= '1;
+    end else begin
+      rxd_q <= xgmii_rxd_i;
+      rxc_q <= xgmii_rxc_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    time_q <= time_i;
+  end
+
+  // ===========================================================================
+  // Lane classes
+  // ===========================================================================
+
+  logic [XgmiiLanes-1:0] lane_start;
+  logic [XgmiiLanes-1:0] lane_term;
+  logic [XgmiiLanes-1:0] lane_error;
+  logic [XgmiiLanes-1:0] lane_end;
+  logic [XgmiiLanes-1:0] lane_pre;
+
+  always_comb begin
+    for (int i = 0; i < XgmiiLanes; i++) begin
+      lane_start[i] = rxc_q[i] && (rxd_q[8*i+:8] == XgmiiStart);
+      lane_term[i]  = rxc_q[i] && (rxd_q[8*i+:8] == XgmiiTerminate);
+      lane_error[i] = rxc_q[i] && (rxd_q[8*i+:8] == XgmiiError);
+      lane_end[i]   = rxc_q[i] && (rxd_q[8*i+:8] != XgmiiError);
+      lane_pre[i]   = !rxc_q[i] && (rxd_q[8*i+:8] == PreambleByte);
+    end
+  end
+
+  lane_hit_t                  hit_all;
+  lane_hit_t                  hit_pre0;
+  logic                       end_upper;
+  logic      [XgmiiLanes-1:0] below_all;
+  logic                       term_at_hit;
+
+  assign hit_all     = first_lane(lane_end);
+  assign hit_pre0    = first_lane(lane_end & LanesAboveZero);
+  assign end_upper   = |(lane_end & LanesAboveFour);
+  assign below_all   = lanes_below(hit_all);
+  assign term_at_hit = lane_term[hit_all.lane];
+
+  // ===========================================================================
+  // Start information
+  // ===========================================================================
+
+  dec_state_e                   state_q;
+  dec_state_e                   state_d;
+  logic                         pre_hi_ok_q;
+  logic                         pre_hi_ok_d;
+  logic         [    HalfW-1:0] prev_hi_q;
+
+  sfd_t                         sfd_lane7;
+  sfd_t                         sfd_lane3;
+  logic         [TimeFracW+2:0] sfd_frac;
+  sl_rx_start_t                 fresh;
+
+  assign sfd_lane7 = sfd_decode(rxd_q[63:56], rxd_q[55:48], rxc_q[6] | rxc_q[7]);
+  assign sfd_lane3 = sfd_decode(rxd_q[31:24], rxd_q[23:16], rxc_q[2] | rxc_q[3]);
+  assign sfd_frac  = (state_q == DecPre4) ? SfdFracLane3 : SfdFracLane7;
+
+  always_comb begin
+    fresh.ts.epoch  = time_q.epoch;
+    fresh.ts.locked = time_q.locked;
+    fresh.ts.stamp  = time_q.stamp + $bits(sl_time_t)'(sfd_frac);
+    if (state_q == DecPre4) begin
+      fresh.kind    = sfd_lane3.kind;
+      fresh.lane4   = 1'b1;
+      fresh.pre_err = !(pre_hi_ok_q && lane_pre[0] && lane_pre[1] && sfd_lane3.ok);
+    end else begin
+      fresh.kind    = sfd_lane7.kind;
+      fresh.lane4   = 1'b0;
+      fresh.pre_err = !((&lane_pre[5:1]) && sfd_lane7.ok);
+    end
+  end
+
+  // ===========================================================================
+  // Frame state
+  // ===========================================================================
+
+  logic         first_pend_q;
+  logic         first_pend_d;
+  logic         err_carry_q;
+  logic         err_carry_d;
+  sl_rx_start_t start_pend_q;
+  sl_rx_start_t start_pend_d;
+  tail_t        tail_q;
+  tail_t        tail_d;
+  logic         lane4_check;
+  logic         out_valid;
+  sl_rx_word_t  out_word;
+  sl_rx_start_t out_start;
+  logic         err_in_frame;
+
+  assign err_in_frame = |(lane_error & below_all) | (hit_all.found & !term_at_hit);
+
+  always_comb begin
+    state_d      = state_q;
+    pre_hi_ok_d  = pre_hi_ok_q;
+    first_pend_d = first_pend_q;
+    err_carry_d  = err_carry_q;
+    start_pend_d = start_pend_q;
+    tail_d       = '0;
+    lane4_check  = 1'b0;
+    out_valid    = 1'b0;
+    out_word     = '0;
+    out_start    = start_pend_q;
+
+    // Tail of a lane-4 frame that ended in the upper half
+    if (tail_q.valid) begin
+      out_valid       = 1'b1;
+      out_word.first  = tail_q.first;
+      out_word.last   = 1'b1;
+      out_word.nbytes = tail_q.nbytes;
+      out_word.data   = {{HalfW{1'b0}}, prev_hi_q};
+      out_word.err    = tail_q.err;
+    end
+
+    unique case (state_q)
+      DecIdle: begin
+        if (lane_start[0]) begin
+          if (hit_pre0.found) begin
+            // A control character inside the preamble makes the start noise
+            lane4_check = (hit_pre0.lane <= LaneW'(HalfLanes));
+          end else begin
+            state_d      = DecData0;
+            start_pend_d = fresh;
+            first_pend_d = 1'b1;
+            err_carry_d  = 1'b0;
+          end
+        end else begin
+          lane4_check = 1'b1;
+        end
+      end
+
+      DecPre4: begin
+        if (hit_all.found && (hit_all.lane < LaneW'(HalfLanes))) begin
+          state_d     = DecIdle;
+          lane4_check = 1'b1;
+        end else if (hit_all.found) begin
+          state_d = DecIdle;
+          if (hit_all.lane == LaneW'(HalfLanes)) begin
+            out_valid       = 1'b1;
+            out_word.first  = 1'b1;
+            out_word.last   = 1'b1;
+            out_word.nbytes = '0;
+            out_word.err    = !term_at_hit;
+            out_start       = fresh;
+            lane4_check     = 1'b1;
+          end else begin
+            tail_d.valid  = 1'b1;
+            tail_d.first  = 1'b1;
+            tail_d.nbytes = WordByteW'(hit_all.lane) - WordByteW'(HalfLanes);
+            tail_d.err    = err_in_frame;
+            start_pend_d  = fresh;
+          end
+        end else begin
+          state_d      = DecData4;
+          start_pend_d = fresh;
+          first_pend_d = 1'b1;
+          err_carry_d  = |(lane_error & LanesUpperHalf);
+        end
+      end
+
+      DecData0: begin
+        out_valid       = 1'b1;
+        out_word.first  = first_pend_q;
+        out_word.last   = hit_all.found;
+        out_word.nbytes = hit_all.found ? WordByteW'(hit_all.lane) : WordByteW'(WordBytes);
+        out_word.data   = rxd_q;
+        out_word.err    = err_carry_q | err_in_frame;
+        first_pend_d    = 1'b0;
+        err_carry_d     = 1'b0;
+        if (hit_all.found) begin
+          state_d     = DecIdle;
+          lane4_check = (hit_all.lane <= LaneW'(HalfLanes));
+        end
+      end
+
+      DecData4: begin
+        out_valid      = 1'b1;
+        out_word.first = first_pend_q;
+        out_word.data  = {rxd_q[HalfW-1:0], prev_hi_q};
+        out_word.err   = err_carry_q | err_in_frame;
+        first_pend_d   = 1'b0;
+        err_carry_d    = 1'b0;
+        if (!hit_all.found) begin
+          out_word.nbytes = WordByteW'(WordBytes);
+        end else if (hit_all.lane <= LaneW'(HalfLanes)) begin
+          out_word.last   = 1'b1;
+          out_word.nbytes = WordByteW'(hit_all.lane) + WordByteW'(HalfLanes);
+          state_d         = DecIdle;
+          lane4_check     = 1'b1;
+        end else begin
+          out_word.nbytes = WordByteW'(WordBytes);
+          tail_d.valid    = 1'b1;
+          tail_d.nbytes   = WordByteW'(hit_all.lane) - WordByteW'(HalfLanes);
+          state_d         = DecIdle;
+        end
+      end
+
+      default: state_d = DecIdle;
+    endcase
+
+    // Start in lane 4, possibly right behind a frame end in the lower half
+    if (lane4_check && lane_start[HalfLanes] && !end_upper) begin
+      state_d     = DecPre4;
+      pre_hi_ok_d = &lane_pre[XgmiiLanes-1:HalfLanes+1];
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic         word_valid_q;
+  sl_rx_word_t  word_q;
+  sl_rx_start_t start_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q      <= DecIdle;
+      pre_hi_ok_q  <= 1'b0;
+      first_pend_q <= 1'b0;
+      err_carry_q  <= 1'b0;
+      tail_q       <= '0;
+      word_valid_q <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      pre_hi_ok_q  <= pre_hi_ok_d;
+      first_pend_q <= first_pend_d;
+      err_carry_q  <= err_carry_d;
+      tail_q       <= tail_d;
+      word_valid_q <= out_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_hi_q    <= rxd_q[XgmiiDataW-1:HalfW];
+    start_pend_q <= start_pend_d;
+    word_q       <= out_word;
+    if (out_valid && out_word.first) begin
+      start_q <= out_start;
+    end
+  end
+
+  assign word_valid_o = word_valid_q;
+  assign word_o       = word_q;
+  assign start_o      = start_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(TailOnlyWhenIdle, tail_q.valid |-> (state_q == DecIdle), clk_i, rst_n_i)
+  `SL_ASSERT(WordBytesRange, word_valid_q |-> (word_q.nbytes <= WordByteW'(WordBytes)), clk_i,
+             rst_n_i)
+  `SL_ASSERT(NonLastWordFull,
+             word_valid_q && !word_q.last |-> (word_q.nbytes == WordByteW'(WordBytes)), clk_i,
+             rst_n_i)
+
+endmodule

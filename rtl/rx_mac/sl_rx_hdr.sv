@@ -1,0 +1,238 @@
+// =============================================================================
+// sl_rx_hdr.sv: frame routing, numbering and header records
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_rx_hdr
+  import sl_pkg::*;
+  import sl_rx_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_n_i,
+    input  sl_port_cfg_t cfg_i,
+    input  logic         link_up_i,
+    input  logic         word_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Word and preamble errors arrive folded into the check record
+    input  sl_rx_word_t  word_i,
+    input  sl_rx_start_t start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sl_rx_check_t check_i,
+    input  logic         cell_room_i,
+    output logic         reserve_o,
+    output logic         beat_valid_o,
+    output sl_rx_beat_t  beat_o,
+    output logic         hdr_valid_o,
+    output sl_hdr_rec_t  hdr_o,
+    input  logic         hdr_ready_i
+);
+
+  localparam int unsigned DaBytes = 6;
+  localparam logic [1:0] IdxHeader = 2'd2;
+  localparam logic [1:0] IdxPast = 2'd3;
+  localparam logic [WordByteW-1:0] HeaderTailBytes = WordByteW'(HeaderBytes - 2 * WordBytes);
+
+  // ===========================================================================
+  // Routing at the first word
+  // ===========================================================================
+
+  logic         [         47:0] first_da;
+  logic                         estop_hit;
+  sl_rx_route_t                 route_q;
+  sl_rx_route_t                 route_new;
+  sl_rx_route_t                 route_cur;
+  logic         [FrameNumW-1:0] frame_num_q;
+  logic                         take;
+
+  always_comb begin
+    for (int b = 0; b < DaBytes; b++) begin
+      first_da[8*(DaBytes-1-b)+:8] = word_i.data[8*b+:8];
+    end
+  end
+
+  assign estop_hit = cfg_i.estop_enable && (word_i.nbytes >= WordByteW'(DaBytes)) &&
+      (first_da == cfg_i.estop_da);
+  assign take = word_valid_i && word_i.first && link_up_i;
+
+  always_comb begin
+    route_new.estop       = link_up_i && estop_hit;
+    route_new.to_cell     = link_up_i && !estop_hit && cell_room_i;
+    route_new.preemptable = (start_i.kind != FrameExpress);
+    route_new.frame_num   = frame_num_q;
+  end
+
+  assign route_cur = route_gate(word_i.first ? route_new : route_q, link_up_i);
+  assign reserve_o = take && route_new.to_cell;
+
+  // ===========================================================================
+  // Header fields
+  // ===========================================================================
+
+  logic        [           1:0] idx_q;
+  logic        [XgmiiDataW-1:0] word0_q;
+  logic        [XgmiiDataW-1:0] word1_q;
+  logic        [XgmiiDataW-1:0] bytes0;
+  logic        [XgmiiDataW-1:0] bytes1;
+  logic                         hdr_done_q;
+  logic                         hdr_lost_q;
+  logic                         hdr_full;
+  logic                         hdr_void;
+  logic                         hdr_room;
+  logic                         hdr_push;
+  logic                         hdr_lost_now;
+  logic                         hdr_lost_frame;
+  logic                         is_vlan;
+  logic                         rtag_at12;
+  logic                         rtag_at16;
+  sl_hdr_rec_t                  rec;
+  logic        [           1:0] idx_cur;
+  logic                         done_cur;
+
+  assign idx_cur = word_i.first ? '0 : idx_q;
+  assign done_cur = !word_i.first && hdr_done_q;
+  assign bytes0 = (idx_cur == 2'd0) ? word_i.data : word0_q;
+  assign bytes1 = (idx_cur == 2'd1) ? word_i.data : word1_q;
+
+  assign hdr_full = word_valid_i && route_cur.to_cell && !done_cur && (idx_cur == IdxHeader) &&
+      (word_i.nbytes >= HeaderTailBytes);
+  assign hdr_void = word_valid_i && route_cur.to_cell && !done_cur && word_i.last && !hdr_full;
+  assign hdr_room = !hdr_valid_o || hdr_ready_i;
+  assign hdr_push = (hdr_full || hdr_void) && hdr_room;
+  assign hdr_lost_now = (hdr_full || hdr_void) && !hdr_room;
+  assign hdr_lost_frame = (!word_i.first && hdr_lost_q) || hdr_lost_now;
+
+  assign is_vlan = (field16(bytes1, 4) == EtherTypeVlan);
+  assign rtag_at12 = (field16(bytes1, 4) == EtherTypeRtag);
+  assign rtag_at16 = is_vlan && (field16(word_i.data, 0) == EtherTypeRtag);
+
+  always_comb begin
+    rec             = '0;
+    rec.frame_num   = route_cur.frame_num;
+    rec.void_rec    = hdr_void;
+    rec.preemptable = route_cur.preemptable;
+    rec.lane4       = start_i.lane4;
+    rec.ts          = start_i.ts;
+    for (int b = 0; b < DaBytes; b++) begin
+      rec.da[8*(DaBytes-1-b)+:8] = bytes0[8*b+:8];
+    end
+    if (!hdr_void) begin
+      rec.vlan_valid = is_vlan;
+      rec.vlan_tci   = is_vlan ? field16(bytes1, 6) : '0;
+      if (rtag_at16) begin
+        rec.rtag_valid  = 1'b1;
+        rec.rtag_handle = field16(word_i.data, 2);
+        rec.rtag_seq    = field16(word_i.data, 4);
+      end else if (rtag_at12) begin
+        rec.rtag_valid  = 1'b1;
+        rec.rtag_handle = field16(bytes1, 6);
+        rec.rtag_seq    = field16(word_i.data, 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frame errors in order of precedence, overflow added later
+  // ===========================================================================
+
+  sl_rx_err_e frame_err;
+
+  always_comb begin
+    if (check_i.xgmii_err) begin
+      frame_err = RxErrXgmii;
+    end else if (check_i.crc_err) begin
+      frame_err = RxErrCrc;
+    end else if (check_i.wire_len < LenW'(MinFrameBytes)) begin
+      frame_err = RxErrRunt;
+    end else if (check_i.wire_len > cfg_i.max_frame_len) begin
+      frame_err = RxErrOversize;
+    end else if (route_cur.preemptable) begin
+      frame_err = RxErrFragment;
+    end else begin
+      frame_err = RxErrNone;
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic        beat_valid_q;
+  sl_rx_beat_t beat_q;
+  logic        hdr_valid_q;
+  sl_hdr_rec_t hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      route_q      <= '0;
+      frame_num_q  <= '0;
+      idx_q        <= '0;
+      hdr_done_q   <= 1'b0;
+      hdr_lost_q   <= 1'b0;
+      beat_valid_q <= 1'b0;
+      hdr_valid_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= word_valid_i;
+      if (word_valid_i) begin
+        route_q    <= route_cur;
+        idx_q      <= (idx_cur == IdxPast) ? IdxPast : idx_cur + 2'd1;
+        hdr_done_q <= done_cur || hdr_full || hdr_void;
+        hdr_lost_q <= hdr_lost_frame;
+      end else begin
+        route_q <= route_gate(route_q, link_up_i);
+      end
+      if (reserve_o) begin
+        frame_num_q <= frame_num_q + 1'b1;
+      end
+      if (!link_up_i) begin
+        hdr_valid_q <= 1'b0;
+      end else if (hdr_push) begin
+        hdr_valid_q <= 1'b1;
+      end else if (hdr_ready_i) begin
+        hdr_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i) begin
+      if (idx_cur == 2'd0) begin
+        word0_q <= word_i.data;
+      end
+      if (idx_cur == 2'd1) begin
+        word1_q <= word_i.data;
+      end
+      beat_q.first    <= word_i.first;
+      beat_q.last     <= word_i.last;
+      beat_q.nbytes   <= word_i.nbytes;
+      beat_q.data     <= word_i.data;
+      beat_q.route    <= route_cur;
+      beat_q.err      <= frame_err;
+      beat_q.hdr_lost <= hdr_lost_frame;
+    end
+    if (hdr_push) begin
+      hdr_q <= rec;
+    end
+  end
+
+  assign beat_valid_o = beat_valid_q;
+  assign beat_o       = beat_q;
+  assign hdr_valid_o  = hdr_valid_q && link_up_i;
+  assign hdr_o        = hdr_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(HdrPushWithRoom, hdr_push |-> hdr_room, clk_i, rst_n_i)
+  `SL_ASSERT(HdrOncePerFrame, (hdr_full || hdr_void) |-> !done_cur, clk_i, rst_n_i)
+  `SL_ASSERT(
+      HdrBeforeEnd,
+      word_valid_i && word_i.last && route_cur.to_cell |-> (done_cur || hdr_full || hdr_void),
+      clk_i, rst_n_i)
+  `SL_ASSERT(HdrHold, hdr_valid_o && !hdr_ready_i && link_up_i |=> $stable(hdr_q)
+                      && (hdr_valid_o || !link_up_i), clk_i, rst_n_i)
+  `SL_ASSERT(HdrNotWhileDown, hdr_valid_o |-> link_up_i, clk_i, rst_n_i)
+  `SL_ASSERT(EstopNoCells, route_cur.estop |-> !route_cur.to_cell, clk_i, rst_n_i)
+
+endmodule

@@ -1,0 +1,166 @@
+// =============================================================================
+// sl_rx_mac.sv: ingress MAC of one port
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_rx_mac
+  import sl_pkg::*;
+(
+    input  logic                            clk_i,
+    // Only the assertions' disable clause reads the reset outside the flops
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                            rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           [XgmiiDataW-1:0] xgmii_rxd_i,
+    input  logic           [ XgmiiCtlW-1:0] xgmii_rxc_i,
+    input  sl_port_cfg_t                    cfg_i,
+    input  sl_tstamp_t                      time_i,
+    input  logic                            link_up_i,
+    output logic                            hdr_valid_o,
+    output sl_hdr_rec_t                     hdr_o,
+    input  logic                            hdr_ready_i,
+    input  logic           [  FifoCntW-1:0] hdr_free_i,
+    output logic                            cell_valid_o,
+    output sl_rx_cell_t                     cell_o,
+    input  logic                            cell_ready_i,
+    input  logic           [  FifoCntW-1:0] cell_free_i,
+    output logic                            estop_valid_o,
+    output sl_estop_word_t                  estop_o,
+    input  logic                            estop_ready_i
+);
+
+  import sl_rx_pkg::*;
+
+  // The header output register decides room by its own handshake
+  logic unused_hdr_free;
+  assign unused_hdr_free = ^hdr_free_i;
+
+  // ===========================================================================
+  // Decode and check
+  // ===========================================================================
+
+  logic         dec_valid;
+  sl_rx_word_t  dec_word;
+  sl_rx_start_t dec_start;
+
+  sl_rx_decode u_decode (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .xgmii_rxd_i (xgmii_rxd_i),
+      .xgmii_rxc_i (xgmii_rxc_i),
+      .time_i      (time_i),
+      .word_valid_o(dec_valid),
+      .word_o      (dec_word),
+      .start_o     (dec_start)
+  );
+
+  logic         chk_valid;
+  sl_rx_word_t  chk_word;
+  sl_rx_start_t chk_start;
+  sl_rx_check_t chk_check;
+
+  sl_rx_crc u_crc (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .word_valid_i(dec_valid),
+      .word_i      (dec_word),
+      .start_i     (dec_start),
+      .word_valid_o(chk_valid),
+      .word_o      (chk_word),
+      .start_o     (chk_start),
+      .check_o     (chk_check)
+  );
+
+  // ===========================================================================
+  // Routing and header records
+  // ===========================================================================
+
+  logic        cell_room;
+  logic        reserve;
+  logic        hdr_beat_valid;
+  sl_rx_beat_t hdr_beat;
+
+  sl_rx_hdr u_hdr (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .cfg_i       (cfg_i),
+      .link_up_i   (link_up_i),
+      .word_valid_i(chk_valid),
+      .word_i      (chk_word),
+      .start_i     (chk_start),
+      .check_i     (chk_check),
+      .cell_room_i (cell_room),
+      .reserve_o   (reserve),
+      .beat_valid_o(hdr_beat_valid),
+      .beat_o      (hdr_beat),
+      .hdr_valid_o (hdr_valid_o),
+      .hdr_o       (hdr_o),
+      .hdr_ready_i (hdr_ready_i)
+  );
+
+  // ===========================================================================
+  // Tag and FCS removal
+  // ===========================================================================
+
+  logic        untag_valid;
+  sl_rx_beat_t untag_beat;
+
+  sl_rx_untag u_untag (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .link_up_i   (link_up_i),
+      .beat_valid_i(hdr_beat_valid),
+      .beat_i      (hdr_beat),
+      .beat_valid_o(untag_valid),
+      .beat_o      (untag_beat)
+  );
+
+  logic        fcs_valid;
+  sl_rx_beat_t fcs_beat;
+
+  sl_rx_fcs u_fcs (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .link_up_i   (link_up_i),
+      .beat_valid_i(untag_valid),
+      .beat_i      (untag_beat),
+      .beat_valid_o(fcs_valid),
+      .beat_o      (fcs_beat)
+  );
+
+  // ===========================================================================
+  // Cells and emergency-stop words
+  // ===========================================================================
+
+  sl_rx_pack u_pack (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .link_up_i    (link_up_i),
+      .beat_valid_i (fcs_valid),
+      .beat_i       (fcs_beat),
+      .reserve_i    (reserve),
+      .cell_room_o  (cell_room),
+      .cell_valid_o (cell_valid_o),
+      .cell_o       (cell_o),
+      .cell_ready_i (cell_ready_i),
+      .cell_free_i  (cell_free_i),
+      .estop_valid_o(estop_valid_o),
+      .estop_o      (estop_o),
+      .estop_ready_i(estop_ready_i)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(HdrPushOnlyReady, hdr_valid_o |-> link_up_i, clk_i, rst_n_i)
+  `SL_ASSERT(NoPushWhileDown, !link_up_i |-> !(hdr_valid_o || cell_valid_o || estop_valid_o),
+             clk_i, rst_n_i)
+  `SL_ASSERT(HdrNotVoidAndTagged, hdr_valid_o && hdr_o.void_rec |-> !hdr_o.rtag_valid, clk_i,
+             rst_n_i)
+  `SL_ASSERT_KNOWN(CellValidKnown, cell_valid_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(EstopValidKnown, estop_valid_o, clk_i, rst_n_i)
+
+endmodule
