@@ -1,0 +1,25 @@
+// =============================================================================
+// sl_tx_pkg.sv: egress MAC word format
+// =============================================================================
+
+package sl_tx_pkg;
+
+  import sl_pkg::*;
+
+  localparam int unsigned WordBytes = XgmiiDataW / 8;
+  localparam int unsigned WordByteW = $clog2(WordBytes) + 1;
+  localparam int unsigned CellWords = CellBytes / WordBytes;
+  localparam int unsigned CellWordW = $clog2(CellWords);
+
+  // Frame bytes on their way to the framer. A last word may carry no byte,
+  // which ends the frame right after the previous word.
+  typedef struct packed {
+    logic [XgmiiDataW-1:0] data;
+    logic [WordByteW-1:0]  nbytes;
+    logic                  sof;
+    logic                  eof;
+    logic                  bad;
+    logic                  preemptable;
+  } sl_tx_word_t;
+
+endpackage
