@@ -574,11 +574,19 @@ module tb_regs;
     wvalid  = 1'b1;
     araddr  = Scratch;
     arvalid = 1'b1;
-    check(awready && wready && arready, "not ready in the first cycle after reset");
-    @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
+    check(!awready && !wready && !arready, "ready in the last cycle of reset");
+
+    // Each channel is held until its handshake, within a few cycles
+    for (int cycle = 0; cycle < 8 && (awvalid || wvalid || arvalid); cycle++) begin
+      bit aw_taken = awvalid && awready;
+      bit w_taken = wvalid && wready;
+      bit ar_taken = arvalid && arready;
+      @(negedge clk);
+      if (aw_taken) awvalid = 1'b0;
+      if (w_taken) wvalid = 1'b0;
+      if (ar_taken) arvalid = 1'b0;
+    end
+    check(!awvalid && !wvalid && !arvalid, "first access not taken within 8 cycles");
     fork
       b_take(resp, 0);
       r_take(data, resp, 0);

@@ -143,31 +143,45 @@ module sl_regs
   // A write is pending once its address and data are both held. The write
   // is served first when a write and a read are both pending.
   assign start_write = (state_q == StIdle) && aw_full_q && w_full_q;
-  assign start_read = (state_q == StIdle) && !start_write && ar_full_q;
+  assign start_read  = (state_q == StIdle) && !start_write && ar_full_q;
 
-  assign s_axil_awready_o = !aw_full_q;
-  assign s_axil_wready_o = !w_full_q;
-  assign s_axil_arready_o = !ar_full_q;
+  // The ready outputs stay low until the cycle after reset ends, so nothing
+  // is taken while the unit is in reset.
+  logic awready;
+  logic wready;
+  logic arready;
+  logic out_of_reset_q;
+
+  assign awready = out_of_reset_q && !aw_full_q;
+  assign wready = out_of_reset_q && !w_full_q;
+  assign arready = out_of_reset_q && !ar_full_q;
+
+  assign s_axil_awready_o = awready;
+  assign s_axil_wready_o = wready;
+  assign s_axil_arready_o = arready;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      aw_full_q <= 1'b0;
-      w_full_q  <= 1'b0;
-      ar_full_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
+      aw_full_q      <= 1'b0;
+      w_full_q       <= 1'b0;
+      ar_full_q      <= 1'b0;
     end else begin
-      if (s_axil_awvalid_i && !aw_full_q) begin
+      out_of_reset_q <= 1'b1;
+
+      if (s_axil_awvalid_i && awready) begin
         aw_full_q <= 1'b1;
       end else if (start_write) begin
         aw_full_q <= 1'b0;
       end
 
-      if (s_axil_wvalid_i && !w_full_q) begin
+      if (s_axil_wvalid_i && wready) begin
         w_full_q <= 1'b1;
       end else if (start_write) begin
         w_full_q <= 1'b0;
       end
 
-      if (s_axil_arvalid_i && !ar_full_q) begin
+      if (s_axil_arvalid_i && arready) begin
         ar_full_q <= 1'b1;
       end else if (start_read) begin
         ar_full_q <= 1'b0;
@@ -176,14 +190,14 @@ module sl_regs
   end
 
   always_ff @(posedge clk_i) begin
-    if (s_axil_awvalid_i && !aw_full_q) begin
+    if (s_axil_awvalid_i && awready) begin
       aw_addr_q <= s_axil_awaddr_i;
     end
-    if (s_axil_wvalid_i && !w_full_q) begin
+    if (s_axil_wvalid_i && wready) begin
       w_data_q <= s_axil_wdata_i;
       w_strb_q <= s_axil_wstrb_i;
     end
-    if (s_axil_arvalid_i && !ar_full_q) begin
+    if (s_axil_arvalid_i && arready) begin
       ar_addr_q <= s_axil_araddr_i;
     end
   end
