@@ -17,7 +17,7 @@ module tb_egress_sched;
   localparam int unsigned OffPreempt = 32'h040;
   localparam int unsigned OffLatency = 32'h044;
   localparam int unsigned OffHold = 32'h048;
-  localparam int unsigned FreeMin = TxCellFifoDepth - 1;
+  localparam int unsigned FreeMin = TxCellFifoDepth - TxDeqMaxCells;
 
   // ===========================================================================
   // Clock, reset and design

@@ -55,6 +55,11 @@ package sl_pkg;
   localparam int unsigned TxCellFifoDepth = 8;
   localparam int unsigned FifoCntW = 5;
 
+  // A class dequeues only while its egress FIFO holds at most this many
+  // cells, which bounds the time from selection to the wire and still covers
+  // the dequeue and crossing latency at line rate
+  localparam int unsigned TxDeqMaxCells = 4;
+
   // ===========================================================================
   // Frame and cell sizes
   // ===========================================================================

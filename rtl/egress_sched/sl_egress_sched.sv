@@ -37,8 +37,8 @@ module sl_egress_sched
   localparam logic [PortOffsetW-1:0] OffLatencyComp = 10'h044;
   localparam logic [PortOffsetW-1:0] OffHoldAdvance = 10'h048;
 
-  // A class may dequeue while its egress FIFO holds at most one cell
-  localparam logic [FifoCntW-1:0] FreeMin = FifoCntW'(TxCellFifoDepth - 1);
+  // A class may dequeue while its egress FIFO holds at most TxDeqMaxCells
+  localparam logic [FifoCntW-1:0] FreeMin = FifoCntW'(TxCellFifoDepth - TxDeqMaxCells);
 
   logic         [NumQueues-1:0] queue_preempt_q[NumPorts];
   logic         [     RegW-1:0] latency_comp_q [NumPorts];
