@@ -563,6 +563,11 @@ Multi-word table entries take effect with the write of their last word, so the
 datapath sees either the old or the new entry. Reads return the entry in
 effect.
 
+The settings that the port domains use (``MAX_FRAME_LEN``, ``ESTOP_DA_LO``,
+``ESTOP_DA_HI`` and ``ESTOP_CTRL``) reach every port within 100 ns of the
+write response. A frame in progress at that moment may be judged by either
+value.
+
 10.2 Map
 --------
 
