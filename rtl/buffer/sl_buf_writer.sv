@@ -1,0 +1,387 @@
+// =============================================================================
+// sl_buf_writer.sv: writer contexts and cell write arbiter
+// =============================================================================
+
+module sl_buf_writer
+  import sl_pkg::*;
+  import sl_buf_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic           [NumPorts-1:0] port_up_i,
+    // ingress cells
+    input  logic           [NumPorts-1:0] cell_valid_i,
+    input  sl_rx_cell_t                   cell_i         [NumPorts],
+    output logic           [NumPorts-1:0] cell_ready_o,
+    // bank of the cell read in the same cycle
+    input  logic                          rd_busy_valid_i,
+    input  logic           [   BankW-1:0] rd_busy_bank_i,
+    // allocation
+    input  logic                          alloc_valid_i,
+    input  logic           [   CellW-1:0] alloc_cell_i,
+    output logic                          alloc_take_o,
+    input  logic           [CellCntW-1:0] free_count_i,
+    // cell writes
+    output sl_buf_wr_req_t                wr_req_o,
+    // completions
+    output logic                          done_valid_o,
+    output sl_frame_done_t                done_o,
+    input  logic                          done_ready_i,
+    // unused cells of abandoned frames
+    output logic                          rel_valid_o,
+    output sl_buf_rel_t                   rel_o,
+    input  logic                          rel_ready_i
+);
+
+  `include "sl_assert.svh"
+
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidIdxW = $clog2(SkidDepth);
+  localparam int unsigned SkidCntW = SkidIdxW + 1;
+  localparam int unsigned DoneDepth = 2;
+  localparam int unsigned DoneIdxW = $clog2(DoneDepth);
+  localparam int unsigned DoneCntW = DoneIdxW + 1;
+
+  // ===========================================================================
+  // Ingress staging per context
+  // ===========================================================================
+
+  logic        [NumPorts-1:0] port_up_q;
+  sl_rx_cell_t                skid_q    [NumCtx] [SkidDepth];
+  logic        [SkidCntW-1:0] skid_cnt_q[NumCtx];
+  logic        [  NumCtx-1:0] push;
+  logic        [  NumCtx-1:0] pop;
+  logic        [  NumCtx-1:0] ctx_up;
+  sl_rx_cell_t                head_cell [NumCtx];
+  logic        [  NumCtx-1:0] has;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      cell_ready_o[p] = !port_up_q[p] ||
+          (skid_cnt_q[2*p] < SkidCntW'(SkidDepth) && skid_cnt_q[2*p+1] < SkidCntW'(SkidDepth));
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_up[c] = port_up_q[c>>1];
+      push[c] = cell_valid_i[c>>1] && cell_ready_o[c>>1] && ctx_up[c] &&
+          cell_i[c>>1].preemptable == c[0];
+      head_cell[c] = skid_q[c][0];
+    end
+  end
+
+  // ===========================================================================
+  // Context state
+  // ===========================================================================
+
+  logic           [    NumCtx-1:0] cur_valid_q;
+  logic           [     CellW-1:0] cur_q        [   NumCtx];
+  logic           [     CellW-1:0] head_q       [   NumCtx];
+  logic           [FrameCellW-1:0] ncells_q     [   NumCtx];
+  logic           [      LenW-1:0] bytes_q      [   NumCtx];
+  logic           [ FrameNumW-1:0] fnum_q       [   NumCtx];
+  logic           [    NumCtx-1:0] drop_q;
+  logic           [    NumCtx-1:0] open_q;
+  logic           [    NumCtx-1:0] abort_q;
+
+  // ===========================================================================
+  // Completion batch
+  // ===========================================================================
+
+  // Completions of one cycle wait in a batch and leave it lowest context
+  // first. New completions are only allowed when the batch will be empty, so
+  // frames of later cycles never overtake.
+  logic           [    NumCtx-1:0] batch_q;
+  sl_frame_done_t                  batch_rec_q  [   NumCtx];
+  sl_frame_done_t                  done_fifo_q  [DoneDepth];
+  logic           [  DoneCntW-1:0] done_cnt_q;
+  logic                            drain;
+  logic           [      CtxW-1:0] drain_ctx;
+  logic                            can_complete;
+
+  always_comb begin
+    drain = (batch_q != '0) && (done_cnt_q < DoneCntW'(DoneDepth));
+    drain_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (batch_q[c]) drain_ctx = CtxW'(c);
+    end
+    can_complete = (batch_q == '0) || ($onehot(batch_q) && drain);
+  end
+
+  // ===========================================================================
+  // Eligibility
+  // ===========================================================================
+
+  logic              exhausted;
+  logic [NumCtx-1:0] wr_ok;
+  logic [NumCtx-1:0] head_ok;
+  logic [NumCtx-1:0] drop_now;
+  logic [NumCtx-1:0] bank_busy;
+
+  assign exhausted = free_count_i == '0;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      has[c] = skid_cnt_q[c] != '0 && ctx_up[c] && !abort_q[c];
+      bank_busy[c] = rd_busy_valid_i && bank_of(cur_q[c]) == rd_busy_bank_i;
+      wr_ok[c] = has[c] && !drop_q[c] && cur_valid_q[c] && !bank_busy[c] &&
+          (head_cell[c].last ? can_complete : (alloc_valid_i || exhausted));
+      head_ok[c] = has[c] && !drop_q[c] && !cur_valid_q[c] && alloc_valid_i;
+      drop_now[c] = has[c] && (drop_q[c] || (!cur_valid_q[c] && exhausted)) &&
+          (!head_cell[c].last || can_complete);
+    end
+  end
+
+  // ===========================================================================
+  // Write and head arbiters
+  // ===========================================================================
+
+  logic            wr_any;
+  logic [CtxW-1:0] wr_grant;
+  logic [CtxW-1:0] wr_ptr_q;
+  logic            wr_need_alloc;
+  logic            wr_overflow;
+  logic            head_any;
+  logic [CtxW-1:0] head_grant;
+  logic [CtxW-1:0] head_ptr_q;
+
+  always_comb begin
+    wr_any               = |wr_ok;
+    wr_grant             = rr_pick(wr_ok, wr_ptr_q);
+    wr_need_alloc        = !head_cell[wr_grant].last && alloc_valid_i;
+    wr_overflow          = !head_cell[wr_grant].last && !alloc_valid_i;
+    head_grant           = rr_pick(head_ok, head_ptr_q);
+    head_any             = (|head_ok) && !(wr_any && wr_need_alloc);
+    alloc_take_o         = (wr_any && wr_need_alloc) || head_any;
+
+    wr_req_o.valid       = wr_any;
+    wr_req_o.index       = cur_q[wr_grant];
+    wr_req_o.data        = head_cell[wr_grant].data;
+    wr_req_o.link.next   = wr_need_alloc ? alloc_cell_i : '0;
+    wr_req_o.link.nbytes = head_cell[wr_grant].nbytes;
+    wr_req_o.link.last   = head_cell[wr_grant].last || wr_overflow;
+  end
+
+  // ===========================================================================
+  // Abort
+  // ===========================================================================
+
+  // Aborts are taken one per cycle because each may give back one unused
+  // cell through a single release register.
+  logic              rel_free;
+  logic [NumCtx-1:0] abort_ok;
+  logic              abort_go;
+  logic [  CtxW-1:0] abort_ctx;
+
+  assign rel_free = !rel_valid_o || rel_ready_i;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      abort_ok[c] = abort_q[c] && can_complete && (!cur_valid_q[c] || rel_free);
+    end
+    abort_go  = |abort_ok;
+    abort_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (abort_ok[c]) abort_ctx = CtxW'(c);
+    end
+  end
+
+  // ===========================================================================
+  // Context updates
+  // ===========================================================================
+
+  logic           [    NumCtx-1:0] cur_valid_d;
+  logic           [     CellW-1:0] cur_d       [NumCtx];
+  logic           [     CellW-1:0] head_d      [NumCtx];
+  logic           [FrameCellW-1:0] ncells_d    [NumCtx];
+  logic           [      LenW-1:0] bytes_d     [NumCtx];
+  logic           [    NumCtx-1:0] drop_d;
+  logic           [    NumCtx-1:0] open_d;
+  logic           [    NumCtx-1:0] abort_d;
+  logic           [    NumCtx-1:0] complete;
+  sl_frame_done_t                  comp_rec    [NumCtx];
+
+  always_comb begin
+    cur_valid_d = cur_valid_q;
+    cur_d       = cur_q;
+    head_d      = head_q;
+    ncells_d    = ncells_q;
+    bytes_d     = bytes_q;
+    drop_d      = drop_q;
+    open_d      = open_q;
+    abort_d     = abort_q;
+    complete    = '0;
+    pop         = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      comp_rec[c]             = '0;
+      comp_rec[c].port        = PortW'(c >> 1);
+      comp_rec[c].preemptable = c[0];
+      comp_rec[c].head        = head_q[c];
+      comp_rec[c].ncells      = ncells_q[c];
+      comp_rec[c].fend        = head_cell[c].fend;
+
+      // cell written
+      if (wr_any && wr_grant == CtxW'(c)) begin
+        pop[c]      = 1'b1;
+        ncells_d[c] = ncells_q[c] + 1'b1;
+        bytes_d[c]  = bytes_q[c] + LenW'(head_cell[c].nbytes);
+        if (head_cell[c].last) begin
+          complete[c]        = 1'b1;
+          comp_rec[c].ncells = ncells_q[c] + 1'b1;
+          cur_valid_d[c]     = 1'b0;
+          open_d[c]          = 1'b0;
+        end else if (wr_need_alloc) begin
+          cur_d[c] = alloc_cell_i;
+        end else begin
+          cur_valid_d[c] = 1'b0;
+          drop_d[c]      = 1'b1;
+        end
+      end
+
+      // head cell allocated
+      if (head_any && head_grant == CtxW'(c)) begin
+        cur_valid_d[c] = 1'b1;
+        cur_d[c]       = alloc_cell_i;
+        head_d[c]      = alloc_cell_i;
+        open_d[c]      = 1'b1;
+      end
+
+      // rest of an overflowed frame dropped
+      if (drop_now[c]) begin
+        pop[c]    = 1'b1;
+        drop_d[c] = 1'b1;
+        open_d[c] = 1'b1;
+        if (head_cell[c].last) begin
+          complete[c] = 1'b1;
+          drop_d[c]   = 1'b0;
+          open_d[c]   = 1'b0;
+          if (head_cell[c].fend.err == RxErrNone) comp_rec[c].fend.err = RxErrOverflow;
+        end
+      end
+
+      // port down
+      if (!ctx_up[c] && (open_q[c] || skid_cnt_q[c] != '0)) abort_d[c] = 1'b1;
+      if (abort_go && abort_ctx == CtxW'(c)) begin
+        complete[c]                = 1'b1;
+        comp_rec[c].fend.frame_num = fnum_q[c];
+        comp_rec[c].fend.len       = bytes_q[c];
+        comp_rec[c].fend.err       = RxErrAbort;
+        comp_rec[c].fend.hdr_lost  = 1'b0;
+        abort_d[c]                 = 1'b0;
+        cur_valid_d[c]             = 1'b0;
+        drop_d[c]                  = 1'b0;
+        open_d[c]                  = 1'b0;
+      end
+
+      if (complete[c]) begin
+        ncells_d[c] = '0;
+        bytes_d[c]  = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      port_up_q   <= '0;
+      cur_valid_q <= '0;
+      drop_q      <= '0;
+      open_q      <= '0;
+      abort_q     <= '0;
+      batch_q     <= '0;
+      done_cnt_q  <= '0;
+      wr_ptr_q    <= '0;
+      head_ptr_q  <= '0;
+      rel_valid_o <= 1'b0;
+      for (int c = 0; c < NumCtx; c++) begin
+        skid_cnt_q[c] <= '0;
+        ncells_q[c]   <= '0;
+        bytes_q[c]    <= '0;
+      end
+    end else begin
+      port_up_q   <= port_up_i;
+      cur_valid_q <= cur_valid_d;
+      drop_q      <= drop_d;
+      open_q      <= open_d;
+      abort_q     <= abort_d;
+      ncells_q    <= ncells_d;
+      bytes_q     <= bytes_d;
+      if (wr_any) wr_ptr_q <= wr_grant + 1'b1;
+      if (head_any) head_ptr_q <= head_grant + 1'b1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (!ctx_up[c]) begin
+          skid_cnt_q[c] <= '0;
+        end else begin
+          skid_cnt_q[c] <= skid_cnt_q[c] + SkidCntW'(push[c]) - SkidCntW'(pop[c]);
+        end
+      end
+      batch_q <= (batch_q & ~(drain ? NumCtx'(1) << drain_ctx : '0)) | complete;
+      done_cnt_q <= done_cnt_q + DoneCntW'(drain) - DoneCntW'(done_valid_o && done_ready_i);
+      if (rel_free) rel_valid_o <= abort_go && cur_valid_q[abort_ctx];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q  <= cur_d;
+    head_q <= head_d;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (pop[c]) skid_q[c][0] <= skid_q[c][1];
+      if (push[c]) begin
+        skid_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))] <= cell_i[c>>1];
+        fnum_q[c] <= cell_i[c>>1].fend.frame_num;
+      end
+      if (complete[c]) batch_rec_q[c] <= comp_rec[c];
+    end
+    if (done_valid_o && done_ready_i) done_fifo_q[0] <= done_fifo_q[1];
+    if (drain) begin
+      done_fifo_q[DoneIdxW'(done_cnt_q - DoneCntW'(done_valid_o && done_ready_i))] <=
+          batch_rec_q[drain_ctx];
+    end
+    if (rel_free && abort_go) begin
+      rel_o.head   <= cur_q[abort_ctx];
+      rel_o.ncells <= FrameCellW'(1);
+    end
+  end
+
+  assign done_valid_o = done_cnt_q != '0;
+  assign done_o       = done_fifo_q[0];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The hold check compares with a registered copy rather than $stable,
+  // because one simulator samples array elements late in $stable.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
+    sl_rx_cell_t held_cell_q;
+    logic        held_q;
+
+    always_ff @(posedge clk_i) begin
+      held_cell_q <= cell_i[p];
+      held_q      <= cell_valid_i[p] && !cell_ready_o[p];
+    end
+
+    // a port that goes down may take its cell back
+    `SL_ASSERT(a_cell_hs, held_q |-> !port_up_i[p] || (cell_valid_i[p] && cell_i[p] == held_cell_q),
+               clk_i, rst_n_i)
+  end
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_check
+    `SL_ASSERT(a_skid_bound, skid_cnt_q[c] <= SkidCntW'(SkidDepth), clk_i, rst_n_i)
+    `SL_ASSERT_NEVER(a_skid_over, push[c] && !pop[c] && skid_cnt_q[c] == SkidCntW'(SkidDepth),
+                     clk_i, rst_n_i)
+    `SL_ASSERT(a_cur_open, cur_valid_q[c] |-> open_q[c], clk_i, rst_n_i)
+  end
+  `SL_ASSERT(a_take_valid, alloc_take_o |-> alloc_valid_i, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_wr_rd_bank, wr_req_o.valid && rd_busy_valid_i && bank_of(wr_req_o.index
+                   ) == rd_busy_bank_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_done_bound, done_cnt_q <= DoneCntW'(DoneDepth), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_batch_overrun,
+                   (complete & batch_q & ~(drain ? NumCtx'(1) << drain_ctx : '0)) != '0, clk_i,
+                   rst_n_i)
+  `SL_ASSERT_HANDSHAKE(a_done_hs, done_valid_o, done_ready_i, done_o, clk_i, rst_n_i)
+  `SL_ASSERT_HANDSHAKE(a_rel_hs, rel_valid_o, rel_ready_i, rel_o, clk_i, rst_n_i)
+`endif
+
+endmodule
