@@ -138,3 +138,74 @@ $(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%: synth-boxes
 	  sdc $(if $(filter $(TOP),$*),syn/constraints.sdc,syn/unit.sdc) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log >&2; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Protocol models, run outside CI
+# -----------------------------------------------------------------------------
+
+MODEL_DIR     ?= $(BUILD_DIR)/model
+MODEL_TIMEOUT ?= 300
+RUMUR         ?= rumur
+MODEL_CC      ?= cc -O2 -mcx16
+
+# The counts-only receiver must be caught delivering a damaged frame, and the
+# same run with the running CRC must pass.
+MODEL_WRAP_SET = -e 's/^  NumPre     : .*/  NumPre     : 2;/' \
+                 -e 's/^  NumExp     : .*/  NumExp     : 1;/' \
+                 -e 's/^  MaxFrag    : .*/  MaxFrag    : 6;/' \
+                 -e 's/^  MaxLoss    : .*/  MaxLoss    : 4;/' \
+                 -e 's/^  MaxCorrupt : .*/  MaxCorrupt : 0;/' \
+                 -e 's/^  MaxTxReset : .*/  MaxTxReset : 0;/' \
+                 -e 's/^  MaxRxReset : .*/  MaxRxReset : 0;/'
+
+.PHONY: model model-tool
+
+model-tool:
+	@if ! command -v $(RUMUR) >/dev/null 2>&1; then \
+	  echo "model: $(RUMUR) not found, installing the rumur package"; \
+	  apt-get install -y rumur || { echo "error: rumur could not be installed" >&2; exit 1; }; \
+	fi
+	@command -v $(RUMUR) >/dev/null 2>&1 \
+	  || { echo "error: '$(RUMUR)' still not found on PATH" >&2; exit 1; }
+
+$(MODEL_DIR):
+	@mkdir -p $@
+
+# Runs one model: $(1) name, $(2) source, $(3) pass or fail, $(4) expected error
+define run_model
+	@echo "model $(1)"
+	$(RUMUR) --deadlock-detection stuck --output $(MODEL_DIR)/$(1).c $(2) \
+	  2>&1 | tee $(MODEL_DIR)/$(1).gen.log
+	$(MODEL_CC) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c -lpthread
+	@status=0; \
+	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	  echo "error: model $(1) did not finish within $(MODEL_TIMEOUT) s" >&2; exit 1; \
+	fi; \
+	summary=$$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired in' $(MODEL_DIR)/$(1).log | tail -1); \
+	if [ -z "$$summary" ]; then \
+	  echo "error: model $(1) gave no state count, see $(MODEL_DIR)/$(1).log" >&2; exit 1; \
+	fi; \
+	if [ "$(3)" = pass ]; then \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$(1).log; then \
+	    echo "error: model $(1) failed, see $(MODEL_DIR)/$(1).log" >&2; exit 1; \
+	  fi; \
+	else \
+	  if [ $$status -eq 0 ] || ! grep -q '$(4)' $(MODEL_DIR)/$(1).log; then \
+	    echo "error: model $(1) did not find '$(4)', see $(MODEL_DIR)/$(1).log" >&2; exit 1; \
+	  fi; \
+	fi; \
+	echo "$(1): $(3)ed as expected,$$summary" | tr -s ' \t' ' ' | tee -a $(MODEL_DIR)/summary.txt
+endef
+
+model: model-tool | $(MODEL_DIR)
+	@rm -f $(MODEL_DIR)/summary.txt
+	$(call run_model,preemption,model/preemption.m,pass,)
+	$(call run_model,recovery,model/recovery.m,pass,)
+	sed $(MODEL_WRAP_SET) -e 's/^  CrcCheck   : .*/  CrcCheck   : 1;/' \
+	  model/preemption.m > $(MODEL_DIR)/preemption_wrap.m
+	$(call run_model,preemption_wrap,$(MODEL_DIR)/preemption_wrap.m,pass,)
+	sed $(MODEL_WRAP_SET) -e 's/^  CrcCheck   : .*/  CrcCheck   : 0;/' \
+	  model/preemption.m > $(MODEL_DIR)/preemption_counts_only.m
+	$(call run_model,preemption_counts_only,$(MODEL_DIR)/preemption_counts_only.m,fail,damaged frame delivered)
+	@echo "model: passed"
