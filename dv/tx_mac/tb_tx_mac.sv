@@ -35,6 +35,7 @@ module tb_tx_mac;
     int           exact_len;
     int           id;
     int           src;
+    bit           optional;
   endclass
 
   exp_frame expect_q[NumSources][$];
@@ -50,9 +51,10 @@ module tb_tx_mac;
 
   sl_port_cfg_t                    cfg;
   logic           [NumClasses-1:0] cell_valid;
-  sl_tx_cell_t                     cell_head   [NumClasses];
+  sl_tx_cell_t                     cell_head      [NumClasses];
   logic           [NumClasses-1:0] cell_ready;
-  logic           [  FifoCntW-1:0] cell_count  [NumClasses];
+  logic           [  FifoCntW-1:0] cell_count     [NumClasses];
+  logic           [NumClasses-1:0] cell_connected;
   logic                            estop_valid;
   sl_estop_word_t                  estop;
   logic                            estop_ready;
@@ -63,20 +65,21 @@ module tb_tx_mac;
   assign cfg = '0;
 
   sl_tx_mac dut (
-      .clk_i        (clk),
-      .rst_n_i      (rst_n),
-      .cfg_i        (cfg),
-      .cell_valid_i (cell_valid),
-      .cell_i       (cell_head),
-      .cell_ready_o (cell_ready),
-      .cell_count_i (cell_count),
-      .estop_valid_i(estop_valid),
-      .estop_i      (estop),
-      .estop_ready_o(estop_ready),
-      .hold_i       (1'b0),
-      .xgmii_txd_o  (txd),
-      .xgmii_txc_o  (txc),
-      .underrun_o   (underrun)
+      .clk_i           (clk),
+      .rst_n_i         (rst_n),
+      .cfg_i           (cfg),
+      .cell_valid_i    (cell_valid),
+      .cell_i          (cell_head),
+      .cell_ready_o    (cell_ready),
+      .cell_count_i    (cell_count),
+      .cell_connected_i(cell_connected),
+      .estop_valid_i   (estop_valid),
+      .estop_i         (estop),
+      .estop_ready_o   (estop_ready),
+      .hold_i          (1'b0),
+      .xgmii_txd_o     (txd),
+      .xgmii_txc_o     (txc),
+      .underrun_o      (underrun)
   );
 
   // ===========================================================================
@@ -96,13 +99,27 @@ module tb_tx_mac;
   // Cell and estop FIFO models
   // ===========================================================================
 
-  sl_tx_cell_t    fifo             [NumClasses] [$];
-  sl_tx_cell_t    pend             [NumClasses] [$];
-  int             pend_wait        [NumClasses] [$];
-  sl_estop_word_t estop_fifo       [         $];
-  sl_estop_word_t estop_pend       [         $];
-  bit             flush_req = 1'b0;
-  int             cycle = 0;
+  sl_tx_cell_t                     fifo              [NumClasses] [$];
+  sl_tx_cell_t                     pend              [NumClasses] [$];
+  int                              pend_wait         [NumClasses] [$];
+  sl_estop_word_t                  estop_fifo        [         $];
+  sl_estop_word_t                  estop_pend        [         $];
+  bit                              flush_req = 1'b0;
+  int                              cycle = 0;
+
+  // Frame number of every cell, and the frame left open by the cells taken
+  int                              fifo_id           [NumClasses] [$];
+  int                              pend_id           [NumClasses] [$];
+  int                              taken_id          [NumClasses];
+  bit                              taken_open        [NumClasses];
+
+  // A disconnect loses every cell queued for its class and shows no cell until
+  // it ends. Cells queued during it appear with the reconnect, as they do when
+  // the crossing's core side leaves reset.
+  logic           [NumClasses-1:0] disconnect = '0;
+  logic           [NumClasses-1:0] disconnected = '0;
+  int                              cuts_expected = 0;
+  int                              cuts_possible = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -111,20 +128,38 @@ module tb_tx_mac;
         fifo[c].delete();
         pend[c].delete();
         pend_wait[c].delete();
+        fifo_id[c].delete();
+        pend_id[c].delete();
+        taken_open[c] = 1'b0;
       end
       estop_fifo.delete();
       estop_pend.delete();
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         if (cell_ready[c]) begin
-          if (fifo[c].size() == 0) fail("cell taken from an empty FIFO");
-          else void'(fifo[c].pop_front());
+          if (fifo[c].size() == 0) begin
+            fail("cell taken from an empty FIFO");
+          end else begin
+            taken_id[c]   = fifo_id[c].pop_front();
+            taken_open[c] = !fifo[c][0].last && !fifo[c][0].aborted;
+            void'(fifo[c].pop_front());
+          end
         end
-        if (pend[c].size() != 0) begin
+        if (disconnect[c] && !disconnected[c]) begin
+          lose_cells(c);
+          fifo[c].delete();
+          pend[c].delete();
+          pend_wait[c].delete();
+          fifo_id[c].delete();
+          pend_id[c].delete();
+        end
+        disconnected[c] = disconnect[c];
+        if (pend[c].size() != 0 && !disconnect[c]) begin
           if (pend_wait[c][0] > 0) begin
             pend_wait[c][0]--;
           end else if (fifo[c].size() < TxCellFifoDepth) begin
             fifo[c].push_back(pend[c].pop_front());
+            fifo_id[c].push_back(pend_id[c].pop_front());
             void'(pend_wait[c].pop_front());
           end
         end
@@ -138,19 +173,69 @@ module tb_tx_mac;
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      cell_valid[c] <= (fifo[c].size() != 0);
-      cell_head[c]  <= (fifo[c].size() != 0) ? fifo[c][0] : '0;
-      cell_count[c] <= FifoCntW'(fifo[c].size());
+      cell_valid[c]     <= (fifo[c].size() != 0);
+      cell_head[c]      <= (fifo[c].size() != 0) ? fifo[c][0] : '0;
+      cell_count[c]     <= FifoCntW'(fifo[c].size());
+      cell_connected[c] <= !disconnect[c];
     end
     estop_valid <= (estop_fifo.size() != 0);
     estop       <= (estop_fifo.size() != 0) ? estop_fifo[0] : '0;
   end
 
+  // Expectations at a disconnect. The frame whose cells were partly taken must
+  // end cut, a frame whose first cell is at the head may have been started,
+  // and every other frame with cells in the FIFO is lost.
+  function automatic void lose_cells(int c);
+    int keep = -1;
+    int lost[$];
+    exp_frame e;
+    if (taken_open[c]) begin
+      keep = taken_id[c];
+      e = find_expect(c, keep);
+      if (e != null) begin
+        e.bad = 1'b1;
+        e.exact_len = -1;
+        cuts_expected++;
+      end
+      taken_open[c] = 1'b0;
+    end else if (fifo[c].size() != 0 && fifo[c][0].first) begin
+      keep = fifo_id[c][0];
+      e = find_expect(c, keep);
+      if (e != null) begin
+        e.bad = 1'b1;
+        e.exact_len = -1;
+        e.optional = 1'b1;
+        cuts_possible++;
+      end
+    end
+    for (int i = 0; i < fifo_id[c].size(); i++)
+    if (fifo_id[c][i] != keep) lost.push_back(fifo_id[c][i]);
+    for (int i = 0; i < pend_id[c].size(); i++)
+    if (pend_id[c][i] != keep) lost.push_back(pend_id[c][i]);
+    for (int i = expect_q[c].size() - 1; i >= 0; i--) begin
+      foreach (lost[k]) begin
+        if (expect_q[c][i].id == lost[k]) begin
+          expect_q[c].delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic exp_frame find_expect(int src, int id);
+    for (int i = 0; i < expect_q[src].size(); i++)
+    if (expect_q[src][i].id == id) return expect_q[src][i];
+    return null;
+  endfunction
+
   initial begin
     for (int c = 0; c < NumClasses; c++) begin
-      cell_valid[c] = 1'b0;
-      cell_head[c]  = '0;
-      cell_count[c] = '0;
+      cell_valid[c]     = 1'b0;
+      cell_head[c]      = '0;
+      cell_count[c]     = '0;
+      cell_connected[c] = 1'b1;
+      taken_id[c]       = -1;
+      taken_open[c]     = 1'b0;
     end
     estop_valid = 1'b0;
     estop       = '0;
@@ -229,6 +314,7 @@ module tb_tx_mac;
     e.src = src;
     e.bad = (err != ErrNone);
     e.exact_len = -1;
+    e.optional = 1'b0;
     build_wire(stored, (mode != ModeNone) && (src != SrcEstop), handle, seq, e.data);
     if (err == ErrUnderrun || err == ErrAbortMid || err == ErrAbortLast) begin
       e.exact_len = 32 * err_cell;
@@ -267,6 +353,7 @@ module tb_tx_mac;
       c.meta.seq = seq;
       c.meta.len = LenW'(len);
       pend[src].push_back(c);
+      pend_id[src].push_back(e.id);
       pend_wait[src].push_back((err == ErrUnderrun && k == err_cell) ? stall : 0);
     end
   endtask
@@ -371,13 +458,18 @@ module tb_tx_mac;
     return e.bad ? (fcs == crc) : (fcs == ~crc);
   endfunction
 
+  // A frame cut at a disconnect before it was started may never appear
   function automatic void frame_done();
     bit found = 0;
     for (int s = 0; s < NumSources && !found; s++) begin
-      if (expect_q[s].size() != 0 && match(expect_q[s][0], mon_bytes)) begin
-        src_seq.push_back(s);
-        void'(expect_q[s].pop_front());
-        found = 1;
+      for (int i = 0; i < expect_q[s].size(); i++) begin
+        if (match(expect_q[s][i], mon_bytes)) begin
+          src_seq.push_back(s);
+          repeat (i + 1) void'(expect_q[s].pop_front());
+          found = 1;
+          break;
+        end
+        if (!expect_q[s][i].optional) break;
       end
     end
     if (!found) begin
@@ -455,7 +547,9 @@ module tb_tx_mac;
 
   function automatic int outstanding();
     int n = 0;
-    for (int s = 0; s < NumSources; s++) n += expect_q[s].size();
+    for (int s = 0; s < NumSources; s++) begin
+      for (int i = 0; i < expect_q[s].size(); i++) if (!expect_q[s][i].optional) n++;
+    end
     for (int c = 0; c < NumClasses; c++) n += pend[c].size() + fifo[c].size();
     n += estop_pend.size() + estop_fifo.size();
     return n;
@@ -469,6 +563,11 @@ module tb_tx_mac;
     end
     if (outstanding() != 0) fail($sformatf("frames still pending after %0d cycles", limit));
     repeat (20) @(posedge clk);
+    for (int s = 0; s < NumSources; s++) begin
+      for (int i = expect_q[s].size() - 1; i >= 0; i--) begin
+        if (expect_q[s][i].optional) expect_q[s].delete(i);
+      end
+    end
   endtask
 
   task automatic check_line_rate(string what);
@@ -592,6 +691,59 @@ module tb_tx_mac;
     end
   endtask
 
+  // Crossings drop out part way into frames and come back at once with new
+  // frames queued, so a cut frame that missed its disconnect would carry
+  // cells of the next frame
+  task automatic test_disconnect();
+    int rounds = 80;
+    gap_reset_stats();
+    underruns_seen = 0;
+    cuts_expected  = 0;
+    cuts_possible  = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int c = r % 2;
+      int mode = (r / 2) % 3;
+      int hold = (r % 4 < 2) ? 1 + $urandom % 2 : 1 + $urandom % 12;
+      logic [NumClasses-1:0] mask = (r % 5 == 4) ? '1 : NumClasses'(1 << c);
+
+      send_frame(c, 60 + $urandom % 40, mode);
+      send_frame(c, 200 + $urandom % 600, mode);
+      send_frame(c, 60 + $urandom % 100, mode);
+      send_frame(1 - c, 100 + $urandom % 200, mode);
+      do @(negedge clk); while (!mon_in_frame);
+      if (r % 4 == 1) begin
+        // the next frame waits on the idle gap at the end of this one
+        do @(negedge clk); while (!(cell_ready[c] && cell_head[c].last));
+        repeat ($urandom % 4) @(negedge clk);
+      end else begin
+        repeat ($urandom % 60) @(negedge clk);
+      end
+
+      disconnect = mask;
+      @(negedge clk);
+      for (int k = 0; k < NumClasses; k++) begin
+        if (mask[k]) begin
+          send_frame(k, 60 + $urandom % 70, mode);
+          send_frame(k, 100 + $urandom % 400, mode);
+        end
+      end
+      repeat (hold - 1) @(negedge clk);
+      disconnect = '0;
+      wait_drain();
+    end
+    if (underruns_seen < cuts_expected || underruns_seen > cuts_expected + cuts_possible) begin
+      fail($sformatf(
+           "%0d underrun pulses, want %0d to %0d",
+           underruns_seen,
+           cuts_expected,
+           cuts_expected + cuts_possible
+           ));
+    end
+    if (cuts_expected == 0) fail("no frame was cut in mid-frame");
+    $display("disconnect: %0d frames on the wire, %0d cut, %0d more may be", mon_frames,
+             cuts_expected, cuts_possible);
+  endtask
+
   task automatic test_random();
     gap_reset_stats();
     for (int i = 0; i < 600; i++) begin
@@ -625,6 +777,7 @@ module tb_tx_mac;
     if (test == "all" || test == "priority") test_priority();
     if (test == "all" || test == "estop") test_estop();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "disconnect") test_disconnect();
     if (test == "all" || test == "random") test_random();
 
     if (errors == 0) begin

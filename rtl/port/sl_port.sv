@@ -91,6 +91,7 @@ module sl_port
   sl_tx_cell_t                     tx_cell               [NumClasses];
   logic           [NumClasses-1:0] tx_cell_ready;
   logic           [  FifoCntW-1:0] tx_cell_count         [NumClasses];
+  logic           [NumClasses-1:0] tx_cell_connected;
   logic                            tx_estop_valid;
   sl_estop_word_t                  tx_estop;
   logic                            tx_estop_ready;
@@ -267,7 +268,7 @@ module sl_port
         .rd_data_o     (tx_cell[class_idx]),
         .rd_ready_i    (tx_cell_ready[class_idx]),
         .rd_count_o    (rd_count),
-        .rd_connected_o()
+        .rd_connected_o(tx_cell_connected[class_idx])
     );
 
     assign eg_free_o[class_idx]     = FifoCntW'(wr_free);
@@ -301,20 +302,21 @@ module sl_port
   // ===========================================================================
 
   sl_tx_mac u_tx_mac (
-      .clk_i        (clk_port_i),
-      .rst_n_i      (rst_port_n),
-      .cfg_i        (port_cfg),
-      .cell_valid_i (tx_cell_valid),
-      .cell_i       (tx_cell),
-      .cell_ready_o (tx_cell_ready),
-      .cell_count_i (tx_cell_count),
-      .estop_valid_i(tx_estop_valid),
-      .estop_i      (tx_estop),
-      .estop_ready_o(tx_estop_ready),
-      .hold_i       (port_hold),
-      .xgmii_txd_o  (xgmii_txd_o),
-      .xgmii_txc_o  (xgmii_txc_o),
-      .underrun_o   (tx_underrun)
+      .clk_i           (clk_port_i),
+      .rst_n_i         (rst_port_n),
+      .cfg_i           (port_cfg),
+      .cell_valid_i    (tx_cell_valid),
+      .cell_i          (tx_cell),
+      .cell_ready_o    (tx_cell_ready),
+      .cell_count_i    (tx_cell_count),
+      .cell_connected_i(tx_cell_connected),
+      .estop_valid_i   (tx_estop_valid),
+      .estop_i         (tx_estop),
+      .estop_ready_o   (tx_estop_ready),
+      .hold_i          (port_hold),
+      .xgmii_txd_o     (xgmii_txd_o),
+      .xgmii_txc_o     (xgmii_txc_o),
+      .underrun_o      (tx_underrun)
   );
 
   // ===========================================================================

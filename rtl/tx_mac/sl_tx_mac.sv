@@ -12,9 +12,10 @@ module sl_tx_mac
     input  logic                            rst_n_i,
     input  sl_port_cfg_t                    cfg_i,
     input  logic           [NumClasses-1:0] cell_valid_i,
-    input  sl_tx_cell_t                     cell_i       [NumClasses],
+    input  sl_tx_cell_t                     cell_i          [NumClasses],
     output logic           [NumClasses-1:0] cell_ready_o,
-    input  logic           [  FifoCntW-1:0] cell_count_i [NumClasses],
+    input  logic           [  FifoCntW-1:0] cell_count_i    [NumClasses],
+    input  logic           [NumClasses-1:0] cell_connected_i,
     input  logic                            estop_valid_i,
     input  sl_estop_word_t                  estop_i,
     output logic                            estop_ready_o,
@@ -43,19 +44,20 @@ module sl_tx_mac
   logic        word_ready;
 
   sl_tx_src u_src (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .cell_valid_i (cell_valid_i),
-      .cell_i       (cell_i),
-      .cell_ready_o (cell_ready_o),
-      .cell_count_i (cell_count_i),
-      .estop_valid_i(estop_valid_i),
-      .estop_i      (estop_i),
-      .estop_ready_o(estop_ready_o),
-      .word_valid_o (word_valid),
-      .word_o       (word),
-      .word_ready_i (word_ready),
-      .underrun_o   (underrun_o)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .cell_valid_i    (cell_valid_i),
+      .cell_i          (cell_i),
+      .cell_ready_o    (cell_ready_o),
+      .cell_count_i    (cell_count_i),
+      .cell_connected_i(cell_connected_i),
+      .estop_valid_i   (estop_valid_i),
+      .estop_i         (estop_i),
+      .estop_ready_o   (estop_ready_o),
+      .word_valid_o    (word_valid),
+      .word_o          (word),
+      .word_ready_i    (word_ready),
+      .underrun_o      (underrun_o)
   );
 
   sl_tx_frame u_frame (

@@ -11,9 +11,10 @@ module sl_tx_src
     input  logic                            clk_i,
     input  logic                            rst_n_i,
     input  logic           [NumClasses-1:0] cell_valid_i,
-    input  sl_tx_cell_t                     cell_i       [NumClasses],
+    input  sl_tx_cell_t                     cell_i          [NumClasses],
     output logic           [NumClasses-1:0] cell_ready_o,
-    input  logic           [  FifoCntW-1:0] cell_count_i [NumClasses],
+    input  logic           [  FifoCntW-1:0] cell_count_i    [NumClasses],
+    input  logic           [NumClasses-1:0] cell_connected_i,
     input  logic                            estop_valid_i,
     input  sl_estop_word_t                  estop_i,
     output logic                            estop_ready_o,
@@ -57,6 +58,7 @@ module sl_tx_src
   typedef struct packed {
     phase_e                phase;
     logic                  estop;
+    logic                  cut;
     logic [CellWordW-1:0]  word_idx;
     logic                  past_first;
     logic                  insert;
@@ -115,6 +117,21 @@ module sl_tx_src
 
   assign estop_start = (ctx_q[ClassExpress].phase == PhIdle) && estop_valid_i && estop_i.first;
   assign estop_stray = (ctx_q[ClassExpress].phase == PhIdle) && estop_valid_i && !estop_i.first;
+
+  // ===========================================================================
+  // Source disconnects
+  // ===========================================================================
+
+  // A crossing whose core side resets drops its cells at once. A frame whose
+  // source went away while it was being read is marked cut and ends at its
+  // next word, even when the output stalled through the whole disconnect, so
+  // that cells of a later frame are never read into it.
+  logic [NumClasses-1:0] cell_cut;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_cut
+    assign cell_cut[c] = (ctx_q[c].phase == PhData) && !ctx_q[c].estop
+                         && (ctx_q[c].cut || !cell_connected_i[c]);
+  end
 
   // ===========================================================================
   // Unpacking
@@ -199,10 +216,17 @@ module sl_tx_src
     end
     if (run_q && estop_stray) estop_ready = 1'b1;
 
+    // Cut frames waiting on the output
+    for (int c = 0; c < NumClasses; c++) begin
+      if (cell_cut[c]) ctx_d[c].cut = 1'b1;
+    end
+    cx.cut = cx.cut || cell_cut[cls];
+
     if (adv && src != SrcNone) begin
       if (starting) begin
         cx.phase = PhData;
         cx.estop = (src == SrcEstop);
+        cx.cut = 1'b0;
         cx.word_idx = '0;
         cx.past_first = 1'b0;
         cx.insert = (src != SrcEstop) && head_cell.meta.insert_tag;
@@ -227,8 +251,8 @@ module sl_tx_src
 
       unique case (cx.phase)
         PhData: begin
-          if (!fetch_valid) begin
-            // Underrun: end the frame here, leftovers are dropped as strays
+          if (!fetch_valid || cx.cut) begin
+            // Underrun or cut: end the frame here, leftovers are dropped as strays
             out_d.eof  = 1'b1;
             out_d.bad  = 1'b1;
             underrun_d = 1'b1;
@@ -317,6 +341,13 @@ module sl_tx_src
 
       if (cx.out_words <= PadFullWords) cx.out_words = cx.out_words + 1'b1;
 
+      // An underrun or abort can end a frame inside a cell. Clear the unpacking
+      // state then, because the next frame's first word is read at word_idx.
+      if (cx.phase == PhIdle) begin
+        cx.word_idx = '0;
+        cx.cut      = 1'b0;
+      end
+
       active_d   = out_d.eof ? SrcNone : src;
       ctx_d[cls] = cx;
     end
@@ -372,16 +403,33 @@ module sl_tx_src
       end
     end
 
+    // A head is held until taken, unless its crossing disconnects and flushes
     `SL_ASSERT(a_cell_taken_valid, cell_ready_o[c] |-> cell_valid_i[c], clk_i, rst_n_i)
-    `SL_ASSERT(a_cell_held, held_q |-> cell_valid_i[c] && cell_i[c] == held_cell_q, clk_i, rst_n_i)
+    `SL_ASSERT(a_cell_held,
+               held_q |-> !cell_connected_i[c] || (cell_valid_i[c] && cell_i[c] == held_cell_q),
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_cell_invalid_down, !cell_connected_i[c] |-> !cell_valid_i[c], clk_i, rst_n_i)
     `SL_ASSERT(a_cell_size,
                cell_valid_i[c] |-> (cell_i[c].nbytes != '0) && (cell_i[c].nbytes <= FullCell)
                && (cell_i[c].last || cell_i[c].nbytes == FullCell),
                clk_i, rst_n_i)
-    `SL_ASSERT(
-        a_cell_head_kept,
-        ctx_q[c].phase == PhData && !ctx_q[c].estop && ctx_q[c].word_idx != '0 |-> cell_valid_i[c],
-        clk_i, rst_n_i)
+    `SL_ASSERT(a_cell_head_kept,
+               ctx_q[c].phase == PhData && !ctx_q[c].estop && ctx_q[c].word_idx != '0
+               |-> cell_valid_i[c] || cell_cut[c],
+               clk_i, rst_n_i)
+
+    // Frames are never spliced, and each starts at the head of its first cell
+    `SL_ASSERT(a_cell_no_splice,
+               ctx_q[c].phase == PhData && !ctx_q[c].estop && ctx_q[c].word_idx == '0
+               && !cell_cut[c] && cell_valid_i[c] |-> !cell_i[c].first,
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_cut_ends,
+               cell_cut[c] && adv && active_q != SrcNone && cls == 1'(c) |=>
+               ctx_q[c].phase == PhIdle && word_o.eof && word_o.bad,
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_idle_word_zero,
+               ctx_q[c].phase == PhIdle |-> ctx_q[c].word_idx == '0 && !ctx_q[c].cut, clk_i,
+               rst_n_i)
   end
 
   `SL_ASSERT(a_estop_taken_valid, estop_ready_o |-> estop_valid_i, clk_i, rst_n_i)
