@@ -341,7 +341,9 @@ always removed from the mask.
 
 A frame is dropped under the first reason that applies, in the order of the
 table below. Reasons 6 and 7 are judged per destination, so one frame can be
-delivered to some ports and counted as dropped for others.
+delivered to some ports and counted as dropped for others. A destination whose
+port is down is counted under reason 7 whatever the state of its queue,
+because that queue is being flushed.
 
 .. list-table:: Drop reasons
    :header-rows: 1

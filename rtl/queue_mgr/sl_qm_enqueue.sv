@@ -1,0 +1,328 @@
+// =============================================================================
+// sl_qm_enqueue.sv: frame join, drop decision and admission pipeline
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_qm_enqueue
+  import sl_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_n_i,
+    input  logic           [  NumPorts-1:0] port_up_i,
+    // completed frames
+    input  logic                            done_valid_i,
+    input  sl_frame_done_t                  done_i,
+    output logic                            done_ready_o,
+    // result FIFO head of the joined context
+    output logic           [      CtxW-1:0] res_ctx_o,
+    input  logic                            res_valid_i,
+    input  sl_fwd_result_t                  res_i,
+    output logic                            res_pop_o,
+    // release credit and stages in flight
+    input  logic                            issue_ok_i,
+    output logic           [           1:0] pipe_count_o,
+    // queue state
+    input  logic           [  DescCntW-1:0] ring_count_i  [NumPorts][NumQueues],
+    input  logic           [  CellCntW-1:0] occupancy_i   [NumPorts][NumQueues],
+    input  logic           [  CellCntW-1:0] limit_i       [NumPorts][NumQueues],
+    // descriptor writes
+    output logic           [  NumPorts-1:0] wr_valid_o,
+    output logic           [    QueueW-1:0] wr_queue_o,
+    output sl_desc_t                        wr_desc_o     [NumPorts],
+    output logic           [FrameCellW-1:0] wr_ncells_o,
+    // reference count and release
+    output logic                            refset_valid_o,
+    output logic           [     CellW-1:0] refset_head_o,
+    output logic           [       PortW:0] refset_count_o,
+    output logic                            free_valid_o,
+    output sl_free_req_t                    free_o,
+    // counting events
+    output logic                            ev_valid_o,
+    output logic           [     PortW-1:0] ev_ingress_o,
+    output logic           [      LenW-1:0] ev_len_o,
+    output sl_drop_e                        ev_reason_o,
+    output logic           [    QueueW-1:0] ev_queue_o,
+    output logic           [  NumPorts-1:0] ev_full_o,
+    output logic           [  NumPorts-1:0] ev_down_o
+);
+
+  // ===========================================================================
+  // Join stage
+  // ===========================================================================
+
+  logic           j_valid_q;
+  sl_frame_done_t j_done_q;
+  logic           j_expect;
+  logic           j_match;
+  logic           j_stale;
+  logic           j_lost;
+  logic           j_fire;
+
+  always_comb begin
+    res_ctx_o = ctx_of(j_done_q.port, j_done_q.preemptable);
+    j_expect  = !j_done_q.fend.hdr_lost;
+    j_match   = j_expect && res_valid_i && (res_i.frame_num == j_done_q.fend.frame_num);
+    j_stale   = j_expect && res_valid_i && (res_i.frame_num != j_done_q.fend.frame_num);
+
+    // A port that goes down while its result is awaited ends the wait. Its
+    // result FIFO is flushed, so the frame leaves without one.
+    j_lost    = j_expect && !res_valid_i && !port_up_i[j_done_q.port];
+
+    j_fire    = j_valid_q && issue_ok_i && (!j_expect || j_match || j_lost);
+    res_pop_o = j_valid_q && (j_stale || (j_match && j_fire));
+  end
+
+  assign done_ready_o = !j_valid_q || j_fire;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      j_valid_q <= 1'b0;
+    end else if (done_ready_o) begin
+      j_valid_q <= done_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_ready_o && done_valid_i) j_done_q <= done_i;
+  end
+
+  // ===========================================================================
+  // Decision stage: reasons 1 to 5
+  // ===========================================================================
+
+  logic                          s1_valid_q;
+  // The class bit, the frame number and the sequence flags end at the join
+  /* verilator lint_off UNUSEDSIGNAL */
+  sl_frame_done_t                s1_done_q;
+  sl_fwd_result_t                s1_res_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          s1_nores_q;
+
+  logic                          s1_frame_err;
+  logic                          s1_overflow;
+  logic           [NumPorts-1:0] s1_dest;
+  logic                          s1_watchdog;
+  logic                          s1_recovery;
+  sl_drop_e                      s1_reason;
+  sl_desc_t                      s1_desc;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= j_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (j_fire) begin
+      s1_done_q  <= j_done_q;
+      s1_res_q   <= j_match ? res_i : '0;
+      s1_nores_q <= !j_match;
+    end
+  end
+
+  always_comb begin
+    unique case (s1_done_q.fend.err)
+      RxErrRunt, RxErrOversize, RxErrCrc, RxErrXgmii, RxErrFragment, RxErrAbort:
+      s1_frame_err = 1'b1;
+      default: s1_frame_err = 1'b0;
+    endcase
+
+    s1_overflow = (s1_done_q.fend.err == RxErrOverflow) || s1_done_q.fend.hdr_lost || s1_nores_q;
+    s1_dest = s1_res_q.egress_mask & ~(NumPorts'(1) << s1_done_q.port);
+    s1_watchdog = s1_res_q.drop_on_verdict &&
+        ((s1_res_q.verdict == VerdictEarly) || (s1_res_q.verdict == VerdictLate));
+
+    // Recovery discard decision of the sequence unit joins here
+    s1_recovery = 1'b0;
+
+    if (s1_frame_err) s1_reason = DropFrameErr;
+    else if (s1_overflow) s1_reason = DropOverflow;
+    else if (s1_dest == '0) s1_reason = DropNoDest;
+    else if (s1_watchdog) s1_reason = DropWatchdog;
+    else if (s1_recovery) s1_reason = DropRecovery;
+    else s1_reason = DropNone;
+
+    s1_desc.head         = s1_done_q.head;
+    s1_desc.len          = s1_done_q.fend.len;
+    s1_desc.multicast    = 1'b0;
+    s1_desc.is_stream    = s1_res_q.is_stream;
+    s1_desc.stream       = s1_res_q.stream;
+    s1_desc.insert_tag   = 1'b0;
+    s1_desc.seq          = s1_res_q.rtag_valid ? s1_res_q.rtag_seq : '0;
+    s1_desc.ingress_port = s1_done_q.port;
+  end
+
+  // ===========================================================================
+  // Admission stage: reasons 6 and 7 per destination
+  // ===========================================================================
+
+  logic                      s2_valid_q;
+  sl_drop_e                  s2_reason_q;
+  logic     [  NumPorts-1:0] s2_dest_q;
+  logic     [    QueueW-1:0] s2_queue_q;
+  logic     [FrameCellW-1:0] s2_ncells_q;
+  logic     [  NumPorts-1:0] s2_tag_mask_q;
+  sl_desc_t                  s2_desc_q;
+
+  logic     [  NumPorts-1:0] s2_accept;
+  logic     [  NumPorts-1:0] s2_full;
+  logic     [  NumPorts-1:0] s2_down;
+
+  logic                      s3_valid_q;
+  sl_drop_e                  s3_reason_q;
+  logic     [  NumPorts-1:0] s3_accept_q;
+  logic     [  NumPorts-1:0] s3_full_q;
+  logic     [  NumPorts-1:0] s3_down_q;
+  logic     [    QueueW-1:0] s3_queue_q;
+  logic     [FrameCellW-1:0] s3_ncells_q;
+  logic     [  NumPorts-1:0] s3_tag_mask_q;
+  sl_desc_t                  s3_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_reason_q   <= s1_reason;
+      s2_dest_q     <= (s1_reason == DropNone) ? s1_dest : '0;
+      s2_queue_q    <= s1_res_q.queue_id;
+      s2_ncells_q   <= s1_done_q.ncells;
+      s2_tag_mask_q <= s1_res_q.tag_mask;
+      s2_desc_q     <= s1_desc;
+    end
+  end
+
+  // The frame one stage ahead is written in this cycle and is not yet in the
+  // ring and occupancy flops, so its share is added here. Two frames in a row
+  // are then judged as if one after the other.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_admit
+    logic                forward;
+    logic [DescCntW-1:0] count;
+    logic [  CellCntW:0] cells;
+    logic [  CellCntW:0] total;
+    logic                ring_full;
+    logic                over_limit;
+
+    assign forward = s3_valid_q && s3_accept_q[p] && (s3_queue_q == s2_queue_q);
+    assign count = ring_count_i[p][s2_queue_q];
+    assign ring_full  = forward ? (count >= DescCntW'(DescPerQueue - 1))
+                               : (count >= DescCntW'(DescPerQueue));
+    assign cells      = forward ? (CellCntW'(s2_ncells_q) + CellCntW'(s3_ncells_q))
+                               : (CellCntW + 1)'(s2_ncells_q);
+    assign total = (CellCntW + 1)'(occupancy_i[p][s2_queue_q]) + cells;
+    assign over_limit = total > (CellCntW + 1)'(limit_i[p][s2_queue_q]);
+
+    // A port that is down takes every destination of it, whatever its queue
+    // holds, because its rings are being flushed.
+    assign s2_down[p] = s2_dest_q[p] && !port_up_i[p];
+    assign s2_full[p] = s2_dest_q[p] && port_up_i[p] && (ring_full || over_limit);
+    assign s2_accept[p] = s2_dest_q[p] && port_up_i[p] && !ring_full && !over_limit;
+  end
+
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  logic           s3_multicast;
+  logic [PortW:0] s3_accept_count;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s3_valid_q  <= 1'b0;
+      s3_accept_q <= '0;
+    end else begin
+      s3_valid_q  <= s2_valid_q;
+      s3_accept_q <= s2_valid_q ? s2_accept : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_reason_q   <= s2_reason_q;
+      s3_full_q     <= s2_full;
+      s3_down_q     <= s2_down;
+      s3_queue_q    <= s2_queue_q;
+      s3_ncells_q   <= s2_ncells_q;
+      s3_tag_mask_q <= s2_tag_mask_q;
+      s3_desc_q     <= s2_desc_q;
+    end
+  end
+
+  always_comb begin
+    s3_accept_count = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      s3_accept_count = s3_accept_count + (PortW + 1)'(s3_accept_q[p]);
+    end
+    s3_multicast = (s3_accept_q & (s3_accept_q - NumPorts'(1))) != '0;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      wr_desc_o[p]            = s3_desc_q;
+      wr_desc_o[p].multicast  = s3_multicast;
+      wr_desc_o[p].insert_tag = s3_tag_mask_q[p];
+    end
+  end
+
+  assign wr_valid_o       = s3_valid_q ? s3_accept_q : '0;
+  assign wr_queue_o       = s3_queue_q;
+  assign wr_ncells_o      = s3_ncells_q;
+
+  assign refset_valid_o   = s3_valid_q && s3_multicast;
+  assign refset_head_o    = s3_desc_q.head;
+  assign refset_count_o   = s3_accept_count;
+
+  assign free_valid_o     = s3_valid_q && (s3_accept_q == '0) && (s3_ncells_q != '0);
+  assign free_o.head      = s3_desc_q.head;
+  assign free_o.ncells    = s3_ncells_q;
+  assign free_o.multicast = 1'b0;
+
+  assign pipe_count_o     = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
+
+  // ===========================================================================
+  // Counting events
+  // ===========================================================================
+
+  assign ev_valid_o       = s3_valid_q;
+  assign ev_ingress_o     = s3_desc_q.ingress_port;
+  assign ev_len_o         = s3_desc_q.len;
+  assign ev_reason_o      = s3_reason_q;
+  assign ev_queue_o       = s3_queue_q;
+  assign ev_full_o        = s3_valid_q ? s3_full_q : '0;
+  assign ev_down_o        = s3_valid_q ? s3_down_q : '0;
+
+  // Per-stream drop events (reasons 4 and 5). The stream counters take these
+  // once their region is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               stream_drop_watchdog;
+  logic               stream_drop_recovery;
+  logic [StreamW-1:0] stream_drop_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stream_drop_watchdog = s3_valid_q && (s3_reason_q == DropWatchdog);
+  assign stream_drop_recovery = s3_valid_q && (s3_reason_q == DropRecovery);
+  assign stream_drop_id       = s3_desc_q.stream;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_HANDSHAKE(a_done_hold, done_valid_i, done_ready_o, done_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_fire_result, j_fire && j_expect |-> j_match || j_lost, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_accept_dropped, s2_valid_q && (s2_reason_q != DropNone) && (s2_dest_q != '0),
+                   clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(
+      a_dest_once,
+      s3_valid_q && |((s3_accept_q & s3_full_q) | (s3_accept_q & s3_down_q) | (s3_full_q & s3_down_q)),
+      clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_wr_known, wr_valid_o, clk_i, rst_n_i)
+
+endmodule

@@ -1,0 +1,128 @@
+// =============================================================================
+// sl_qm_results.sv: per-context classification result FIFOs
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_qm_results
+  import sl_pkg::*;
+#(
+    parameter int unsigned Depth = 4
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic           [NumPorts-1:0] port_up_i,
+    input  logic           [         1:0] res_valid_i,
+    input  sl_cls_out_t                   res_i      [2],
+    output logic           [         1:0] res_ready_o,
+    input  logic           [    CtxW-1:0] rd_ctx_i,
+    output logic                          rd_valid_o,
+    output sl_fwd_result_t                rd_result_o,
+    input  logic                          rd_pop_i
+);
+
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = PtrW + 1;
+
+  // ===========================================================================
+  // Storage and pointers
+  // ===========================================================================
+
+  sl_fwd_result_t              mem_q       [NumCtx] [Depth];
+  logic           [  PtrW-1:0] rd_ptr_q    [NumCtx];
+  logic           [  PtrW-1:0] wr_ptr_q    [NumCtx];
+  logic           [CountW-1:0] count_q     [NumCtx];
+
+  logic           [  CtxW-1:0] lane_ctx    [     2];
+  logic           [       1:0] lane_flush;
+  logic           [       1:0] lane_write;
+  logic                        lane_same;
+  logic           [CountW-1:0] lane1_count;
+
+  // ===========================================================================
+  // Lane admission
+  // ===========================================================================
+
+  // Lane 1 is ordered behind lane 0, so it needs a second free slot when both
+  // lanes carry a result for the same context in one cycle.
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ctx[l]   = ctx_of(res_i[l].port, res_i[l].preemptable);
+      lane_flush[l] = !port_up_i[res_i[l].port];
+    end
+
+    res_ready_o[0] = lane_flush[0] || (count_q[lane_ctx[0]] < CountW'(Depth));
+    lane_write[0]  = res_valid_i[0] && res_ready_o[0] && !lane_flush[0];
+
+    lane_same      = lane_write[0] && (lane_ctx[0] == lane_ctx[1]);
+    lane1_count    = count_q[lane_ctx[1]] + CountW'(lane_same);
+    res_ready_o[1] = lane_flush[1] || (lane1_count < CountW'(Depth));
+    lane_write[1]  = res_valid_i[1] && res_ready_o[1] && !lane_flush[1];
+  end
+
+  // ===========================================================================
+  // Per-context update
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    logic              write0;
+    logic              write1;
+    logic              pop;
+    logic              flush;
+    logic [  PtrW-1:0] slot1;
+    logic [CountW-1:0] num_writes;
+
+    assign write0     = lane_write[0] && (lane_ctx[0] == CtxW'(c));
+    assign write1     = lane_write[1] && (lane_ctx[1] == CtxW'(c));
+    assign pop        = rd_pop_i && (rd_ctx_i == CtxW'(c)) && (count_q[c] != '0);
+    assign flush      = !port_up_i[c/NumClasses];
+    assign slot1      = wr_ptr_q[c] + PtrW'(write0);
+    assign num_writes = CountW'(write0) + CountW'(write1);
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        rd_ptr_q[c] <= '0;
+        wr_ptr_q[c] <= '0;
+        count_q[c]  <= '0;
+      end else if (flush) begin
+        rd_ptr_q[c] <= '0;
+        wr_ptr_q[c] <= '0;
+        count_q[c]  <= '0;
+      end else begin
+        rd_ptr_q[c] <= rd_ptr_q[c] + PtrW'(pop);
+        wr_ptr_q[c] <= wr_ptr_q[c] + PtrW'(num_writes);
+        count_q[c]  <= count_q[c] + num_writes - CountW'(pop);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write0) mem_q[c][wr_ptr_q[c]] <= res_i[0].result;
+      if (write1) mem_q[c][slot1] <= res_i[1].result;
+    end
+
+    `SL_ASSERT(a_count_bound, count_q[c] <= CountW'(Depth), clk_i, rst_n_i)
+  end
+
+  // ===========================================================================
+  // Read port
+  // ===========================================================================
+
+  assign rd_valid_o  = count_q[rd_ctx_i] != '0;
+  assign rd_result_o = mem_q[rd_ctx_i][rd_ptr_q[rd_ctx_i]];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(a_pop_valid, rd_pop_i |-> rd_valid_o, clk_i, rst_n_i)
+  // Lane copies, because Verilator takes no $stable of an unpacked element
+  sl_cls_out_t lane0_res;
+  sl_cls_out_t lane1_res;
+
+  assign lane0_res = res_i[0];
+  assign lane1_res = res_i[1];
+
+  `SL_ASSERT_HANDSHAKE(a_lane0_hold, res_valid_i[0], res_ready_o[0], lane0_res, clk_i, rst_n_i)
+  `SL_ASSERT_HANDSHAKE(a_lane1_hold, res_valid_i[1], res_ready_o[1], lane1_res, clk_i, rst_n_i)
+
+endmodule

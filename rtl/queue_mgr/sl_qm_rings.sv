@@ -1,0 +1,263 @@
+// =============================================================================
+// sl_qm_rings.sv: descriptor rings and occupancy of one egress port
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_qm_rings
+  import sl_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic                          port_up_i,
+    // enqueue
+    input  logic                          wr_valid_i,
+    input  logic         [    QueueW-1:0] wr_queue_i,
+    input  sl_desc_t                      wr_desc_i,
+    input  logic         [FrameCellW-1:0] wr_ncells_i,
+    // dequeue
+    input  logic                          deq_valid_i,
+    input  logic         [    QueueW-1:0] deq_queue_i,
+    input  logic                          deq_preemptable_i,
+    output logic                          rd_start_valid_o,
+    output sl_rd_start_t                  rd_start_o,
+    // reader completion
+    input  logic                          done_valid_i,
+    input  logic         [    QueueW-1:0] done_queue_i,
+    input  logic         [FrameCellW-1:0] done_ncells_i,
+    // flush
+    output logic                          flush_req_o,
+    input  logic                          flush_grant_i,
+    output logic                          flush_valid_o,
+    output sl_desc_t                      flush_desc_o,
+    output logic         [FrameCellW-1:0] flush_ncells_o,
+    // queue state
+    output logic         [  DescCntW-1:0] count_o          [NumQueues],
+    output logic         [  CellCntW-1:0] occupancy_o      [NumQueues],
+    output logic         [ NumQueues-1:0] nonempty_o,
+    output logic         [      LenW-1:0] head_len_o       [NumQueues]
+);
+
+  localparam int unsigned DescW = $bits(sl_desc_t);
+  localparam int unsigned WordW = DescW + FrameCellW;
+  localparam int unsigned RamDepth = NumQueues * DescPerQueue;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+
+  // ===========================================================================
+  // Ring state
+  // ===========================================================================
+
+  logic [ DescIdxW-1:0] head_q      [NumQueues];
+  logic [ DescIdxW-1:0] tail_q      [NumQueues];
+  logic [ DescCntW-1:0] count_q     [NumQueues];
+  logic [ CellCntW-1:0] occ_q       [NumQueues];
+  logic [     LenW-1:0] head_len_q  [NumQueues];
+
+  logic [NumQueues-1:0] nonempty;
+  logic                 deq_take;
+  logic                 flush_take;
+  logic [   QueueW-1:0] flush_queue;
+  logic                 pop_valid;
+  logic [   QueueW-1:0] pop_queue;
+  logic [ DescIdxW-1:0] pop_head;
+  logic [ RamAddrW-1:0] pop_addr;
+  logic [ RamAddrW-1:0] next_addr;
+  logic [ RamAddrW-1:0] wr_addr;
+  logic                 refill;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) nonempty[q] = count_q[q] != '0;
+
+    flush_queue = '0;
+    for (int q = NumQueues - 1; q >= 0; q--) begin
+      if (nonempty[q]) flush_queue = QueueW'(q);
+    end
+
+    // A dequeue on a port that is down is ignored: the flush owns its rings
+    deq_take = deq_valid_i && port_up_i && nonempty[deq_queue_i];
+    flush_take = flush_grant_i;
+    pop_valid = deq_take || flush_take;
+    pop_queue = flush_take ? flush_queue : deq_queue_i;
+    pop_head = head_q[pop_queue];
+    pop_addr = {pop_queue, pop_head};
+    next_addr = {pop_queue, pop_head + DescIdxW'(1)};
+    wr_addr = {wr_queue_i, tail_q[wr_queue_i]};
+
+    // The ring keeps a head after the pop, either an older entry or the one
+    // written in this cycle
+    refill     = pop_valid && ((count_q[pop_queue] > DescCntW'(1)) ||
+                               (wr_valid_i && (wr_queue_i == pop_queue)));
+  end
+
+  assign flush_req_o = !port_up_i && (nonempty != '0);
+  assign nonempty_o  = nonempty;
+  assign count_o     = count_q;
+  assign occupancy_o = occ_q;
+  assign head_len_o  = head_len_q;
+
+  // ===========================================================================
+  // Descriptor and length RAMs
+  // ===========================================================================
+
+  logic [WordW-1:0] ram_wdata;
+  logic [WordW-1:0] ram_rdata;
+  logic [ LenW-1:0] len_rdata;
+
+  assign ram_wdata = {wr_ncells_i, wr_desc_i};
+
+  sl_ram_1r1w #(
+      .Width(WordW),
+      .Depth(RamDepth)
+  ) u_desc_ram (
+      .clk_i  (clk_i),
+      .we_i   (wr_valid_i),
+      .waddr_i(wr_addr),
+      .wdata_i(ram_wdata),
+      .re_i   (pop_valid),
+      .raddr_i(pop_addr),
+      .rdata_o(ram_rdata)
+  );
+
+  // Length copy of every descriptor, read at the entry behind a popped head to
+  // refresh the head length
+  sl_ram_1r1w #(
+      .Width(LenW),
+      .Depth(RamDepth)
+  ) u_len_ram (
+      .clk_i  (clk_i),
+      .we_i   (wr_valid_i),
+      .waddr_i(wr_addr),
+      .wdata_i(wr_desc_i.len),
+      .re_i   (refill),
+      .raddr_i(next_addr),
+      .rdata_o(len_rdata)
+  );
+
+  // ===========================================================================
+  // Read return
+  // ===========================================================================
+
+  logic                          deq_pending_q;
+  logic                          flush_pending_q;
+  logic         [    QueueW-1:0] pop_queue_q;
+  logic                          pop_preempt_q;
+  logic                          refill_q;
+  logic                          refill_fwd_q;
+  logic         [      LenW-1:0] refill_fwd_len_q;
+
+  logic                          start_valid_q;
+  sl_rd_start_t                  start_q;
+  logic                          flush_valid_q;
+  logic         [    QueueW-1:0] flush_queue_q;
+  logic         [     WordW-1:0] flush_word_q;
+
+  sl_desc_t                      ram_desc;
+  sl_desc_t                      flush_desc;
+  logic         [FrameCellW-1:0] flush_ncells;
+
+  assign ram_desc = ram_rdata[DescW-1:0];
+  assign {flush_ncells, flush_desc} = flush_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      deq_pending_q   <= 1'b0;
+      flush_pending_q <= 1'b0;
+      refill_q        <= 1'b0;
+      start_valid_q   <= 1'b0;
+      flush_valid_q   <= 1'b0;
+    end else begin
+      deq_pending_q   <= deq_take && !flush_take;
+      flush_pending_q <= flush_take;
+      refill_q        <= refill;
+      start_valid_q   <= deq_pending_q;
+      flush_valid_q   <= flush_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_valid) begin
+      pop_queue_q   <= pop_queue;
+      pop_preempt_q <= deq_preemptable_i;
+    end
+    if (refill) begin
+      refill_fwd_q     <= wr_valid_i && (wr_addr == next_addr);
+      refill_fwd_len_q <= wr_desc_i.len;
+    end
+    if (deq_pending_q) begin
+      start_q.desc        <= ram_desc;
+      start_q.queue_id    <= pop_queue_q;
+      start_q.preemptable <= pop_preempt_q;
+    end
+    if (flush_pending_q) begin
+      flush_queue_q <= pop_queue_q;
+      flush_word_q  <= ram_rdata;
+    end
+  end
+
+  assign rd_start_valid_o = start_valid_q;
+  assign rd_start_o       = start_q;
+  assign flush_valid_o    = flush_valid_q;
+  assign flush_desc_o     = flush_desc;
+  assign flush_ncells_o   = flush_ncells;
+
+  // ===========================================================================
+  // Ring and occupancy update
+  // ===========================================================================
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    logic                wr_here;
+    logic                pop_here;
+    logic [CellCntW-1:0] cells_in;
+    logic [CellCntW-1:0] cells_read;
+    logic [CellCntW-1:0] cells_flushed;
+
+    assign wr_here = wr_valid_i && (wr_queue_i == QueueW'(q));
+    assign pop_here = pop_valid && (pop_queue == QueueW'(q));
+    assign cells_in = wr_here ? CellCntW'(wr_ncells_i) : '0;
+    assign cells_read    = (done_valid_i && (done_queue_i == QueueW'(q))) ?
+                           CellCntW'(done_ncells_i) : '0;
+    assign cells_flushed = (flush_valid_q && (flush_queue_q == QueueW'(q))) ?
+                           CellCntW'(flush_ncells) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        head_q[q]     <= '0;
+        tail_q[q]     <= '0;
+        count_q[q]    <= '0;
+        occ_q[q]      <= '0;
+        head_len_q[q] <= '0;
+      end else begin
+        head_q[q]  <= head_q[q] + DescIdxW'(pop_here);
+        tail_q[q]  <= tail_q[q] + DescIdxW'(wr_here);
+        count_q[q] <= count_q[q] + DescCntW'(wr_here) - DescCntW'(pop_here);
+        occ_q[q]   <= occ_q[q] + cells_in - cells_read - cells_flushed;
+
+        if (wr_here && (count_q[q] == '0)) begin
+          head_len_q[q] <= wr_desc_i.len;
+        end else if (refill_q && (pop_queue_q == QueueW'(q))) begin
+          head_len_q[q] <= refill_fwd_q ? refill_fwd_len_q : len_rdata;
+        end
+      end
+    end
+
+    `SL_ASSERT(a_count_bound, count_q[q] <= DescCntW'(DescPerQueue), clk_i, rst_n_i)
+    `SL_ASSERT_NEVER(a_write_full, wr_here && (count_q[q] == DescCntW'(DescPerQueue)), clk_i,
+                     rst_n_i)
+    `SL_ASSERT_NEVER(a_pop_empty, pop_here && (count_q[q] == '0), clk_i, rst_n_i)
+    `SL_ASSERT_NEVER(a_occ_negative,
+                     (CellCntW + 1)'(cells_read) + (CellCntW + 1)'(cells_flushed) >
+                     (CellCntW + 1)'(occ_q[q]) + (CellCntW + 1)'(cells_in),
+                     clk_i, rst_n_i)
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_NEVER(a_pop_twice, deq_take && flush_take, clk_i, rst_n_i)
+  `SL_ASSERT(a_grant_req, flush_grant_i |-> flush_req_o, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_read_write_same, wr_valid_i && pop_valid && (wr_addr == pop_addr), clk_i,
+                   rst_n_i)
+  `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_o, clk_i, rst_n_i)
+
+endmodule
