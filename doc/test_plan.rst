@@ -1,0 +1,206 @@
+.. ============================================================================
+.. test_plan.rst: top-level testbench and tests
+.. ============================================================================
+
+=============================
+sl_tsn_switch top-level tests
+=============================
+
+1 Testbench
+===========
+
+The top-level testbench (``dv/tb``) drives ``sl_tsn_switch`` through its ports
+only. It is written in class-based SystemVerilog without a methodology
+library. One package, ``sl_tb_pkg``, holds the classes, and ``tb_top``
+instantiates the design, the interfaces and the test named by ``+TEST=``.
+
+The testbench parts are listed in the table below.
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Function
+   * - Clocks and resets
+     - Core clock of 400 MHz. One clock per port at 156.25 MHz with an
+       offset drawn from -100 to +100 ppm and a random phase. Each port
+       reset is owned by that port's driver, the core reset by the AXI master.
+   * - XGMII driver
+     - One per port. Start in lane 0 or 4, six preamble bytes and the
+       delimiter, FCS from the testbench's own CRC-32 or corrupted on
+       request, optional VLAN and redundancy tags, Error characters in
+       mid-frame, fragment delimiters, gaps with a mean of 12 bytes by the
+       deficit idle count or longer on request.
+   * - XGMII monitor
+     - One per port. Checks Start lane, preamble, delimiter, Terminate, idle
+       fill, FCS, minimum length, gaps of at least 9 bytes and a deficit of at
+       most 3 bytes against the 12-byte mean.
+   * - AXI4-Lite master
+     - Random delays of 0 to 4 cycles on every channel, one access at a
+       time, and a write and read together in one cycle where a test asks.
+   * - Time source
+     - ``ptp_time_i`` from a random start, 2.5 ns per core cycle.
+   * - Reference model
+     - Mirrors every register write answered OKAY, and decides each frame
+       when it starts on the wire: frame errors, stream identification by
+       redundancy tag or {DA, VID} key, destination mask, queue, drop reason
+       and the bytes expected at every destination.
+   * - Scoreboard
+     - Matches every egress frame to its frame by an identifier in the
+       payload, checks it byte for byte, checks order per ingress port and
+       queue, and keeps bounds for every counter.
+   * - Watchdog
+     - Ends the test as failed after a number of core cycles (2,000,000
+       unless ``+MAX_CYCLES=`` is given).
+
+Every test ends with the scoreboard closed, every counter read over AXI and
+compared with the model, and ``FREE_CELLS``, ``QUEUE_OCCUPANCY`` and
+``QUEUE_DEPTH`` read back as empty. It prints ``TEST PASSED`` or ``TEST
+FAILED:`` with the first reason, and calls ``$fatal`` on failure. The design's
+own assertions make the simulator exit non-zero on their own, so a test passes
+only when the line reads ``TEST PASSED`` and the simulator exits with 0.
+
+2 Tests
+=======
+
+Each test runs in the large and the small build. The tests are listed in the
+table below with the seeds given in ``dv/tb/tests.list``.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``smoke``
+     - Reset values of ``ID``, ``VERSION``, ``BUILD0``, ``BUILD1``,
+       ``MAX_FRAME_LEN``, ``FREE_CELLS``, ``PORT_STATUS`` and the port
+       registers. ``SCRATCH`` read and write, reserved bits, SLVERR for
+       unlisted addresses and partial strobes, a write and a read of one
+       register in the same cycle. Four unicast frames per port to a
+       permutation of the ports. Two emergency-stop frames discarded and
+       counted, with their interrupt.
+   * - ``line_rate``
+     - Every port at line rate, 120 frames of 64 to 1,518 bytes each, into a
+       permutation of the ports. Nothing may be dropped, and an egress port
+       may not idle for more than 15 bytes while a frame for it has been in
+       the switch for 2 us. Prints per port and total throughput on the line
+       ``MEASURED line_rate:``.
+   * - ``multicast``
+     - Random ``PCP_MAP`` and ``DEFAULT_MASK`` per port (one port with no
+       destination), 16 keyed streams, 8 streams used by redundancy tag, 2
+       streams with ``FWD_CTRL.valid`` clear, tag masks, broadcast frames and
+       handles at or above ``NumStreams``. Load is 60 % of line rate into any
+       egress port.
+   * - ``oversubscribe``
+     - ``QUEUE_LIMIT`` of 0 and of 4 cells refuse every frame of two queues.
+       Then every port sends to port 0 at line rate, so rings fill and the
+       buffer runs out. Then ``FREE_CELLS`` returns to ``NumCells`` and a
+       permutation at line rate loses nothing.
+   * - ``errors``
+     - CRC errors, runts (including 63 bytes), oversize frames (including
+       ``MAX_FRAME_LEN`` + 1), Error characters at any byte, start and
+       continuation fragments, mixed with good frames of 64 bytes and
+       ``MAX_FRAME_LEN`` bytes. All are counted under reason 1. Clamping of
+       ``MAX_FRAME_LEN`` and a limit of 1,000 bytes.
+   * - ``resets``
+     - A core reset in mid-traffic with a write and a read of ``SCRATCH``
+       in the first cycle after it, registers back at reset values, and no
+       frame received before it leaving after it. Then a reset of every port
+       in mid-frame, with a frame started in the first cycle after the
+       release (ignored, because the port is still down), traffic into the
+       port while it is down, and the port-down interrupt.
+   * - ``random_init``
+     - The smoke test with 24 frames per port, started from a random state
+       of every register of the design.
+   * - ``top_r1_mcast``
+     - 160 frames to ports 1 and 2, whose clocks differ by 40 ppm so that
+       the two readers of each frame finish at every offset in turn, with
+       every eighth frame sent to all ports. Buffer recovery at the end.
+   * - ``top_l4_port_reset``
+     - Resets of port 0 at 0 to 13 cycles after a frame start, with the frame
+       cut or continued through the reset, each followed by three frames
+       checked one at a time. Every frame uses a key that sends it to its own
+       port and queue, so a result taken by the wrong frame is seen.
+   * - ``top_l5_egress_reset``
+     - Port 1 reset in mid-frame at a random byte, alternately while sending
+       a unicast frame and a multicast frame that also goes to port 3. The
+       copies at port 3 must arrive intact, and the buffer must recover.
+   * - ``top_b3_install``
+     - Every stream of the table installed with a random key, with
+       ``KEY_STATUS`` checked after each install and the entry read back, one
+       frame per stream, 8 keys removed, and a key held by another stream
+       refused with its interrupt. Three seeds in the large build and two in
+       the small build.
+
+3 Cover points
+==============
+
+The cover points are reached by construction and are listed below. The
+testbench does not measure them yet.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Test
+   * - Start in lane 0 and lane 4, both directions
+     - ``line_rate``
+   * - Gaps of 9 to 15 bytes in receive
+     - ``line_rate``, ``oversubscribe``
+   * - Frame lengths 63, 64, ``MAX_FRAME_LEN``, ``MAX_FRAME_LEN`` + 1
+     - ``errors``
+   * - Padding after tag removal (frames below 60 bytes stored)
+     - ``multicast``
+   * - Tag insertion with and without a VLAN tag
+     - ``multicast``
+   * - Every drop reason built (1, 2, 3, 6, 7)
+     - ``errors``, ``oversubscribe``, ``multicast``, ``resets``
+   * - Ring full and queue cell limit
+     - ``oversubscribe``
+   * - Keys placed in table A, table B and the overflow table
+     - ``top_b3_install`` (the placement is printed)
+   * - Port reset before, during and after the header
+     - ``top_l4_port_reset``
+
+4 Relaxations
+=============
+
+The model cannot know buffer timing, so some outcomes are accepted within
+bounds. They are listed in the table below.
+
+.. list-table:: Relaxations
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Rule
+   * - Congested egress port (``oversubscribe``)
+     - Each frame may be dropped. Every missing destination must be counted
+       once under reason 2, 6 or 7 or as lost in a transmit crossing, and no
+       queue may count more drops than frames are missing from it.
+   * - Frame on the wire at a port reset, or ended less than 2 us before it
+     - May be lost without a count or counted under reason 1.
+   * - Frames started between a port's release and ``PORT_STATUS`` showing
+       it up
+     - May be lost without a count.
+   * - Frames queued for a port at its reset, and sent to it until
+       ``PORT_STATUS`` shows it up again (plus 2 us)
+     - May be dropped under reason 7. ``TX_FRAMES`` may count copies lost in
+       the transmit crossing.
+   * - Frames in the switch at a core reset
+     - May be lost. A frame cut on the wire by the core reset may end with
+       a bad FCS or an Error character.
+   * - ``RX_BYTES``
+     - Compared only for ports whose frames were all free of errors.
+   * - Settings copied into the port domains (``MAX_FRAME_LEN``,
+       ``ESTOP_*``)
+     - Given 1 us after the write response before frames rely on them.
+
+5 Run time
+==========
+
+Traffic is kept short so that the whole suite runs in about 5 minutes on 8
+cores. The frame counts per test can be raised with ``+FRAMES=``.

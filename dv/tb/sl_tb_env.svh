@@ -1,0 +1,346 @@
+// =============================================================================
+// sl_tb_env.svh: agents, model and end-of-test checks
+// =============================================================================
+
+class sl_tb_env;
+  sl_tb_xgmii_driver     drivers[NumPorts];
+  sl_tb_xgmii_monitor    monitors[NumPorts];
+  sl_tb_axil_master      axi;
+  sl_tb_model            model;
+  sl_tb_scoreboard       sb;
+  virtual sl_tb_xgmii_if port_vif[NumPorts];
+  virtual sl_tb_axil_if  core_vif;
+
+  bit                    check_levels = 1'b1;
+
+  function new(virtual sl_tb_xgmii_if port_vif[NumPorts], virtual sl_tb_axil_if core_vif);
+    this.port_vif = port_vif;
+    this.core_vif = core_vif;
+    model         = new();
+    sb            = new(model);
+    axi           = new(core_vif);
+    for (int p = 0; p < NumPorts; p++) begin
+      drivers[p]     = new(p, port_vif[p]);
+      monitors[p]    = new(p, port_vif[p]);
+      drivers[p].sb  = sb;
+      monitors[p].sb = sb;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Clocks, resets and agents
+  // ===========================================================================
+
+  // Port clocks within 100 ppm of 156.25 MHz and at random phases
+  function void random_clocks();
+    for (int p = 0; p < NumPorts; p++) begin
+      int ppm = $urandom_range(200, 0) - 100;
+      set_port_clock(p, ppm, $urandom_range(6399, 0) / 1000.0);
+    end
+  endfunction
+
+  function void set_port_clock(int port, real ppm, real phase_ns);
+    port_vif[port].period_ns = 6.4 / (1.0 + ppm * 1.0e-6);
+    port_vif[port].phase_ns  = phase_ns;
+  endfunction
+
+  task start();
+    core_vif.rst_n = 1'b0;
+    axi.idle_outputs();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_vif[p].rst_n = 1'b0;
+      port_vif[p].rxd   = {XgmiiLanes{XgmiiIdle}};
+      port_vif[p].rxc   = '1;
+    end
+    core_vif.running = 1'b1;
+    for (int p = 0; p < NumPorts; p++) port_vif[p].running = 1'b1;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic int port = p;
+      fork
+        drivers[port].run();
+        monitors[port].run();
+      join_none
+    end
+
+    // Release every reset after a few cycles of its own clock
+    axi.cycles(16);
+    for (int p = 0; p < NumPorts; p++) drivers[p].request_reset(4, 1'b1);
+    axi.cycles(8);
+    @(posedge core_vif.clk);
+    core_vif.rst_n <= 1'b1;
+    axi.cycles(4);
+    wait_ports_up();
+  endtask
+
+  task wait_ports_up(int timeout_cycles = 4000);
+    bit [31:0] status;
+    int        waited = 0;
+    bit [NumPorts-1:0] all_up = '1;
+    do begin
+      read_into(RegPortStatus, status);
+      if (waited++ > timeout_cycles / 16) begin
+        sl_tb_log::error($sformatf("PORT_STATUS is %h, expected every port up", status));
+        return;
+      end
+      axi.cycles(16);
+    end while (status[NumPorts-1:0] != all_up);
+  endtask
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task write(bit [19:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    axi.write(addr, data, resp);
+    if (resp != RespOkay)
+      sl_tb_log::error($sformatf("write %05h = %08h answered %0d", addr, data, resp));
+    else model.write(addr, data);
+  endtask
+
+  task write_expect(bit [19:0] addr, bit [31:0] data, bit [3:0] strb, bit [1:0] expected);
+    bit [1:0] resp;
+    axi.write(addr, data, resp, strb);
+    if (resp != expected)
+      sl_tb_log::error($sformatf("write %05h = %08h (strobes %b) answered %0d, expected %0d", addr,
+                                 data, strb, resp, expected));
+    else if (resp == RespOkay) model.write(addr, data);
+  endtask
+
+  task automatic read_resp(bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    axi.read(addr, data, resp);
+  endtask
+
+  task automatic read_into(bit [19:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    axi.read(addr, data, resp);
+    if (resp != RespOkay) sl_tb_log::error($sformatf("read %05h answered %0d", addr, resp));
+  endtask
+
+  task automatic read_check(bit [19:0] addr, bit [31:0] expected, bit [31:0] mask = '1,
+                            string name = "");
+    bit [31:0] data;
+    read_into(addr, data);
+    if ((data & mask) != (expected & mask))
+      sl_tb_log::error($sformatf("%s (%05h) reads %08h, expected %08h", name == "" ? "register" :
+                                 name, addr, data & mask, expected & mask));
+  endtask
+
+  task automatic read_64(bit [19:0] addr_lo, output longint value);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    read_into(addr_lo, lo);
+    read_into(addr_lo + 4, hi);
+    value = {hi, lo};
+  endtask
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  task set_default_mask(int port, bit [NumPorts-1:0] mask);
+    write(reg_default_mask(port), 32'(mask));
+  endtask
+
+  task set_pcp_map(int port, bit [23:0] map);
+    write(reg_pcp_map(port), 32'(map));
+  endtask
+
+  task set_queue_limit(int port, int queue, int cells);
+    write(reg_queue_limit(port, queue), cells);
+  endtask
+
+  // Install a key and wait for the install to finish
+  task install_key(int stream, bit [47:0] da, bit [11:0] vid, output bit [31:0] status);
+    write(reg_stream(stream, StreamKeyDaLo), da[31:0]);
+    write(reg_stream(stream, StreamKeyDaHi), {4'h0, vid, da[47:32]});
+    write(reg_stream(stream, StreamKeyCtrl), 32'h1);
+    read_into(reg_stream(stream, StreamKeyStat), status);
+  endtask
+
+  task remove_key(int stream);
+    write(reg_stream(stream, StreamKeyCtrl), 32'h0);
+  endtask
+
+  task set_stream(int stream, bit [NumPorts-1:0] mask, int queue, bit [NumPorts-1:0] tag_mask,
+                  bit valid);
+    bit [31:0] ctrl = '0;
+    ctrl[2:0]            = 3'(queue);
+    ctrl[16+:NumPorts]   = tag_mask;
+    ctrl[31]             = valid;
+    write(reg_stream(stream, StreamFwdMask), 32'(mask));
+    write(reg_stream(stream, StreamFwdCtrl), ctrl);
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  function void send(int port, sl_tb_frame frame);
+    drivers[port].send(frame);
+  endfunction
+
+  function bit drivers_busy();
+    foreach (drivers[p]) if (drivers[p].busy()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit monitors_quiet(realtime span);
+    foreach (monitors[p]) if (!monitors[p].quiet(span)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Wait for the drivers to finish and every expected frame to leave
+  task drain(realtime quiet_ns = 4000.0, realtime timeout_ns = 2.0e6);
+    realtime start = $realtime;
+    while (drivers_busy()) begin
+      axi.cycles(40);
+      if ($realtime - start > timeout_ns) begin
+        foreach (drivers[p])
+          if (drivers[p].busy())
+            sl_tb_log::info($sformatf("port %0d: %0d frames queued, %s, gap %0d, reset %0d", p,
+                                      drivers[p].queue.size(),
+                                      drivers[p].current == null ? "idle" : "sending",
+                                      drivers[p].gap, drivers[p].reset_cycles));
+        sl_tb_log::error("drivers still busy at the drain time-out");
+        return;
+      end
+    end
+    while (sb.outstanding != 0 || !monitors_quiet(quiet_ns)) begin
+      axi.cycles(40);
+      if ($realtime - start > timeout_ns) begin
+        sl_tb_log::error($sformatf("%0d frames still expected at the drain time-out",
+                                   sb.outstanding));
+        return;
+      end
+    end
+  endtask
+
+  // Wait until one frame has left, for frame-by-frame checks
+  task wait_delivered(sl_tb_frame frame, realtime timeout_ns = 100000.0);
+    realtime start = $realtime;
+    forever begin
+      bit done = 1'b1;
+      foreach (frame.dest[e]) if (frame.dest[e] != null && !frame.dest[e].done) done = 1'b0;
+      if (done && frame.started) return;
+      if ($realtime - start > timeout_ns) begin
+        sl_tb_log::error($sformatf("%s not delivered within %0.0f ns", frame.describe(),
+                                   timeout_ns));
+        return;
+      end
+      axi.cycles(8);
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks at the end of a test
+  // ===========================================================================
+
+  task check_range(string name, int port, longint actual, sl_tb_range_t range);
+    if (actual < range.lo || actual > range.hi)
+      sl_tb_log::error($sformatf("%s of port %0d is %0d, expected %s", name, port, actual,
+                                 sl_tb_range_text(range)));
+  endtask
+
+  task check_counters();
+    bit [31:0]    value;
+    longint       value64;
+    longint       queue_full_may = 0;
+    longint       port_down_may = 0;
+    longint       overflow_total = 0;
+    longint       missing_total = 0;
+    longint       tx_lost = 0;
+    sl_tb_range_t range;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      int unsigned missing_p = sb.missing_at(p);
+
+      read_into(reg_counter(p, CntRxFrames), value);
+      check_range("RX_FRAMES", p, value, model.rx_frames[p]);
+      if (model.rx_bytes_known[p]) begin
+        read_64(reg_counter(p, CntRxBytesLo), value64);
+        check_range("RX_BYTES", p, value64, '{model.rx_bytes[p], model.rx_bytes[p]});
+      end
+      read_into(reg_counter(p, CntFrameErr), value);
+      check_range("DROP_FRAME_ERR", p, value, model.frame_err[p]);
+      read_into(reg_counter(p, CntOverflow), value);
+      check_range("DROP_OVERFLOW", p, value, model.overflow[p]);
+      overflow_total += value;
+      read_into(reg_counter(p, CntNoDest), value);
+      check_range("DROP_NO_DEST", p, value, model.no_dest[p]);
+
+      range = '{sb.delivered[p] - sb.delivered_uncertain[p],
+                sb.delivered[p] + missing_p + sb.cut_frames[p]};
+      read_into(reg_counter(p, CntTxFrames), value);
+      check_range("TX_FRAMES", p, value, range);
+      if (value > range.lo) tx_lost += value - range.lo;
+      read_64(reg_counter(p, CntTxBytesLo), value64);
+      if (missing_p == 0 && sb.cut_frames[p] == 0 && sb.delivered_uncertain[p] == 0)
+        check_range("TX_BYTES", p, value64, '{sb.delivered_bytes[p], sb.delivered_bytes[p]});
+
+      read_into(reg_counter(p, CntPortDown), value);
+      check_range("DROP_PORT_DOWN", p, value, model.port_down[p]);
+      port_down_may += value - model.port_down[p].lo;
+      for (int q = 0; q < NumQueues; q++) begin
+        read_into(reg_queue_full(p, q), value);
+        check_range($sformatf("DROP_QUEUE_FULL[%0d]", q), p, value, model.queue_full[p][q]);
+        queue_full_may += value - model.queue_full[p][q].lo;
+        if (sb.uncertain_frames == 0 && value - model.queue_full[p][q].lo > sb.missing[p][q])
+          sl_tb_log::error($sformatf("DROP_QUEUE_FULL[%0d] of port %0d is %0d, but only %0d frames are missing there",
+                                     q, p, value, sb.missing[p][q]));
+        missing_total += sb.missing[p][q];
+      end
+    end
+
+    read_into(RegEstopDiscarded, value);
+    check_range("ESTOP_DISCARDED", 0, value, '{model.estop_discarded, model.estop_discarded});
+
+    // Every missing destination is counted once
+    if (sb.uncertain_frames == 0) begin
+      if (!model.multicast_may_drop) begin
+        if (missing_total != queue_full_may + port_down_may + overflow_total + tx_lost)
+          sl_tb_log::error($sformatf(
+                           "%0d destinations missing, but %0d queue-full, %0d port-down, %0d overflow and %0d transmit-crossing losses counted",
+                           missing_total, queue_full_may, port_down_may, overflow_total, tx_lost));
+      end else if (missing_total < queue_full_may + port_down_may) begin
+        sl_tb_log::error($sformatf(
+                         "%0d destinations missing, fewer than %0d queue-full and port-down drops counted",
+                         missing_total, queue_full_may + port_down_may));
+      end
+    end
+  endtask
+
+  // Buffer and queues are empty once traffic has drained
+  task check_idle_levels();
+    bit [31:0] value;
+    read_check(RegFreeCells, NumCells, '1, "FREE_CELLS");
+    for (int p = 0; p < NumPorts; p++)
+      for (int q = 0; q < NumQueues; q++) begin
+        read_check(reg_queue_occupancy(p, q), 0, '1, $sformatf("QUEUE_OCCUPANCY[%0d][%0d]", p, q));
+        read_check(reg_queue_depth(p, q), 0, '1, $sformatf("QUEUE_DEPTH[%0d][%0d]", p, q));
+      end
+  endtask
+
+  task finish(string test_name);
+    drain();
+    sb.close();
+    check_counters();
+    if (check_levels) check_idle_levels();
+    report(test_name);
+  endtask
+
+  function void report(string test_name);
+    int unsigned total = 0;
+    foreach (monitors[p]) total += monitors[p].frames;
+    $display("%s: %0d frames started, %0d frames left, %0d AXI accesses, %0d errors", test_name,
+             sb.started, total, axi.accesses, sl_tb_log::errors);
+    if (sl_tb_log::errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", sl_tb_log::first_reason);
+      $fatal(1, "%0d errors", sl_tb_log::errors);
+    end
+  endfunction
+endclass

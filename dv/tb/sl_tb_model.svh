@@ -1,0 +1,434 @@
+// =============================================================================
+// sl_tb_model.svh: register map and transaction-level reference model
+// =============================================================================
+
+// =============================================================================
+// Register map
+// =============================================================================
+
+localparam bit [19:0] RegId             = 20'h0_0000;
+localparam bit [19:0] RegVersion        = 20'h0_0004;
+localparam bit [19:0] RegBuild0         = 20'h0_0008;
+localparam bit [19:0] RegBuild1         = 20'h0_000C;
+localparam bit [19:0] RegScratch        = 20'h0_0010;
+localparam bit [19:0] RegIrqStatus      = 20'h0_0020;
+localparam bit [19:0] RegIrqEnable      = 20'h0_0024;
+localparam bit [19:0] RegMaxFrameLen    = 20'h0_0030;
+localparam bit [19:0] RegEstopDaLo      = 20'h0_0034;
+localparam bit [19:0] RegEstopDaHi      = 20'h0_0038;
+localparam bit [19:0] RegEstopCtrl      = 20'h0_003C;
+localparam bit [19:0] RegEstopMask      = 20'h0_0040;
+localparam bit [19:0] RegFreeCells      = 20'h0_0044;
+localparam bit [19:0] RegPortStatus     = 20'h0_0048;
+localparam bit [19:0] RegEstopDiscarded = 20'h0_004C;
+localparam bit [19:0] RegTimeStepThresh = 20'h0_0050;
+localparam bit [19:0] RegRearmThresh    = 20'h0_0054;
+
+localparam bit [31:0] IdValue           = 32'h534C_5453;
+localparam bit [31:0] VersionValue      = 32'h0001_0000;
+localparam bit [23:0] PcpMapIdentity    = 24'hFA_C688;
+
+localparam bit [1:0]  RespOkay          = 2'b00;
+localparam bit [1:0]  RespSlvErr        = 2'b10;
+
+function automatic bit [19:0] reg_port(int port, int offset);
+  return 20'(32'h1_0000 + port * 32'h400 + offset);
+endfunction
+
+function automatic bit [19:0] reg_default_mask(int port);
+  return reg_port(port, 'h000);
+endfunction
+
+function automatic bit [19:0] reg_pcp_map(int port);
+  return reg_port(port, 'h004);
+endfunction
+
+function automatic bit [19:0] reg_queue_limit(int port, int queue);
+  return reg_port(port, 'h080 + 4 * queue);
+endfunction
+
+function automatic bit [19:0] reg_queue_occupancy(int port, int queue);
+  return reg_port(port, 'h0C0 + 4 * queue);
+endfunction
+
+function automatic bit [19:0] reg_queue_depth(int port, int queue);
+  return reg_port(port, 'h0E0 + 4 * queue);
+endfunction
+
+function automatic bit [19:0] reg_stream(int stream, int offset);
+  return 20'(32'h2_0000 + stream * 32'h40 + offset);
+endfunction
+
+localparam int StreamKeyDaLo  = 'h00;
+localparam int StreamKeyDaHi  = 'h04;
+localparam int StreamKeyCtrl  = 'h08;
+localparam int StreamKeyStat  = 'h0C;
+localparam int StreamFwdMask  = 'h10;
+localparam int StreamFwdCtrl  = 'h14;
+
+function automatic bit [19:0] reg_counter(int port, int offset);
+  return 20'(32'h5_0000 + port * 32'h100 + offset);
+endfunction
+
+localparam int CntRxFrames    = 'h00;
+localparam int CntRxBytesLo   = 'h04;
+localparam int CntRxBytesHi   = 'h08;
+localparam int CntFrameErr    = 'h10;
+localparam int CntOverflow    = 'h14;
+localparam int CntNoDest      = 'h18;
+localparam int CntTxFrames    = 'h20;
+localparam int CntTxBytesLo   = 'h24;
+localparam int CntTxBytesHi   = 'h28;
+localparam int CntPortDown    = 'h30;
+
+function automatic bit [19:0] reg_queue_full(int port, int queue);
+  return 20'(32'h5_8000 + port * 32'h100 + queue * 4);
+endfunction
+
+// =============================================================================
+// Counter bounds
+// =============================================================================
+
+typedef struct {
+  longint lo;
+  longint hi;
+} sl_tb_range_t;
+
+function automatic string sl_tb_range_text(sl_tb_range_t range);
+  return (range.lo == range.hi) ? $sformatf("%0d", range.lo) :
+      $sformatf("%0d..%0d", range.lo, range.hi);
+endfunction
+
+// =============================================================================
+// Reference model
+// =============================================================================
+
+class sl_tb_model;
+  localparam int Ports = NumPorts;
+  localparam int Streams = NumStreams;
+
+  // Configuration mirror
+  int                     max_frame_len;
+  bit [NumPorts-1:0]      default_mask[NumPorts];
+  bit [23:0]              pcp_map[NumPorts];
+  longint                 queue_limit[NumPorts][NumQueues];
+  bit [31:0]              stage_da_lo[NumStreams];
+  bit [31:0]              stage_da_hi[NumStreams];
+  bit [NumPorts-1:0]      stage_fwd_mask[NumStreams];
+  bit                     key_installed[NumStreams];
+  bit [47:0]              key_da[NumStreams];
+  bit [11:0]              key_vid[NumStreams];
+  bit [NumPorts-1:0]      fwd_mask[NumStreams];
+  bit [31:0]              fwd_ctrl[NumStreams];
+  bit [47:0]              estop_da;
+  bit                     estop_enable;
+
+  // Conditions that make per-destination drops possible or certain
+  bit                     egress_down[NumPorts];
+  bit                     egress_unsure[NumPorts];
+  bit                     ingress_unsure[NumPorts];
+  bit                     congested[NumPorts];
+  bit                     exhausted;
+
+  // Counter bounds
+  sl_tb_range_t           rx_frames[NumPorts];
+  longint                 rx_bytes[NumPorts];
+  bit                     rx_bytes_known[NumPorts];
+  sl_tb_range_t           frame_err[NumPorts];
+  sl_tb_range_t           overflow[NumPorts];
+  sl_tb_range_t           no_dest[NumPorts];
+  sl_tb_range_t           port_down[NumPorts];
+  sl_tb_range_t           queue_full[NumPorts][NumQueues];
+  longint                 estop_discarded;
+  bit                     multicast_may_drop;
+
+  function new();
+    reset_config();
+    reset_counters();
+  endfunction
+
+  function void reset_config();
+    max_frame_len = MaxFrameDefault;
+    estop_da      = '0;
+    estop_enable  = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      default_mask[p] = '1;
+      pcp_map[p]      = PcpMapIdentity;
+      for (int q = 0; q < NumQueues; q++) queue_limit[p][q] = NumCells;
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      stage_da_lo[s]    = '0;
+      stage_da_hi[s]    = '0;
+      stage_fwd_mask[s] = '0;
+      key_installed[s]  = 1'b0;
+      key_da[s]         = '0;
+      key_vid[s]        = '0;
+      fwd_mask[s]       = '0;
+      fwd_ctrl[s]       = '0;
+    end
+  endfunction
+
+  function void reset_counters();
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_frames[p]      = '{0, 0};
+      rx_bytes[p]       = 0;
+      rx_bytes_known[p] = 1'b1;
+      frame_err[p]      = '{0, 0};
+      overflow[p]       = '{0, 0};
+      no_dest[p]        = '{0, 0};
+      port_down[p]      = '{0, 0};
+      for (int q = 0; q < NumQueues; q++) queue_full[p][q] = '{0, 0};
+    end
+    multicast_may_drop = 1'b0;
+    estop_discarded    = 0;
+  endfunction
+
+  // ===========================================================================
+  // Register writes that were answered OKAY
+  // ===========================================================================
+
+  function void write(bit [19:0] addr, bit [31:0] data);
+    int port;
+    int offset;
+    int stream;
+
+    if (addr == RegMaxFrameLen) begin
+      max_frame_len = data[11:0];
+      if (max_frame_len < MinFrameBytes) max_frame_len = MinFrameBytes;
+      if (max_frame_len > MaxFrameLimit) max_frame_len = MaxFrameLimit;
+    end else if (addr == RegEstopDaLo) begin
+      estop_da[31:0] = data;
+    end else if (addr == RegEstopDaHi) begin
+      estop_da[47:32] = data[15:0];
+    end else if (addr == RegEstopCtrl) begin
+      estop_enable = data[0];
+    end else if (addr >= 20'h1_0000 && addr < 20'h1_0000 + NumPorts * 20'h400) begin
+      port   = (addr - 20'h1_0000) / 20'h400;
+      offset = (addr - 20'h1_0000) % 20'h400;
+      if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
+      else if (offset == 'h004) pcp_map[port] = data[23:0];
+      else if (offset >= 'h080 && offset < 'h0A0) queue_limit[port][(offset-'h080)/4] = data;
+    end else if (addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40) begin
+      stream = (addr - 20'h2_0000) / 20'h40;
+      offset = (addr - 20'h2_0000) % 20'h40;
+      case (offset)
+        StreamKeyDaLo: stage_da_lo[stream] = data;
+        StreamKeyDaHi: stage_da_hi[stream] = data;
+        StreamKeyCtrl: begin
+          key_installed[stream] = data[0];
+          if (data[0]) begin
+            key_da[stream]  = {stage_da_hi[stream][15:0], stage_da_lo[stream]};
+            key_vid[stream] = stage_da_hi[stream][27:16];
+          end
+        end
+        StreamFwdMask: stage_fwd_mask[stream] = data[NumPorts-1:0];
+        StreamFwdCtrl: begin
+          fwd_ctrl[stream] = data;
+          fwd_mask[stream] = stage_fwd_mask[stream];
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // ===========================================================================
+  // Frame contents
+  // ===========================================================================
+
+  // Bytes held in the buffer: the frame without its FCS and R-tag
+  function int stored_len(sl_tb_frame frame, bit rtag);
+    return frame.len - FcsBytes - (rtag ? RtagBytes : 0);
+  endfunction
+
+  function int cells_of(int bytes);
+    return (bytes + CellBytes - 1) / CellBytes;
+  endfunction
+
+  // Frame as it leaves one egress port
+  function sl_tb_bytes_t egress_bytes(sl_tb_bytes_t data, bit vlan, bit rtag, bit insert,
+                                      bit [15:0] handle, bit [15:0] seq);
+    sl_tb_bytes_t body;
+    int           offset = vlan ? 16 : 12;
+
+    for (int i = 0; i < data.size() - FcsBytes; i++) body.push_back(data[i]);
+    if (rtag) for (int i = 0; i < RtagBytes; i++) body.delete(offset);
+    if (insert) begin
+      body.insert(offset, EtherTypeRtag[15:8]);
+      body.insert(offset + 1, EtherTypeRtag[7:0]);
+      body.insert(offset + 2, handle[15:8]);
+      body.insert(offset + 3, handle[7:0]);
+      body.insert(offset + 4, seq[15:8]);
+      body.insert(offset + 5, seq[7:0]);
+    end
+    while (body.size() < MinPayloadBytes) body.push_back(8'h00);
+    sl_tb_crc::append(body);
+    return body;
+  endfunction
+
+  // ===========================================================================
+  // Forwarding decision, taken when the frame starts on the wire
+  // ===========================================================================
+
+  function void decide(sl_tb_frame frame);
+    sl_tb_bytes_t      data = frame.data;
+    bit [47:0]         da;
+    bit                vlan;
+    bit [15:0]         tci;
+    bit                rtag;
+    bit [15:0]         handle;
+    bit [15:0]         seq;
+    bit [11:0]         vid;
+    bit [2:0]          pcp;
+    int                offset;
+    int                stream = -1;
+    bit [NumPorts-1:0] mask;
+    int                queue;
+    bit [NumPorts-1:0] tag_mask = '0;
+    int                cells;
+    int                destinations = 0;
+    int                port = frame.ingress;
+
+    frame.drop_reason     = 0;
+    frame.counted_certain = 1'b0;
+
+    // Receive data ignored while the port is held down
+    if (frame.ignored) begin
+      frame.drop_reason = -1;
+      return;
+    end
+
+    // Emergency stops bypass the buffer and are discarded until the path is built
+    for (int i = 0; i < 6 && i < data.size(); i++) da = {da[39:0], data[i]};
+    if (estop_enable && da == estop_da && data.size() >= 6) begin
+      frame.drop_reason = -2;
+      estop_discarded++;
+      rx_frames[port].hi++;
+      rx_bytes_known[port] = 1'b0;
+      return;
+    end
+
+    frame.counted_certain = 1'b1;
+    rx_frames[port].lo++;
+    rx_frames[port].hi++;
+
+    // Frame errors, fragments included
+    if (frame.len < MinFrameBytes || frame.len > max_frame_len || !sl_tb_crc::check(data) ||
+        frame.xgmii_error_at >= 0 || frame.delimiter != SfdExpress) begin
+      frame.drop_reason = DropFrameErr;
+      frame_err[port].lo++;
+      frame_err[port].hi++;
+      rx_bytes_known[port] = 1'b0;
+      return;
+    end
+
+    // Header fields
+    offset = 12;
+    vlan   = {data[12], data[13]} == EtherTypeVlan;
+    tci    = vlan ? {data[14], data[15]} : 16'h0;
+    if (vlan) offset += VlanBytes;
+    rtag   = {data[offset], data[offset+1]} == EtherTypeRtag;
+    handle = rtag ? {data[offset+2], data[offset+3]} : 16'h0;
+    seq    = rtag ? {data[offset+4], data[offset+5]} : 16'h0;
+    vid    = tci[11:0];
+    pcp    = tci[15:13];
+
+    frame.stored_len = stored_len(frame, rtag);
+    rx_bytes[port] += frame.stored_len;
+
+    // Stream identification
+    if (rtag) begin
+      if (handle < NumStreams && fwd_ctrl[handle][31]) stream = handle;
+    end else begin
+      for (int s = 0; s < NumStreams; s++)
+        if (key_installed[s] && key_da[s] == da && key_vid[s] == vid) begin
+          if (fwd_ctrl[s][31]) stream = s;
+          break;
+        end
+    end
+
+    if (stream >= 0) begin
+      mask     = fwd_mask[stream];
+      queue    = fwd_ctrl[stream][2:0];
+      tag_mask = fwd_ctrl[stream][16+:NumPorts];
+    end else begin
+      mask  = default_mask[port];
+      queue = pcp_map[port][3*pcp+:3];
+    end
+    mask[port]      = 1'b0;
+    frame.is_stream = stream >= 0;
+    frame.stream    = stream;
+    frame.queue     = queue;
+
+    if (mask == '0) begin
+      frame.drop_reason = DropNoDest;
+      no_dest[port].lo++;
+      no_dest[port].hi++;
+      return;
+    end
+
+    // Per destination
+    cells = cells_of(frame.stored_len);
+    for (int egress = 0; egress < NumPorts; egress++) begin
+      sl_tb_expect entry;
+      if (!mask[egress]) continue;
+      destinations++;
+      if (egress_down[egress]) begin
+        port_down[egress].lo++;
+        port_down[egress].hi++;
+        continue;
+      end
+      if (cells > queue_limit[egress][queue]) begin
+        queue_full[egress][queue].lo++;
+        queue_full[egress][queue].hi++;
+        continue;
+      end
+      entry           = new();
+      entry.frame    = frame;
+      entry.egress   = egress;
+      entry.queue    = queue;
+      entry.bytes    = egress_bytes(data, vlan, rtag, stream >= 0 && tag_mask[egress],
+                                     16'(stream), seq);
+      entry.may_drop = egress_unsure[egress] || congested[egress] || exhausted;
+      if (egress_unsure[egress]) port_down[egress].hi++;
+      if (congested[egress] || exhausted) queue_full[egress][queue].hi++;
+      frame.dest[egress] = entry;
+    end
+    if (exhausted) overflow[port].hi++;
+    if (destinations > 1)
+      foreach (frame.dest[e])
+        if (frame.dest[e] != null && frame.dest[e].may_drop) multicast_may_drop = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // A frame whose fate a reset has made unknown
+  // ===========================================================================
+
+  function void make_uncertain(sl_tb_frame frame, bit overflow_possible);
+    int port = frame.ingress;
+    if (frame.uncertain) return;
+    frame.uncertain = 1'b1;
+    rx_bytes_known[port] = 1'b0;
+    if (frame.counted_certain) begin
+      rx_frames[port].lo--;
+      case (frame.drop_reason)
+        DropFrameErr: frame_err[port].lo--;
+        DropNoDest:   no_dest[port].lo--;
+        default:      ;
+      endcase
+    end else begin
+      rx_frames[port].hi++;
+    end
+    frame_err[port].hi++;
+    if (overflow_possible) overflow[port].hi++;
+    if (frame.drop_reason == 0) begin
+      for (int egress = 0; egress < NumPorts; egress++) begin
+        if (frame.dest[egress] == null || frame.dest[egress].done) continue;
+        if (!frame.dest[egress].may_drop) begin
+          frame.dest[egress].may_drop = 1'b1;
+          port_down[egress].hi++;
+          queue_full[egress][frame.queue].hi++;
+        end
+      end
+    end
+  endfunction
+endclass
