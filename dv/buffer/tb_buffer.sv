@@ -77,6 +77,9 @@ module tb_buffer;
   bit                            readers_paused;
   bit                            expect_overflow;
   bit                            forbid_overflow;
+  bit                            express_only;
+  bit                            hold_done;
+  int                            rounds;
   longint                        max_cycles;
 
   // ===========================================================================
@@ -462,8 +465,21 @@ module tb_buffer;
     if (err == RxErrAbort) begin
       n_abort++;
       if (!f.abortable) fail($sformatf("frame %0d aborted without a port down", fid));
-      while (pend_done[k].size() > 0 && frames[pend_done[k][0]].abortable) begin
-        void'(pend_done[k].pop_front());
+      if (int'(done.fend.frame_num) != f.fnum % 256) begin
+        fail($sformatf(
+             "ctx %0d abort of frame %0d numbered %0d, expected %0d",
+             k,
+             fid,
+             done.fend.frame_num,
+             f.fnum % 256
+             ));
+      end
+      // every cell written before the end of a frame is full
+      if (int'(done.fend.len) != int'(done.ncells) * CellBytes) begin
+        fail(
+            $sformatf(
+            "ctx %0d abort of frame %0d: %0d bytes in %0d cells", k, fid, done.fend.len, done.ncells
+            ));
       end
       // an overflowed frame has its list closed already
       if (closed[k].size() > 0) begin
@@ -652,12 +668,12 @@ module tb_buffer;
       end
     end
     if (in_fid[p] >= 0) begin
-      if (in_idx[p] == 0) begin
-        in_left[p]++;
-        in_fnum[p]--;
-      end
+      if (in_idx[p] == 0) in_left[p]++;
       in_fid[p] = -1;
     end
+
+    // the port reset restarts the frame numbers of the receive MAC
+    in_fnum[p] = 0;
   endtask
 
   // ===========================================================================
@@ -746,7 +762,7 @@ module tb_buffer;
         f = new();
         f.id = next_fid++;
         f.port = p;
-        f.cls = int'($urandom_range(1));
+        f.cls = express_only ? 0 : int'($urandom_range(1));
         f.fnum = in_fnum[p]++;
         if (chance(short_pct)) f.len = rand_range(1, 64);
         else f.len = rand_range(len_min, len_max);
@@ -791,7 +807,7 @@ module tb_buffer;
 
   task automatic drive_qm();
     // completions
-    done_ready   <= chance(90);
+    done_ready   <= !hold_done && chance(90);
 
     // reference counts
     refset_valid <= 1'b0;
@@ -934,6 +950,40 @@ module tb_buffer;
     end
   endtask
 
+  // Port 0 sends three frames that fill the completion path while it is
+  // held, then frames A and B. The last cell of A cannot be written, so the
+  // staging buffer holds it and the first cell of B when the port goes down.
+  // A and B must each complete with an abort.
+  task automatic abort_two();
+    int     k;
+    longint limit;
+    k = 0;
+    for (int r = 0; r < rounds; r++) begin
+      longint aborts;
+      aborts     = n_abort;
+      hold_done  = 1'b1;
+      in_left[0] = 5;
+      traffic_on = 1'b1;
+      limit      = cycle + 2000;
+      while (!(pend_done[k].size() == 5 && dut.u_writer.skid_cnt_q[k] == 2) && cycle < limit) begin
+        @(posedge clk);
+      end
+      if (cycle >= limit) begin
+        fail($sformatf("round %0d: staging buffer never held two frames", r));
+        break;
+      end
+      port_down(0, rand_range(12, 40));
+      repeat (rand_range(0, 30)) @(posedge clk);
+      hold_done = 1'b0;
+      while (!quiet()) @(posedge clk);
+      traffic_on = 1'b0;
+      if (n_abort - aborts != 2) begin
+        fail($sformatf("round %0d: %0d abort completions, expected 2", r, n_abort - aborts));
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   task automatic configure();
     frames_per_port = 60;
     len_min = 60;
@@ -956,6 +1006,9 @@ module tb_buffer;
     readers_paused = 1'b0;
     expect_overflow = 1'b0;
     forbid_overflow = 1'b1;
+    express_only = 1'b0;
+    hold_done = 1'b0;
+    rounds = 0;
     max_cycles = 400000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     case (test_name)
@@ -1004,6 +1057,18 @@ module tb_buffer;
         expect_overflow = 1'b1;
         forbid_overflow = 1'b0;
         mc_pct = 20;
+      end
+      "abort_two": begin
+        express_only = 1'b1;
+        len_min = 1;
+        len_max = 3 * CellBytes;
+        short_pct = 0;
+        gap_min = 1;
+        gap_max = 2;
+        err_pct = 0;
+        mc_pct = 0;
+        drop_pct = 0;
+        rounds = 40;
       end
       "linerate": begin
         line_rate = 1'b1;
@@ -1105,6 +1170,7 @@ module tb_buffer;
           end
         join
       end
+      "abort_two": abort_two();
       default: run_phase(frames_per_port);
     endcase
 
@@ -1123,6 +1189,8 @@ module tb_buffer;
     if (test_name == "r1" && n_adjdec == 0) fail("no decrements of one head in adjacent cycles");
     if (test_name == "egress_down" && n_abandoned == 0) fail("no reader abandoned a frame");
     if (test_name == "ingress_down" && n_abort == 0) fail("no frame aborted at ingress");
+    if (test_name == "abort_two" && n_abort != 2 * rounds)
+      fail("not every round aborted two frames");
     if (test_name == "linerate") begin
       real wr_rate;
       real rd_rate;

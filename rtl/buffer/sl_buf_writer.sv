@@ -42,23 +42,33 @@ module sl_buf_writer
   localparam int unsigned DoneIdxW = $clog2(DoneDepth);
   localparam int unsigned DoneCntW = DoneIdxW + 1;
 
+  typedef struct packed {
+    logic                 first;
+    logic [FrameNumW-1:0] fnum;
+  } skid_tag_t;
+
   // ===========================================================================
   // Ingress staging per context
   // ===========================================================================
 
   logic        [NumPorts-1:0] port_up_q;
   sl_rx_cell_t                skid_q    [NumCtx] [SkidDepth];
+  skid_tag_t                  skid_tag_q[NumCtx] [SkidDepth];
   logic        [SkidCntW-1:0] skid_cnt_q[NumCtx];
   logic        [  NumCtx-1:0] push;
   logic        [  NumCtx-1:0] pop;
   logic        [  NumCtx-1:0] ctx_up;
   sl_rx_cell_t                head_cell [NumCtx];
   logic        [  NumCtx-1:0] has;
+  logic        [  NumCtx-1:0] abort_q;
 
+  // A port takes no cell while one of its contexts still owes an abort
+  // completion. Frames that arrive meanwhile stay in the receive crossing, so
+  // a second_frame port down cannot strand them in the staging buffer.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      cell_ready_o[p] = !port_up_q[p] ||
-          (skid_cnt_q[2*p] < SkidCntW'(SkidDepth) && skid_cnt_q[2*p+1] < SkidCntW'(SkidDepth));
+      cell_ready_o[p] = !port_up_q[p] || (!abort_q[2*p] && !abort_q[2*p+1] &&
+          skid_cnt_q[2*p] < SkidCntW'(SkidDepth) && skid_cnt_q[2*p+1] < SkidCntW'(SkidDepth));
     end
     for (int c = 0; c < NumCtx; c++) begin
       ctx_up[c] = port_up_q[c>>1];
@@ -69,18 +79,65 @@ module sl_buf_writer
   end
 
   // ===========================================================================
+  // Frame numbering
+  // ===========================================================================
+
+  // Only the last cell carries the frame number, so frame starts of both
+  // classes are counted per port to number aborted frames. The count restarts
+  // at zero when the port goes down, as only a port reset does that while the
+  // core runs, and each last cell of the port's latest frame sets it again
+  // after a core reset alone.
+  logic      [FrameNumW-1:0] port_fnum_q    [NumPorts];
+  logic      [ NumPorts-1:0] latest_class_q;
+  logic      [   NumCtx-1:0] start_q;
+  logic      [FrameNumW-1:0] arrive_fnum_q  [  NumCtx];
+  logic      [FrameNumW-1:0] port_fnum_d    [NumPorts];
+  logic      [ NumPorts-1:0] latest_class_d;
+  logic      [   NumCtx-1:0] start_d;
+  logic      [FrameNumW-1:0] arrive_fnum_d  [  NumCtx];
+  skid_tag_t                 push_tag       [  NumCtx];
+  logic      [   NumCtx-1:0] resync;
+
+  always_comb begin
+    port_fnum_d    = port_fnum_q;
+    latest_class_d = latest_class_q;
+    start_d        = start_q;
+    arrive_fnum_d  = arrive_fnum_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      push_tag[c].first = start_q[c];
+      push_tag[c].fnum = start_q[c] ? port_fnum_q[c>>1] : arrive_fnum_q[c];
+      resync[c] = cell_i[c>>1].last && (start_q[c] || latest_class_q[c>>1] == c[0]);
+      if (push[c]) begin
+        start_d[c] = cell_i[c>>1].last;
+        if (start_q[c]) begin
+          arrive_fnum_d[c]     = port_fnum_q[c>>1];
+          port_fnum_d[c>>1]    = port_fnum_q[c>>1] + 1'b1;
+          latest_class_d[c>>1] = c[0];
+        end
+        if (resync[c]) port_fnum_d[c>>1] = cell_i[c>>1].fend.frame_num + 1'b1;
+      end
+      if (!ctx_up[c]) begin
+        start_d[c]        = 1'b1;
+        port_fnum_d[c>>1] = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Context state
   // ===========================================================================
 
   logic           [    NumCtx-1:0] cur_valid_q;
-  logic           [     CellW-1:0] cur_q        [   NumCtx];
-  logic           [     CellW-1:0] head_q       [   NumCtx];
-  logic           [FrameCellW-1:0] ncells_q     [   NumCtx];
-  logic           [      LenW-1:0] bytes_q      [   NumCtx];
-  logic           [ FrameNumW-1:0] fnum_q       [   NumCtx];
+  logic           [     CellW-1:0] cur_q            [   NumCtx];
+  logic           [     CellW-1:0] head_q           [   NumCtx];
+  logic           [FrameCellW-1:0] ncells_q         [   NumCtx];
+  logic           [      LenW-1:0] bytes_q          [   NumCtx];
+  logic           [ FrameNumW-1:0] open_fnum_q      [   NumCtx];
   logic           [    NumCtx-1:0] drop_q;
   logic           [    NumCtx-1:0] open_q;
-  logic           [    NumCtx-1:0] abort_q;
+  logic           [ FrameNumW-1:0] abort_fnum_q     [   NumCtx];
+  logic           [    NumCtx-1:0] abort_next_q;
+  logic           [ FrameNumW-1:0] abort_next_fnum_q[   NumCtx];
 
   // ===========================================================================
   // Completion batch
@@ -90,8 +147,8 @@ module sl_buf_writer
   // first. New completions are only allowed when the batch will be empty, so
   // frames of later cycles never overtake.
   logic           [    NumCtx-1:0] batch_q;
-  sl_frame_done_t                  batch_rec_q  [   NumCtx];
-  sl_frame_done_t                  done_fifo_q  [DoneDepth];
+  sl_frame_done_t                  batch_rec_q      [   NumCtx];
+  sl_frame_done_t                  done_fifo_q      [DoneDepth];
   logic           [  DoneCntW-1:0] done_cnt_q;
   logic                            drain;
   logic           [      CtxW-1:0] drain_ctx;
@@ -165,7 +222,22 @@ module sl_buf_writer
   // ===========================================================================
 
   // Aborts are taken one per cycle because each may give back one unused
-  // cell through a single release register.
+  // cell through a single release register. In the first cycle that a port
+  // is down, each context counts the frames whose cells it holds: the open
+  // frame and every frame that starts in the staging buffer, at most two.
+  // Each of them gets its own completion.
+  logic [NumCtx-1:0] abort_start;
+  logic [NumCtx-1:0] second_frame;
+  logic [FrameNumW-1:0] first_frame_fnum[NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      abort_start[c] = !ctx_up[c] && !abort_q[c] && (open_q[c] || skid_cnt_q[c] != '0);
+      first_frame_fnum[c] = open_q[c] ? open_fnum_q[c] : skid_tag_q[c][0].fnum;
+      second_frame[c] = skid_cnt_q[c] == SkidCntW'(SkidDepth) && skid_tag_q[c][1].first;
+    end
+  end
+
   logic              rel_free;
   logic [NumCtx-1:0] abort_ok;
   logic              abort_go;
@@ -189,27 +261,33 @@ module sl_buf_writer
   // ===========================================================================
 
   logic           [    NumCtx-1:0] cur_valid_d;
-  logic           [     CellW-1:0] cur_d       [NumCtx];
-  logic           [     CellW-1:0] head_d      [NumCtx];
-  logic           [FrameCellW-1:0] ncells_d    [NumCtx];
-  logic           [      LenW-1:0] bytes_d     [NumCtx];
+  logic           [     CellW-1:0] cur_d        [NumCtx];
+  logic           [     CellW-1:0] head_d       [NumCtx];
+  logic           [FrameCellW-1:0] ncells_d     [NumCtx];
+  logic           [      LenW-1:0] bytes_d      [NumCtx];
   logic           [    NumCtx-1:0] drop_d;
   logic           [    NumCtx-1:0] open_d;
   logic           [    NumCtx-1:0] abort_d;
+  logic           [    NumCtx-1:0] abort_next_d;
+  logic           [ FrameNumW-1:0] abort_fnum_d [NumCtx];
+  logic           [ FrameNumW-1:0] open_fnum_d  [NumCtx];
   logic           [    NumCtx-1:0] complete;
-  sl_frame_done_t                  comp_rec    [NumCtx];
+  sl_frame_done_t                  comp_rec     [NumCtx];
 
   always_comb begin
-    cur_valid_d = cur_valid_q;
-    cur_d       = cur_q;
-    head_d      = head_q;
-    ncells_d    = ncells_q;
-    bytes_d     = bytes_q;
-    drop_d      = drop_q;
-    open_d      = open_q;
-    abort_d     = abort_q;
-    complete    = '0;
-    pop         = '0;
+    cur_valid_d  = cur_valid_q;
+    cur_d        = cur_q;
+    head_d       = head_q;
+    ncells_d     = ncells_q;
+    bytes_d      = bytes_q;
+    drop_d       = drop_q;
+    open_d       = open_q;
+    abort_d      = abort_q;
+    abort_next_d = abort_next_q;
+    abort_fnum_d = abort_fnum_q;
+    open_fnum_d  = open_fnum_q;
+    complete     = '0;
+    pop          = '0;
     for (int c = 0; c < NumCtx; c++) begin
       comp_rec[c]             = '0;
       comp_rec[c].port        = PortW'(c >> 1);
@@ -257,15 +335,24 @@ module sl_buf_writer
         end
       end
 
+      // number of the frame in the context
+      if (!open_q[c]) open_fnum_d[c] = skid_tag_q[c][0].fnum;
+
       // port down
-      if (!ctx_up[c] && (open_q[c] || skid_cnt_q[c] != '0)) abort_d[c] = 1'b1;
+      if (abort_start[c]) begin
+        abort_d[c]      = 1'b1;
+        abort_fnum_d[c] = first_frame_fnum[c];
+        abort_next_d[c] = second_frame[c];
+      end
       if (abort_go && abort_ctx == CtxW'(c)) begin
         complete[c]                = 1'b1;
-        comp_rec[c].fend.frame_num = fnum_q[c];
+        comp_rec[c].fend.frame_num = abort_fnum_q[c];
         comp_rec[c].fend.len       = bytes_q[c];
         comp_rec[c].fend.err       = RxErrAbort;
         comp_rec[c].fend.hdr_lost  = 1'b0;
-        abort_d[c]                 = 1'b0;
+        abort_d[c]                 = abort_next_q[c];
+        abort_next_d[c]            = 1'b0;
+        abort_fnum_d[c]            = abort_next_fnum_q[c];
         cur_valid_d[c]             = 1'b0;
         drop_d[c]                  = 1'b0;
         open_d[c]                  = 1'b0;
@@ -284,29 +371,37 @@ module sl_buf_writer
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      port_up_q   <= '0;
-      cur_valid_q <= '0;
-      drop_q      <= '0;
-      open_q      <= '0;
-      abort_q     <= '0;
-      batch_q     <= '0;
-      done_cnt_q  <= '0;
-      wr_ptr_q    <= '0;
-      head_ptr_q  <= '0;
-      rel_valid_o <= 1'b0;
+      port_up_q      <= '0;
+      cur_valid_q    <= '0;
+      drop_q         <= '0;
+      open_q         <= '0;
+      abort_q        <= '0;
+      abort_next_q   <= '0;
+      start_q        <= '1;
+      latest_class_q <= '0;
+      batch_q        <= '0;
+      done_cnt_q     <= '0;
+      wr_ptr_q       <= '0;
+      head_ptr_q     <= '0;
+      rel_valid_o    <= 1'b0;
       for (int c = 0; c < NumCtx; c++) begin
         skid_cnt_q[c] <= '0;
         ncells_q[c]   <= '0;
         bytes_q[c]    <= '0;
       end
+      for (int p = 0; p < NumPorts; p++) port_fnum_q[p] <= '0;
     end else begin
-      port_up_q   <= port_up_i;
-      cur_valid_q <= cur_valid_d;
-      drop_q      <= drop_d;
-      open_q      <= open_d;
-      abort_q     <= abort_d;
-      ncells_q    <= ncells_d;
-      bytes_q     <= bytes_d;
+      port_up_q      <= port_up_i;
+      cur_valid_q    <= cur_valid_d;
+      drop_q         <= drop_d;
+      open_q         <= open_d;
+      abort_q        <= abort_d;
+      abort_next_q   <= abort_next_d;
+      start_q        <= start_d;
+      latest_class_q <= latest_class_d;
+      port_fnum_q    <= port_fnum_d;
+      ncells_q       <= ncells_d;
+      bytes_q        <= bytes_d;
       if (wr_any) wr_ptr_q <= wr_grant + 1'b1;
       if (head_any) head_ptr_q <= head_grant + 1'b1;
       for (int c = 0; c < NumCtx; c++) begin
@@ -323,13 +418,20 @@ module sl_buf_writer
   end
 
   always_ff @(posedge clk_i) begin
-    cur_q  <= cur_d;
-    head_q <= head_d;
+    cur_q         <= cur_d;
+    head_q        <= head_d;
+    arrive_fnum_q <= arrive_fnum_d;
+    open_fnum_q   <= open_fnum_d;
+    abort_fnum_q  <= abort_fnum_d;
     for (int c = 0; c < NumCtx; c++) begin
-      if (pop[c]) skid_q[c][0] <= skid_q[c][1];
+      if (abort_start[c]) abort_next_fnum_q[c] <= skid_tag_q[c][1].fnum;
+      if (pop[c]) begin
+        skid_q[c][0]     <= skid_q[c][1];
+        skid_tag_q[c][0] <= skid_tag_q[c][1];
+      end
       if (push[c]) begin
-        skid_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))] <= cell_i[c>>1];
-        fnum_q[c] <= cell_i[c>>1].fend.frame_num;
+        skid_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))]     <= cell_i[c>>1];
+        skid_tag_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))] <= push_tag[c];
       end
       if (complete[c]) batch_rec_q[c] <= comp_rec[c];
     end
@@ -372,6 +474,42 @@ module sl_buf_writer
     `SL_ASSERT_NEVER(a_skid_over, push[c] && !pop[c] && skid_cnt_q[c] == SkidCntW'(SkidDepth),
                      clk_i, rst_n_i)
     `SL_ASSERT(a_cur_open, cur_valid_q[c] |-> open_q[c], clk_i, rst_n_i)
+    // the first cell of an open frame stays staged until its cell is written
+    `SL_ASSERT(a_head_first, skid_cnt_q[c] != '0 && !open_q[c] |-> skid_tag_q[c][0].first, clk_i,
+               rst_n_i)
+    `SL_ASSERT(a_head_open,
+               skid_cnt_q[c] != '0 && open_q[c] && skid_tag_q[c][0].first |->
+               cur_valid_q[c] && ncells_q[c] == '0,
+               clk_i, rst_n_i)
+    `SL_ASSERT_NEVER(a_ready_abort, push[c] && abort_q[c], clk_i, rst_n_i)
+  end
+
+  // Frame numbers counted here must match the number on every last cell
+  // once the count is known, that is after the port has gone down or after
+  // a last cell of the port's latest frame.
+  logic [NumPorts-1:0] fnum_known_q;
+  logic [  NumCtx-1:0] arrive_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fnum_known_q   <= '0;
+      arrive_known_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (push[c] && start_q[c]) arrive_known_q[c] <= fnum_known_q[c>>1];
+        if (push[c] && resync[c]) fnum_known_q[c>>1] <= 1'b1;
+        if (port_up_q[c>>1] && !port_up_i[c>>1]) fnum_known_q[c>>1] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_fnum_check
+    logic known;
+    assign known = start_q[c] ? fnum_known_q[c>>1] : arrive_known_q[c];
+    `SL_ASSERT(
+        a_fnum_match,
+        push[c] && cell_i[c>>1].last && known |-> push_tag[c].fnum == cell_i[c>>1].fend.frame_num,
+        clk_i, rst_n_i)
   end
   `SL_ASSERT(a_take_valid, alloc_take_o |-> alloc_valid_i, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_wr_rd_bank, wr_req_o.valid && rd_busy_valid_i && bank_of(wr_req_o.index
