@@ -45,6 +45,11 @@ class sl_tb_env;
   endfunction
 
   task start();
+    // Each reset gets a falling edge before the first clock edge, so a design
+    // that starts from random state is reset as the hardware would be
+    core_vif.rst_n = 1'b1;
+    for (int p = 0; p < NumPorts; p++) port_vif[p].rst_n = 1'b1;
+    #0.1;
     core_vif.rst_n = 1'b0;
     axi.idle_outputs();
     for (int p = 0; p < NumPorts; p++) begin
