@@ -37,8 +37,8 @@ The findings of the first review are listed below.
      - high
      - One read-modify-write pipeline for sets and decrements with
        forwarding from every write in flight, sets first.
-     - ``buffer_mcast_adjacent``, ``buffer_set_dec_same_cycle``,
-       ``top_r1_mcast``
+     - ``buf_r1_large``, ``buf_mcast_large_s3`` (set and decrement in one
+       cycle), ``top_r1_mcast_large_s8``
    * - R2
      - An express gate open in every gate-list entry, or a port with no
        schedule, keeps hold raised, so preemptable queues never send.
@@ -91,13 +91,14 @@ The findings of the first review are listed below.
      - high
      - Frames numbered in header and end status, stale results discarded,
        result FIFOs flushed while the port is down.
-     - ``top_l4_port_reset``, ``queue_mgr_stale_results``
+     - ``top_l4_port_reset_large_s9``, ``top_l4_port_reset_small_s29``,
+       ``buf_ingress_down_large_s8``
    * - L5
      - An egress reset in mid-frame releases the frame from its head and
        frees cells twice.
      - high
      - Released from the reader's position, multicast only decrements.
-     - ``buffer_egress_abandon``, ``top_l5_egress_reset``
+     - ``buf_egress_down_large_s6``, ``top_l5_egress_reset_large_s10``
    * - B1
      - One verdict per cycle and late header extraction push the missing
        flag past 80 ns.
@@ -110,12 +111,13 @@ The findings of the first review are listed below.
      - high
      - Four indices per word with flop staging, one forwarding pipeline for
        the counts.
-     - ``buffer_free_list_rate``
+     - ``buf_free_list_large``, ``buf_free_list_small``
    * - B3
      - 256 streams in 256 four-way entries overflow about 24 sets.
      - high
      - Two tables with different hashes and a 16-entry overflow table.
-     - ``classifier_install_all``, ``top_b3_install``
+     - ``cls_install_large_s1`` to ``_s6``, ``top_b3_install_large_s11``
+       to ``_s13``
    * - B4
      - Minimum fragments of 192 and 256 bytes break the emergency-stop
        bound.
@@ -155,8 +157,9 @@ The cases of the second reading are listed below.
      - One header record per SFD, void where there is no header, numbered
        in SFD order. Closes wait for records numbered before them, and ports
        that are down are excluded.
-     - Void records built in the receive MAC (``rx_mac_runt``); watchdog not
-       built yet
+     - Void records for runts are built in the receive MAC
+       (``rx_mac_errors_s1``). Records for emergency stops and lost headers,
+       and the watchdog, are not built yet.
    * - S2
      - One egress port busy with a long express frame, or held in reset,
        stalls the emergency-stop channel, so idle ports run dry and send the
