@@ -204,3 +204,52 @@ bounds. They are listed in the table below.
 
 Traffic is kept short so that the whole suite runs in about 5 minutes on 8
 cores. The frame counts per test can be raised with ``+FRAMES=``.
+
+6 Planned cases
+===============
+
+The cases below belong to units that are not built yet. Their rules are in
+the interface specification (section 8) and in the protocol models, and each
+becomes a directed test when its unit is built.
+
+.. list-table:: Planned cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Case and expected outcome
+   * - Watchdog
+     - An emergency stop, a runt cut before byte 22 and a lost header each
+       count one SFD. Later window closes still raise their missing flags
+       within 80 ns, also while the port stays idle and after a port reset.
+   * - Watchdog
+     - Replica A on time on port 0, replica B on time on port 1, then A ends
+       with a bad CRC. The window stays satisfied and no missing flag or
+       emergency stop follows, whether A's error is reported before or after
+       the close.
+   * - Watchdog
+     - 32 missing windows close at one instant. Every flag of
+       ``wd_missing_o`` rises within 80 ns of the close.
+   * - Watchdog
+     - An arrival exactly on an open edge is on time and one on a close edge
+       is late, with exact timestamps in the watchdog's own testbench.
+   * - Emergency-stop path
+     - Port 3 sends a 1,518-byte express frame while a 256-byte emergency
+       stop arrives for every port. Idle ports send the stop whole with a
+       good FCS, port 3 sends it after its frame, and a port held in reset
+       never stalls the channel.
+   * - Emergency-stop path
+     - An emergency stop arrives during the unsplittable tail of a
+       preemptable frame. It leaves within 250 ns of arrival.
+   * - Preemption
+     - A maximum-size preemptable frame is preempted with 255 bytes left
+       and its continuation has started when an express frame arrives. The
+       express frame waits at most the 127-byte tail, its mCRC and one gap.
+   * - Time replica
+     - Backward and forward steps of 0.2 ns, 6 ns and 100 ns, with frames in
+       flight and one SFD 3 ns before a window close. Every stamp is within
+       0.8 ns of the model and the verdict is on time.
+   * - Sequence recovery
+     - A sequence wrap in the same cycle as a recovery reset, and both
+       replicas of one frame in one cycle. Decisions and counts match the
+       model of the recovery pipeline.
