@@ -32,12 +32,17 @@ module sl_qm_results
   logic           [  PtrW-1:0] rd_ptr_q    [NumCtx];
   logic           [  PtrW-1:0] wr_ptr_q    [NumCtx];
   logic           [CountW-1:0] count_q     [NumCtx];
+  logic           [CountW-1:0] taken_q     [NumCtx];
 
   logic           [  CtxW-1:0] lane_ctx    [     2];
   logic           [       1:0] lane_flush;
   logic           [       1:0] lane_write;
   logic                        lane_same;
   logic           [CountW-1:0] lane1_count;
+
+  logic           [       1:0] wr_valid_q;
+  logic           [  CtxW-1:0] wr_ctx_q    [     2];
+  sl_fwd_result_t              wr_result_q [     2];
 
   // ===========================================================================
   // Lane admission
@@ -51,56 +56,99 @@ module sl_qm_results
       lane_flush[l] = !port_up_i[res_i[l].port];
     end
 
-    res_ready_o[0] = lane_flush[0] || (count_q[lane_ctx[0]] < CountW'(Depth));
+    res_ready_o[0] = lane_flush[0] || (taken_q[lane_ctx[0]] < CountW'(Depth));
     lane_write[0]  = res_valid_i[0] && res_ready_o[0] && !lane_flush[0];
 
     lane_same      = lane_write[0] && (lane_ctx[0] == lane_ctx[1]);
-    lane1_count    = count_q[lane_ctx[1]] + CountW'(lane_same);
+    lane1_count    = taken_q[lane_ctx[1]] + CountW'(lane_same);
     res_ready_o[1] = lane_flush[1] || (lane1_count < CountW'(Depth));
     lane_write[1]  = res_valid_i[1] && res_ready_o[1] && !lane_flush[1];
+  end
+
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  // An accepted result takes its slot at once (taken_q) and reaches the array
+  // one cycle later, because decoding the context from the input ports straight
+  // into the array's write enables misses the clock.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      wr_valid_q <= '0;
+    end else begin
+      wr_valid_q <= lane_write;
+    end
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    always_ff @(posedge clk_i) begin
+      if (res_valid_i[l]) begin
+        wr_ctx_q[l]    <= lane_ctx[l];
+        wr_result_q[l] <= res_i[l].result;
+      end
+    end
   end
 
   // ===========================================================================
   // Per-context update
   // ===========================================================================
 
+  // A flush also drops a result of the context that is in the write stage. Its
+  // array write still happens, into a slot that the cleared pointers skip.
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    logic              take0;
+    logic              take1;
     logic              write0;
     logic              write1;
     logic              pop;
     logic              flush;
     logic [  PtrW-1:0] slot1;
+    logic [CountW-1:0] num_takes;
     logic [CountW-1:0] num_writes;
+    logic [CountW-1:0] taken_add;
+    logic [CountW-1:0] count_add;
 
-    assign write0     = lane_write[0] && (lane_ctx[0] == CtxW'(c));
-    assign write1     = lane_write[1] && (lane_ctx[1] == CtxW'(c));
+    assign take0      = lane_write[0] && (lane_ctx[0] == CtxW'(c));
+    assign take1      = lane_write[1] && (lane_ctx[1] == CtxW'(c));
+    assign write0     = wr_valid_q[0] && (wr_ctx_q[0] == CtxW'(c));
+    assign write1     = wr_valid_q[1] && (wr_ctx_q[1] == CtxW'(c));
     assign pop        = rd_pop_i && (rd_ctx_i == CtxW'(c)) && (count_q[c] != '0);
     assign flush      = !port_up_i[c/NumClasses];
     assign slot1      = wr_ptr_q[c] + PtrW'(write0);
+    assign num_takes  = CountW'(take0) + CountW'(take1);
     assign num_writes = CountW'(write0) + CountW'(write1);
+
+    // The pop arrives late from the join, so it picks between sums formed
+    // without it
+    assign taken_add  = taken_q[c] + num_takes;
+    assign count_add  = count_q[c] + num_writes;
 
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
         rd_ptr_q[c] <= '0;
         wr_ptr_q[c] <= '0;
         count_q[c]  <= '0;
+        taken_q[c]  <= '0;
       end else if (flush) begin
         rd_ptr_q[c] <= '0;
         wr_ptr_q[c] <= '0;
         count_q[c]  <= '0;
+        taken_q[c]  <= '0;
       end else begin
         rd_ptr_q[c] <= rd_ptr_q[c] + PtrW'(pop);
         wr_ptr_q[c] <= wr_ptr_q[c] + PtrW'(num_writes);
-        count_q[c]  <= count_q[c] + num_writes - CountW'(pop);
+        count_q[c]  <= pop ? count_add - CountW'(1) : count_add;
+        taken_q[c]  <= pop ? taken_add - CountW'(1) : taken_add;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (write0) mem_q[c][wr_ptr_q[c]] <= res_i[0].result;
-      if (write1) mem_q[c][slot1] <= res_i[1].result;
+      if (write0) mem_q[c][wr_ptr_q[c]] <= wr_result_q[0];
+      if (write1) mem_q[c][slot1] <= wr_result_q[1];
     end
 
-    `SL_ASSERT(a_count_bound, count_q[c] <= CountW'(Depth), clk_i, rst_n_i)
+    `SL_ASSERT(a_taken_bound, taken_q[c] <= CountW'(Depth), clk_i, rst_n_i)
+    `SL_ASSERT(a_taken_staged, taken_q[c] == count_q[c] + num_writes, clk_i, rst_n_i)
   end
 
   // ===========================================================================

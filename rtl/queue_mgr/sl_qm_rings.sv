@@ -63,6 +63,7 @@ module sl_qm_rings
   logic [ RamAddrW-1:0] pop_addr;
   logic [ RamAddrW-1:0] next_addr;
   logic [ RamAddrW-1:0] wr_addr;
+  logic [NumQueues-1:0] refill_fwd;
   logic                 refill;
 
   always_comb begin
@@ -87,6 +88,13 @@ module sl_qm_rings
     // written in this cycle
     refill     = pop_valid && ((count_q[pop_queue] > DescCntW'(1)) ||
                                (wr_valid_i && (wr_queue_i == pop_queue)));
+
+    // The entry behind the head is the one being written exactly when the ring
+    // holds one entry. Decide this per queue from the flops, because the pop
+    // queue comes late through the flush grant.
+    for (int q = 0; q < NumQueues; q++) begin
+      refill_fwd[q] = wr_valid_i && (wr_queue_i == QueueW'(q)) && (count_q[q] == DescCntW'(1));
+    end
   end
 
   assign flush_req_o = !port_up_i && (nonempty != '0);
@@ -179,10 +187,10 @@ module sl_qm_rings
       pop_queue_q   <= pop_queue;
       pop_preempt_q <= deq_preemptable_i;
     end
-    if (refill) begin
-      refill_fwd_q     <= wr_valid_i && (wr_addr == next_addr);
-      refill_fwd_len_q <= wr_desc_i.len;
-    end
+    // Loaded in every cycle and read only behind refill_q, to keep the late
+    // refill decision off their enables
+    refill_fwd_q     <= refill_fwd[pop_queue];
+    refill_fwd_len_q <= wr_desc_i.len;
     if (deq_pending_q) begin
       start_q.desc        <= ram_desc;
       start_q.queue_id    <= pop_queue_q;
@@ -210,6 +218,7 @@ module sl_qm_rings
     logic [CellCntW-1:0] cells_in;
     logic [CellCntW-1:0] cells_read;
     logic [CellCntW-1:0] cells_flushed;
+    logic [DescCntW-1:0] count_add;
 
     assign wr_here = wr_valid_i && (wr_queue_i == QueueW'(q));
     assign pop_here = pop_valid && (pop_queue == QueueW'(q));
@@ -218,6 +227,10 @@ module sl_qm_rings
                            CellCntW'(done_ncells_i) : '0;
     assign cells_flushed = (flush_valid_q && (flush_queue_q == QueueW'(q))) ?
                            CellCntW'(flush_ncells) : '0;
+
+    // The pop comes late through the port state and the flush grant, so it
+    // picks between sums formed without it
+    assign count_add = count_q[q] + DescCntW'(wr_here);
 
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
@@ -229,7 +242,7 @@ module sl_qm_rings
       end else begin
         head_q[q]  <= head_q[q] + DescIdxW'(pop_here);
         tail_q[q]  <= tail_q[q] + DescIdxW'(wr_here);
-        count_q[q] <= count_q[q] + DescCntW'(wr_here) - DescCntW'(pop_here);
+        count_q[q] <= pop_here ? count_add - DescCntW'(1) : count_add;
         occ_q[q]   <= occ_q[q] + cells_in - cells_read - cells_flushed;
 
         if (wr_here && (count_q[q] == '0)) begin
@@ -258,6 +271,9 @@ module sl_qm_rings
   `SL_ASSERT(a_grant_req, flush_grant_i |-> flush_req_o, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_read_write_same, wr_valid_i && pop_valid && (wr_addr == pop_addr), clk_i,
                    rst_n_i)
+  `SL_ASSERT(a_refill_fwd,
+             refill |-> refill_fwd[pop_queue] == (wr_valid_i && (wr_addr == next_addr)), clk_i,
+             rst_n_i)
   `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_o, clk_i, rst_n_i)
 
 endmodule
