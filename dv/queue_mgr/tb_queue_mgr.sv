@@ -220,6 +220,9 @@ module tb_queue_mgr;
     qm_frame     f;
     sl_cls_out_t item;
     int          ctx;
+    // An abort follows a port reset, which flushed its result, and the join
+    // neither waits for nor takes a result for it
+    if (err == RxErrAbort) no_result = 1'b1;
     f = new(next_id++);
     ctx = ctx_index(port, pre);
     f.port = port;

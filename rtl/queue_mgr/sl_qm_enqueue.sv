@@ -61,7 +61,9 @@ module sl_qm_enqueue
 
   always_comb begin
     res_ctx_o = ctx_of(j_done_q.port, j_done_q.preemptable);
-    j_expect  = !j_done_q.fend.hdr_lost;
+    // An abort follows a port reset, after which any result waiting belongs to
+    // a newer frame, so an abort neither waits for nor takes a result.
+    j_expect  = !j_done_q.fend.hdr_lost && (j_done_q.fend.err != RxErrAbort);
     j_match   = j_expect && res_valid_i && (res_i.frame_num == j_done_q.fend.frame_num);
     j_stale   = j_expect && res_valid_i && (res_i.frame_num != j_done_q.fend.frame_num);
 

@@ -56,12 +56,13 @@ module sl_qm_results
       lane_flush[l] = !port_up_i[res_i[l].port];
     end
 
-    res_ready_o[0] = lane_flush[0] || (taken_q[lane_ctx[0]] < CountW'(Depth));
+    // An idle lane is ready, so its payload fields never reach the output
+    res_ready_o[0] = !res_valid_i[0] || lane_flush[0] || (taken_q[lane_ctx[0]] < CountW'(Depth));
     lane_write[0]  = res_valid_i[0] && res_ready_o[0] && !lane_flush[0];
 
     lane_same      = lane_write[0] && (lane_ctx[0] == lane_ctx[1]);
     lane1_count    = taken_q[lane_ctx[1]] + CountW'(lane_same);
-    res_ready_o[1] = lane_flush[1] || (lane1_count < CountW'(Depth));
+    res_ready_o[1] = !res_valid_i[1] || lane_flush[1] || (lane1_count < CountW'(Depth));
     lane_write[1]  = res_valid_i[1] && res_ready_o[1] && !lane_flush[1];
   end
 
