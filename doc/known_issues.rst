@@ -17,6 +17,50 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-2. Other issues
-===============
+2. Features not built
+=====================
+
+The features below are specified in the interface specification and are not
+built in this release. Their outputs are held inactive and their register
+regions answer SLVERR.
+
+* Gate control lists, hold and the latency-compensation check of the egress
+  scheduler (every gate is open and no port holds).
+* Per-port time replicas and SFD timestamps (stamps are taken from a zero
+  time and marked unlocked).
+* The arrival watchdog, its event port, event log, alarm and
+  ``wd_missing_o`` (held low).
+* The emergency-stop path (emergency-stop frames are discarded and counted
+  in ``ESTOP_DISCARDED``).
+* Frame preemption, fragment reassembly and the mCRC (received fragments are
+  dropped under reason 1, and preemptable queues are sent as whole frames).
+* Sequence generation and recovery (a tag inserted on transmit carries the
+  received sequence number, or zero).
+* Per-stream counters (reasons 4 and 5, recovery counts).
+* The transmit underrun interrupt (bit 6 of ``IRQ_STATUS``), because the
+  underrun pulse of the transmit MAC has no crossing into the core yet.
+
+3. Limits and open issues
+=========================
+
+* A port reset discards the cells held in its transmit crossings, at most
+  eight cells per class. Those frames were already counted in
+  ``TX_FRAMES``.
+* A frame that finds the receive cell crossing without a free slot at its
+  first word is not taken and is not counted. This can only happen while
+  the core does not drain the crossing.
+* An access that a unit answers after the 64-cycle time-out could be taken
+  as the answer to the next access of that unit. Units never answer late in
+  simulation, where an assertion checks it.
+* The RAM wrappers are behavioural models. Synthesis replaces arrays above
+  4,096 bits with boxes timed by the ASAP7 macro models, and the wrappers do
+  not yet instantiate the macros. Placement and routing (``make pnr``) and
+  the equivalence check have not been run.
+* Hold timing and the fast corner have not been checked.
+* Coverage, formal proofs and the remaining mutants join CI once every unit
+  of the block runs at the top level.
+* Agreement of watchdog verdicts at 0.8 ns resolution is read as a
+  difference below 0.8 ns between stamp and model, because no crossing
+  between asynchronous clocks can give identical values. Verdicts within the
+  locked error of a window edge are checked against the logged stamp.
 
