@@ -16,9 +16,10 @@ SYNTH_LIBS        ?= $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_$(SYNTH_CORNER)_nldm_21
                      $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_$(SYNTH_CORNER)_nldm_220123.lib \
                      $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_$(SYNTH_CORNER)_nldm_211120.lib.gz
 
-# RAM macros whose timing and area the RAM boxes take
-SYNTH_MACROS      ?= fakeram7_256x32 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
-                     fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# RAM macros that the wrappers may tile; their Liberty exists at one corner only
+SYNTH_MACROS      ?= fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 \
+                     fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 \
+                     fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 SYNTH_MACRO_LIBS  ?= $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 
 # The platform's barred cells: the smallest drives, scan and clock-gate cells
@@ -29,16 +30,10 @@ SYNTH_DONT_USE    ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # -----------------------------------------------------------------------------
 
 SYNTH_THREADS     ?= $(JOBS)
-SYNTH_RAM_VIEW    ?= syn/sl_ram_view.sv
-SYNTH_RAM_BOXES   ?= syn/sl_ram_boxes.sv
-SYNTH_RAM_RTL     ?= rtl/common/sl_ram_1rw.sv rtl/common/sl_ram_1r1w.sv
+SYNTH_DEFINES     ?= SL_RAM_MACROS
 
-# Liberty models of the RAM boxes and their binding; arguments: boxes file,
-# Liberty output, --verilog file, --table file
-SYNTH_RAM_LIB     ?= $(PYTHON) tools/synth_ram_lib.py $(addprefix --macro ,$(SYNTH_MACRO_LIBS))
-
-# Synthesis of one design, or the list of its RAM boxes under mode boxes;
-# further arguments as key value pairs: top, list, out, sdc, ram_lib, ram_cells
+# Synthesis of one design; further arguments as key value pairs: top, list,
+# out, sdc
 SYNTH_RUN         ?= $(SYNTH_PROGRAM) tools/synth.tcl threads $(SYNTH_THREADS) \
-                     libs '$(SYNTH_LIBS)' ram_view $(SYNTH_RAM_VIEW) ram_boxes $(SYNTH_RAM_BOXES) drop '$(SYNTH_RAM_RTL)' \
-                     dont_use '$(SYNTH_DONT_USE)'
+                     libs '$(SYNTH_LIBS)' macro_libs '$(SYNTH_MACRO_LIBS)' macros '$(SYNTH_MACROS)' \
+                     define '$(SYNTH_DEFINES)' dont_use '$(SYNTH_DONT_USE)'

@@ -3,11 +3,9 @@
 # =============================================================================
 
 # Run as: gatesyn tools/synth.tcl key value ..
-# Keys: mode (boxes or synth), top, list, sdc, out, threads, define, libs,
-# ram_view, ram_boxes, ram_lib, ram_cells, drop (RTL files that the view
-# replaces), dont_use. The mode boxes writes out/reference.v.boxes, the RAM
-# boxes and their ports, from the port-only modules of ram_boxes. Synthesis
-# takes the box modules from ram_cells and their cells from ram_lib.
+# Keys: top, list, sdc, out, threads, define, libs, macro_libs, macros (cell
+# names of the RAM macros), dont_use. The RAM wrappers are read with their
+# macro define, and the macros stay cells that the macro libraries time.
 
 # -----------------------------------------------------------------------------
 # Arguments
@@ -16,12 +14,11 @@
 if {[llength $argv] % 2} {
   error "synth.tcl: arguments come as key value pairs"
 }
-set opt [dict create mode synth define {} threads 1 dont_use {} drop {} sdc {} ram_lib {} \
-           ram_cells {}]
+set opt [dict create define {} threads 1 dont_use {} macro_libs {} macros {}]
 foreach {key value} $argv {
   dict set opt $key $value
 }
-foreach key {top list out libs ram_view ram_boxes} {
+foreach key {top list out sdc libs} {
   if {![dict exists $opt $key]} {
     error "synth.tcl: missing argument $key"
   }
@@ -34,8 +31,7 @@ file mkdir $out
 # File list
 # -----------------------------------------------------------------------------
 
-# Nested -f lists are read here so that the RAM wrappers can be swapped for
-# their synthesis view
+# Nested -f lists are read here, as read_rtl takes files
 proc read_list {path files_var incdirs_var} {
   upvar $files_var files $incdirs_var incdirs
   set channel [open $path r]
@@ -64,22 +60,6 @@ set files {}
 set incdirs {}
 read_list [dict get $opt list] files incdirs
 
-set dropped 0
-foreach path [dict get $opt drop] {
-  set index [lsearch -exact $files $path]
-  if {$index < 0} {
-    error "synth.tcl: $path is not in [dict get $opt list]"
-  }
-  set files [lreplace $files $index $index]
-  incr dropped
-}
-set mode [dict get $opt mode]
-if {$mode eq "boxes"} {
-  set files [linsert $files 0 [dict get $opt ram_view] [dict get $opt ram_boxes]]
-} else {
-  set files [linsert $files 0 [dict get $opt ram_view] [dict get $opt ram_cells]]
-}
-
 # -----------------------------------------------------------------------------
 # Libraries
 # -----------------------------------------------------------------------------
@@ -87,11 +67,8 @@ if {$mode eq "boxes"} {
 set_thread_count [dict get $opt threads]
 
 # The first library sets the units, so the standard cells come before the RAMs
-foreach lib [dict get $opt libs] {
+foreach lib [concat [dict get $opt libs] [dict get $opt macro_libs]] {
   read_liberty $lib
-}
-if {$mode eq "synth"} {
-  read_liberty [dict get $opt ram_lib]
 }
 
 if {[llength [dict get $opt dont_use]]} {
@@ -103,9 +80,6 @@ if {[llength [dict get $opt dont_use]]} {
 # -----------------------------------------------------------------------------
 
 set read_args [list -top $top -ignore_assertions]
-if {$mode eq "boxes"} {
-  lappend read_args -boxes_by_parameters -blackbox sl_ram_1rw_macro -blackbox sl_ram_1r1w_macro
-}
 foreach dir $incdirs {
   lappend read_args -include $dir
 }
@@ -114,17 +88,12 @@ foreach define [dict get $opt define] {
 }
 read_rtl {*}$read_args {*}$files
 
-if {$mode eq "boxes"} {
-  write_reference -all_boxes $out/reference.v
-  exit 0
-}
-
 # Registers keep the polarity of the RTL, for equivalence checks
 set_design_rules -same_polarity
 
 # The crossing FIFOs and skid buffers are flop arrays with a read that does not
 # wait for a clock, which a RAM macro cannot give, so they are built from
-# registers up to this size. The RAM wrappers above 4,096 bits go to boxes.
+# registers up to this size. The RAM wrappers above 4,096 bits are macros.
 set_memory_limit 16384
 
 read_sdc [dict get $opt sdc]
@@ -160,7 +129,7 @@ set area 0.0
 set macros 0
 foreach cell $cells {
   set area [expr {$area + [get_property $cell area]}]
-  if {[string match sl_ram_1r* [get_property $cell ref_name]]} {
+  if {[lsearch -exact [dict get $opt macros] [get_property $cell ref_name]] >= 0} {
     incr macros
   }
 }
