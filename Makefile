@@ -117,24 +117,16 @@ SYNTH_UNITS ?= sl_rx_mac sl_tx_mac sl_classifier sl_egress_sched sl_regs sl_port
                sl_buffer sl_queue_mgr
 SYNTH_DIR   ?= $(BUILD_DIR)/synth
 
-.PHONY: synth synth-boxes $(addprefix synth-,$(SYNTH_UNITS) $(TOP))
+.PHONY: synth $(addprefix synth-,$(SYNTH_UNITS) $(TOP))
 
-synth: synth-boxes $(addprefix synth-,$(SYNTH_UNITS) $(TOP))
+synth: $(addprefix synth-,$(SYNTH_UNITS) $(TOP))
 	@$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_UNITS) $(TOP)
 
-synth-boxes:
+$(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%:
 	$(call require,$(SYNTH_PROGRAM))
-	@mkdir -p $(SYNTH_DIR)/ram
-	$(SYNTH_RUN) mode boxes top $(TOP) list $(FILELIST) out $(SYNTH_DIR)/ram \
-	  > $(SYNTH_DIR)/ram/boxes.log 2>&1 || { cat $(SYNTH_DIR)/ram/boxes.log >&2; exit 1; }
-	$(SYNTH_RAM_LIB) --table $(SYNTH_DIR)/ram/boxes.tsv --verilog $(SYNTH_DIR)/ram/ram_cells.sv \
-	  $(SYNTH_DIR)/ram/reference.v.boxes $(SYNTH_DIR)/ram/ram.lib
-
-$(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%: synth-boxes
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth $*"
 	$(SYNTH_RUN) top $* list $(FILELIST) out $(SYNTH_DIR)/$* \
-	  ram_lib $(SYNTH_DIR)/ram/ram.lib ram_cells $(SYNTH_DIR)/ram/ram_cells.sv \
 	  sdc $(if $(filter $(TOP),$*),syn/constraints.sdc,syn/unit.sdc) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log >&2; exit 1; }

@@ -30,8 +30,63 @@ minimum delay (20 ps at inputs, 0 at outputs). The raw reset pins of the
 switch are false paths, because they are asserted asynchronously and released
 through reset synchronizers. A clock uncertainty of 50 ps is applied.
 
-2. What was run
+2. RAM macros
+=============
+
+Every RAM wrapper instance above 4,096 bits is built from ASAP7 RAM macros
+when the define ``SL_RAM_MACROS`` is given, as ``make synth`` does.
+Smaller instances, and every instance without the define, keep the flop array
+of the wrapper. Single-port wrappers (``sl_ram_1rw``) are tiled from the
+fakeram7 macros and two-port wrappers (``sl_ram_1r1w``) from the fakeregfile
+macros. The tiling is done by ``sl_ram_macro_1rw`` and ``sl_ram_macro_1r1w``.
+
+Each instance takes one macro type. Words wider than the macro are split into
+width slices, and deeper arrays into depth banks on the high address bits. A
+register holds the bank of the last read and steers the read data, so the
+latency stays one clock. Of the macro types, the one whose tiles cover the
+least area is taken, with a halo of 2 um counted round each macro. The
+register file's write mask is held high, and both of its clocks are the clock
+of the wrapper.
+
+The following table gives the mapping of the large build. Words and bits are
+the depth and width of one instance, and macros are counted over all of its
+copies.
+
+===============================================  ==========  ======  =====  ==================  ================  ======
+Instance                                         Kind        Words   Bits   Macro               Banks x slices    Macros
+===============================================  ==========  ======  =====  ==================  ================  ======
+u_buffer.u_banks.g_bank[0..31].u_data            1rw         256     256    fakeram7_256x256    1 x 1             32
+u_buffer.u_banks.g_bank[0..31].u_link            1rw         256     20     fakeram7_256x32     1 x 1             32
+u_buffer.u_free_list.u_words                     1r1w        2,048   64     fakeregfile_128x64  16 x 1            16
+u_buffer.u_refcount.u_counts                     1r1w        8,192   3      fakeregfile_128x64  64 x 1            64
+u_classifier.g_lane[0..1].u_lookup.u_table_a/b   1rw         64      272    fakeram7_64x28      1 x 10            40
+u_classifier.g_lane[0..1].u_lookup.u_fwd         1r1w        256     22     fakeregfile_128x64  2 x 1             4
+u_classifier.u_regs.u_key_lo                     1rw         256     32     fakeram7_256x32     1 x 1             1
+u_classifier.u_regs.u_key_hi                     1rw         256     28     fakeram7_256x32     1 x 1             1
+u_classifier.u_regs.u_fwd_committed              1rw         256     22     fakeram7_256x32     1 x 1             1
+u_queue_mgr.g_port[0..7].u_rings.u_desc_ram      1r1w        512     63     fakeregfile_128x64  4 x 1             32
+u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        512     12     fakeregfile_128x64  4 x 1             32
+===============================================  ==========  ======  =====  ==================  ================  ======
+
+The switch holds 255 macros. The classifier's ``u_fwd_stage`` (256 x 8) and
+``u_install.u_slot`` (256 x 10) stay flop arrays. In the small build the data
+banks, link RAMs, key RAMs, lookup tables (16 x 264, on ten fakeram7_64x28),
+the free list (512 x 64, four fakeregfile_128x64) and the descriptor RAMs
+(256 x 58, two fakeregfile_128x64) are macros, and the rest are flop arrays.
+
+The reference counts use 3 of the 64 bits of each register file word, so 64
+macros hold 24,576 bits. The length RAMs use 12 of 64 bits in the same way.
+
+The macros are simulated by models of their pins in ``syn/models``. A
+model reads X in a write cycle of a single-port macro, and on a read of the
+word being written in a two-port macro, and holds its read data while it is
+not enabled. The test lists hold one buffer test and one switch test on these
+models (``dv/buffer/tb_buffer_macros.f``, ``dv/tb/sl_tb_macros.f``).
+
+3. What was run
 ===============
+
+The settings of the runs are given in the following table.
 
 =====================  ======================================================
 Item                   Setting
@@ -39,44 +94,47 @@ Item                   Setting
 Corner                 SS, 0.63 V, 100 C
 Cell libraries         ASAP7 RVT: AO, INVBUF, OA, SEQ, SIMPLE (NLDM, SS)
 Barred cells           the platform's list: ``*x1p*``, ``*xp*``, SDF, ICG
-RAM arrays             boxes above 4,096 bits, timed by the RAM macro model
+RAM arrays             ASAP7 RAM macros above 4,096 bits (``SL_RAM_MACROS``)
 Register arrays        built from flops up to 16,384 bits
 Timing                 setup only, ideal clocks, wires estimated by fan-out
 =====================  ======================================================
 
-Every RAM wrapper instance above 4,096 bits is replaced by a box for its
-width and depth, whose area is that of the smallest tiling of one ASAP7 RAM
-macro (fakeram7 or fakeregfile) and whose pins have the macros' timing. The
-macro models give 218 ps from clock to read data and 50 ps of setup. They
-exist at one corner only, so the boxes take that timing at the slow corner
-too. Wrapper instances of 4,096 bits or fewer keep their flop arrays. The
-boxes and their macros are listed in ``build/synth/ram/boxes.tsv``.
+The RAM wrappers are read with ``SL_RAM_MACROS`` defined, and the macros stay
+cells that their own Liberty files time. These files exist at one corner only
+(0.7 V, 25 C), so their timing is used unchanged at the slow corner. Every
+macro gives read data 218 ps after the clock edge, and every input has a setup
+and a hold time of 50 ps. Inputs load 5 fF and the clock pins 25 fF.
 
 The following were not run: hold timing, a fast-corner check, placement,
 clock tree synthesis and routing, and an equivalence check of the netlists.
 
-3. Results
+4. Results
 ==========
 
 The following table gives the results of ``make synth``. Slack is the worst
 setup slack of the register endpoints of each clock, and of the output ports
-("outputs"), in ps. Area is that of the cells and the RAM boxes in um2.
+("outputs"), in ps. Area is that of the cells and the RAM macros in um2.
 
-===============  =======  =========  =====  =============================  =======
-Unit             Cells    Area       RAMs   Worst slack (ps)               Passes
-===============  =======  =========  =====  =============================  =======
-sl_rx_mac          7,579    1,117.9      0  clk_port 2,083, outputs 2,282  yes
-sl_tx_mac          3,455      524.9      0  clk_port 2,430, outputs 1,140  yes
-sl_classifier     50,769   21,726.1      9  clk_core 171, outputs 72       yes
-sl_egress_sched    2,983      472.8      0  clk_core 649, outputs 866      yes
-sl_regs            1,833      265.1      0  clk_core 543, outputs 1,412    yes
-sl_port           54,946    8,245.6      0  clk_core 929, clk_port 2,990,  yes
-                                            outputs 821
-sl_buffer         62,285  130,063.0     66  clk_core -20, outputs 855      no
-sl_queue_mgr      60,622   27,387.2     16  clk_core -35, outputs 318      no
-sl_tsn_switch    536,396  226,023.1     83  clk_core -57, outputs 1,471,   no
-                                            port clocks 2,176 or more
-===============  =======  =========  =====  =============================  =======
+===============  =======  =========  ======  =============================  =======
+Unit             Cells    Area       Macros  Worst slack (ps)               Passes
+===============  =======  =========  ======  =============================  =======
+sl_rx_mac          7,579    1,117.9       0  clk_port 2,083, outputs 2,282  yes
+sl_tx_mac          3,427      522.6       0  clk_port 2,168, outputs 927    yes
+sl_classifier     50,738   12,601.8      47  clk_core 33, outputs 29        yes
+sl_egress_sched    2,983      472.8       0  clk_core 649, outputs 866      yes
+sl_regs            1,833      265.1       0  clk_core 543, outputs 1,412    yes
+sl_port           55,000    8,254.6       0  clk_core 946, clk_port 2,933,  yes
+                                             outputs 759
+sl_buffer         67,560  130,715.0     144  clk_core -98, outputs 658      no
+sl_queue_mgr      62,195   27,623.4      64  clk_core -874, outputs -61     no
+sl_tsn_switch    545,499  217,983.2     223  clk_core -928, outputs 1,461,  no
+                                             port clocks 2,461 or more
+===============  =======  =========  ======  =============================  =======
+
+The switch holds 32 macros fewer than its units, because the descriptor length
+RAMs of the queue manager (``u_len_ram``) are removed there. Their read data
+reaches the scheduler's ``q_head_len_i``, which the scheduler does not read
+yet.
 
 The paths with negative slack are given in the next table. Depth counts the
 cells between the launching and the capturing register.
@@ -84,17 +142,27 @@ cells between the launching and the capturing register.
 ===============  ====================================  ====================================  ======  =====
 Unit             Start                                 End                                   Slack   Depth
 ===============  ====================================  ====================================  ======  =====
-sl_buffer        u_free_list.init_q[13]                u_free_list.out_q[2][*],              -20     32
-                                                       28 endpoints
-sl_queue_mgr     port res_i[122]                       u_results.mem_q[12][*],               -35     14
-                                                       112 endpoints
-sl_tsn_switch    u_buffer.u_writer.batch_q[8]          u_buffer.u_free_list.free_cnt_q[12]   -57     42
+sl_buffer        u_writer.batch_q[1]                   u_free_list.init_q[13],               -98     30
+                                                       14 endpoints
+sl_queue_mgr     u_enqueue.s3_ncells_q[1]              u_enqueue.s3_accept_q[1],             -874    23
+                                                       463 endpoints
+sl_tsn_switch    u_queue_mgr.u_enqueue.s3_ncells_q[1]  u_queue_mgr.u_enqueue.s3_full_q[4],   -928    25
+                                                       621 endpoints
 ===============  ====================================  ====================================  ======  =====
+
+No failing path starts at a RAM macro. In the queue manager unit, 215 of the
+failing endpoints are read address pins of the descriptor and length RAMs,
+reached from the input ``port_up_i`` (worst slack -570 ps). In the queue
+manager the first stage of the failing register paths is an inverter that
+drives 37 loads (48 in the switch) with a slew of 2.4 ns, because synthesis
+leaves the buffering of such nets to layout. The layout estimate of synthesis
+counts these nets as buffered and meets the core clock in both designs, by
+30 ps and 12 ps.
 
 The buffer and queue manager were changing while these runs were made, so
 their figures hold for the sources of that run only.
 
-4. Reports
+5. Reports
 ==========
 
 Each design has its own folder in ``build/synth/``, which holds the netlist,

@@ -61,7 +61,7 @@ def main():
             failures.append(f"{unit}: worst slack {values['wns']} ps")
         rows.append((unit, values["cells"], values["area"], values["macros"], ", ".join(slacks)))
 
-    header = ("unit", "cells", "area um2", "RAM boxes", "worst setup slack ps")
+    header = ("unit", "cells", "area um2", "RAM macros", "worst setup slack ps")
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())

@@ -9,5 +9,7 @@ rtl/common/sl_sync.sv
 rtl/common/sl_reset_sync.sv
 rtl/common/sl_ram_1rw.sv
 rtl/common/sl_ram_1r1w.sv
+rtl/common/sl_ram_macro_1rw.sv
+rtl/common/sl_ram_macro_1r1w.sv
 rtl/common/sl_cdc_fifo.sv
 rtl/common/sl_cdc_snapshot.sv
