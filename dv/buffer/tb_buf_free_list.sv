@@ -19,6 +19,7 @@ module tb_buf_free_list;
   logic [NumRetLanes-1:0] ret_valid;
   logic [      CellW-1:0] ret_cell    [NumRetLanes];
   logic [   CellCntW-1:0] free_count;
+  logic                   free_empty;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -31,7 +32,8 @@ module tb_buf_free_list;
       .alloc_take_i (alloc_take),
       .ret_valid_i  (ret_valid),
       .ret_cell_i   (ret_cell),
-      .free_count_o (free_count)
+      .free_count_o (free_count),
+      .free_empty_o (free_empty)
   );
 
   // ===========================================================================
@@ -72,6 +74,9 @@ module tb_buf_free_list;
     @(negedge clk);
     if (free_count != CellCntW'(NumCells - held.size())) begin
       fail($sformatf("free count %0d, model %0d", free_count, NumCells - held.size()));
+    end
+    if (free_empty != (held.size() == NumCells)) begin
+      fail($sformatf("empty flag %0b with %0d cells held", free_empty, held.size()));
     end
     ret_valid  <= '0;
     alloc_take <= 1'b0;

@@ -71,6 +71,32 @@ package sl_buf_pkg;
     return pick;
   endfunction
 
+  // Lowest request as a one-hot vector, each bit from a balanced OR of the
+  // requests below it
+  function automatic logic [NumCtx-1:0] first_hot(logic [NumCtx-1:0] req);
+    logic [NumCtx-1:0] hot;
+    for (int i = 0; i < NumCtx; i++) begin
+      hot[i] = req[i] && ((req & ((NumCtx'(1) << i) - NumCtx'(1))) == '0);
+    end
+    return hot;
+  endfunction
+
+  // One-hot form of rr_pick
+  function automatic logic [NumCtx-1:0] rr_pick_hot(logic [NumCtx-1:0] req, logic [CtxW-1:0] ptr);
+    logic [NumCtx-1:0] upper;
+    upper = req & ~((NumCtx'(1) << ptr) - NumCtx'(1));
+    return (upper != '0) ? first_hot(upper) : first_hot(req);
+  endfunction
+
+  function automatic logic [CtxW-1:0] hot_index(logic [NumCtx-1:0] hot);
+    logic [CtxW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      if (hot[i]) index = index | CtxW'(i);
+    end
+    return index;
+  endfunction
+
   // ===========================================================================
   // Records
   // ===========================================================================

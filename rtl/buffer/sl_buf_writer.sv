@@ -20,7 +20,7 @@ module sl_buf_writer
     input  logic                          alloc_valid_i,
     input  logic           [   CellW-1:0] alloc_cell_i,
     output logic                          alloc_take_o,
-    input  logic           [CellCntW-1:0] free_count_i,
+    input  logic                          free_empty_i,
     // cell writes
     output sl_buf_wr_req_t                wr_req_o,
     // completions
@@ -51,14 +51,22 @@ module sl_buf_writer
   // Ingress staging per context
   // ===========================================================================
 
+  // The staging buffer is a ring with a read pointer, so the late write grant
+  // only steps the pointer and moves no cell data.
   logic        [NumPorts-1:0] port_up_q;
-  sl_rx_cell_t                skid_q    [NumCtx] [SkidDepth];
-  skid_tag_t                  skid_tag_q[NumCtx] [SkidDepth];
-  logic        [SkidCntW-1:0] skid_cnt_q[NumCtx];
+  sl_rx_cell_t                skid_q      [NumCtx] [SkidDepth];
+  skid_tag_t                  skid_tag_q  [NumCtx] [SkidDepth];
+  logic        [SkidCntW-1:0] skid_cnt_q  [NumCtx];
+  logic        [SkidIdxW-1:0] skid_rd_q   [NumCtx];
+  logic        [SkidIdxW-1:0] skid_wr     [NumCtx];
+  logic        [  NumCtx-1:0] head_last_q;
+  logic        [  NumCtx-1:0] head_last_d;
   logic        [  NumCtx-1:0] push;
   logic        [  NumCtx-1:0] pop;
   logic        [  NumCtx-1:0] ctx_up;
-  sl_rx_cell_t                head_cell [NumCtx];
+  sl_rx_cell_t                head_cell   [NumCtx];
+  skid_tag_t                  head_tag    [NumCtx];
+  skid_tag_t                  next_tag    [NumCtx];
   logic        [  NumCtx-1:0] has;
   logic        [  NumCtx-1:0] abort_q;
 
@@ -74,7 +82,24 @@ module sl_buf_writer
       ctx_up[c] = port_up_q[c>>1];
       push[c] = cell_valid_i[c>>1] && cell_ready_o[c>>1] && ctx_up[c] &&
           cell_i[c>>1].preemptable == c[0];
-      head_cell[c] = skid_q[c][0];
+      skid_wr[c] = skid_rd_q[c] + SkidIdxW'(skid_cnt_q[c]);
+      head_cell[c] = skid_q[c][skid_rd_q[c]];
+      head_tag[c] = skid_tag_q[c][skid_rd_q[c]];
+      next_tag[c] = skid_tag_q[c][skid_rd_q[c]+1'b1];
+    end
+  end
+
+  // Last flag of the head cell
+  //
+  // The flag has its own register for the arbiters, because the read pointer
+  // that selects the head cell drives every bit of both staged cells.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      head_last_d[c] = head_last_q[c];
+      if (pop[c] || skid_cnt_q[c] == '0) begin
+        head_last_d[c] = (skid_cnt_q[c] == SkidCntW'(SkidDepth)) ?
+            skid_q[c][skid_rd_q[c]+1'b1].last : cell_i[c>>1].last;
+      end
     end
   end
 
@@ -132,6 +157,7 @@ module sl_buf_writer
   logic           [     CellW-1:0] head_q           [   NumCtx];
   logic           [FrameCellW-1:0] ncells_q         [   NumCtx];
   logic           [      LenW-1:0] bytes_q          [   NumCtx];
+  logic           [ CellByteW-1:0] bytes_add_q      [   NumCtx];
   logic           [ FrameNumW-1:0] open_fnum_q      [   NumCtx];
   logic           [    NumCtx-1:0] drop_q;
   logic           [    NumCtx-1:0] open_q;
@@ -153,7 +179,10 @@ module sl_buf_writer
   logic                            drain;
   logic           [      CtxW-1:0] drain_ctx;
   logic                            can_complete;
+  logic           [    NumCtx-1:0] batch_free;
 
+  // A batch entry is rewritten every cycle that it holds no completion, so
+  // that its write enable does not wait for the grants.
   always_comb begin
     drain = (batch_q != '0) && (done_cnt_q < DoneCntW'(DoneDepth));
     drain_ctx = '0;
@@ -161,6 +190,7 @@ module sl_buf_writer
       if (batch_q[c]) drain_ctx = CtxW'(c);
     end
     can_complete = (batch_q == '0) || ($onehot(batch_q) && drain);
+    batch_free   = ~batch_q | (drain ? first_hot(batch_q) : '0);
   end
 
   // ===========================================================================
@@ -173,17 +203,17 @@ module sl_buf_writer
   logic [NumCtx-1:0] drop_now;
   logic [NumCtx-1:0] bank_busy;
 
-  assign exhausted = free_count_i == '0;
+  assign exhausted = free_empty_i;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       has[c] = skid_cnt_q[c] != '0 && ctx_up[c] && !abort_q[c];
       bank_busy[c] = rd_busy_valid_i && bank_of(cur_q[c]) == rd_busy_bank_i;
       wr_ok[c] = has[c] && !drop_q[c] && cur_valid_q[c] && !bank_busy[c] &&
-          (head_cell[c].last ? can_complete : (alloc_valid_i || exhausted));
+          (head_last_q[c] ? can_complete : (alloc_valid_i || exhausted));
       head_ok[c] = has[c] && !drop_q[c] && !cur_valid_q[c] && alloc_valid_i;
       drop_now[c] = has[c] && (drop_q[c] || (!cur_valid_q[c] && exhausted)) &&
-          (!head_cell[c].last || can_complete);
+          (!head_last_q[c] || can_complete);
     end
   end
 
@@ -191,30 +221,52 @@ module sl_buf_writer
   // Write and head arbiters
   // ===========================================================================
 
-  logic            wr_any;
-  logic [CtxW-1:0] wr_grant;
-  logic [CtxW-1:0] wr_ptr_q;
-  logic            wr_need_alloc;
-  logic            wr_overflow;
-  logic            head_any;
-  logic [CtxW-1:0] head_grant;
-  logic [CtxW-1:0] head_ptr_q;
+  // The grants are one-hot and select by AND-OR, so that no encoded index
+  // sits between the arbiters and the wide muxes.
+  logic                     wr_any;
+  logic        [NumCtx-1:0] wr_hot;
+  logic        [  CtxW-1:0] wr_grant;
+  logic        [  CtxW-1:0] wr_ptr_q;
+  logic                     wr_last;
+  logic                     wr_need_alloc;
+  logic                     wr_overflow;
+  logic        [NumCtx-1:0] head_pick;
+  logic        [NumCtx-1:0] head_hot;
+  logic                     head_any;
+  logic        [  CtxW-1:0] head_grant;
+  logic        [  CtxW-1:0] head_ptr_q;
+  logic        [ CellW-1:0] wr_index;
+  sl_rx_cell_t              wr_cell;
 
   always_comb begin
-    wr_any               = |wr_ok;
-    wr_grant             = rr_pick(wr_ok, wr_ptr_q);
-    wr_need_alloc        = !head_cell[wr_grant].last && alloc_valid_i;
-    wr_overflow          = !head_cell[wr_grant].last && !alloc_valid_i;
-    head_grant           = rr_pick(head_ok, head_ptr_q);
-    head_any             = (|head_ok) && !(wr_any && wr_need_alloc);
-    alloc_take_o         = (wr_any && wr_need_alloc) || head_any;
+    wr_any   = |wr_ok;
+    wr_hot   = rr_pick_hot(wr_ok, wr_ptr_q);
+    wr_grant = hot_index(wr_hot);
+    wr_last  = 1'b0;
+    wr_index = '0;
+    wr_cell  = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      wr_last  = wr_last | (wr_hot[c] & head_last_q[c]);
+      wr_index = wr_index | (wr_hot[c] ? cur_q[c] : '0);
+      wr_cell  = wr_cell | (wr_hot[c] ? head_cell[c] : '0);
+    end
+    wr_need_alloc = !wr_last && alloc_valid_i;
+    wr_overflow   = !wr_last && !alloc_valid_i;
 
+    head_pick     = rr_pick_hot(head_ok, head_ptr_q);
+    head_grant    = hot_index(head_pick);
+    head_any      = (|head_ok) && !(wr_any && wr_need_alloc);
+    head_hot      = head_any ? head_pick : '0;
+    alloc_take_o  = (wr_any && wr_need_alloc) || head_any;
+  end
+
+  always_comb begin
     wr_req_o.valid       = wr_any;
-    wr_req_o.index       = cur_q[wr_grant];
-    wr_req_o.data        = head_cell[wr_grant].data;
+    wr_req_o.index       = wr_index;
+    wr_req_o.data        = wr_cell.data;
     wr_req_o.link.next   = wr_need_alloc ? alloc_cell_i : '0;
-    wr_req_o.link.nbytes = head_cell[wr_grant].nbytes;
-    wr_req_o.link.last   = head_cell[wr_grant].last || wr_overflow;
+    wr_req_o.link.nbytes = wr_cell.nbytes;
+    wr_req_o.link.last   = wr_last || wr_overflow;
   end
 
   // ===========================================================================
@@ -233,8 +285,8 @@ module sl_buf_writer
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       abort_start[c] = !ctx_up[c] && !abort_q[c] && (open_q[c] || skid_cnt_q[c] != '0);
-      first_frame_fnum[c] = open_q[c] ? open_fnum_q[c] : skid_tag_q[c][0].fnum;
-      second_frame[c] = skid_cnt_q[c] == SkidCntW'(SkidDepth) && skid_tag_q[c][1].first;
+      first_frame_fnum[c] = open_q[c] ? open_fnum_q[c] : head_tag[c].fnum;
+      second_frame[c] = skid_cnt_q[c] == SkidCntW'(SkidDepth) && next_tag[c].first;
     end
   end
 
@@ -265,6 +317,7 @@ module sl_buf_writer
   logic           [     CellW-1:0] head_d       [NumCtx];
   logic           [FrameCellW-1:0] ncells_d     [NumCtx];
   logic           [      LenW-1:0] bytes_d      [NumCtx];
+  logic           [ CellByteW-1:0] bytes_add_d  [NumCtx];
   logic           [    NumCtx-1:0] drop_d;
   logic           [    NumCtx-1:0] open_d;
   logic           [    NumCtx-1:0] abort_d;
@@ -273,13 +326,54 @@ module sl_buf_writer
   logic           [ FrameNumW-1:0] open_fnum_d  [NumCtx];
   logic           [    NumCtx-1:0] complete;
   sl_frame_done_t                  comp_rec     [NumCtx];
+  logic           [FrameCellW-1:0] ncells_inc   [NumCtx];
+  logic           [      LenW-1:0] bytes_sum    [NumCtx];
+
+  // Sums ahead of the grant
+  //
+  // The byte count takes the cell written in the previous cycle, so the grant
+  // only loads the byte count of the written cell and never feeds the adder.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ncells_inc[c] = ncells_q[c] + 1'b1;
+      bytes_sum[c]  = bytes_q[c] + LenW'(bytes_add_q[c]);
+    end
+  end
+
+  // Completion records
+  //
+  // The kind of completion a context can make follows from its registers
+  // alone, because a write, a drop and an abort exclude each other. The record
+  // is therefore built before any grant, and it is only used once complete is
+  // set.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      comp_rec[c]             = '0;
+      comp_rec[c].port        = PortW'(c >> 1);
+      comp_rec[c].preemptable = c[0];
+      comp_rec[c].head        = head_q[c];
+      comp_rec[c].ncells      = ncells_q[c];
+      comp_rec[c].fend        = head_cell[c].fend;
+      if (abort_q[c]) begin
+        comp_rec[c].fend.frame_num = abort_fnum_q[c];
+        comp_rec[c].fend.len       = bytes_sum[c];
+        comp_rec[c].fend.err       = RxErrAbort;
+        comp_rec[c].fend.hdr_lost  = 1'b0;
+      end else if (cur_valid_q[c] && !drop_q[c]) begin
+        comp_rec[c].ncells = ncells_inc[c];
+      end else if (head_cell[c].fend.err == RxErrNone) begin
+        comp_rec[c].fend.err = RxErrOverflow;
+      end
+    end
+  end
 
   always_comb begin
     cur_valid_d  = cur_valid_q;
     cur_d        = cur_q;
     head_d       = head_q;
     ncells_d     = ncells_q;
-    bytes_d      = bytes_q;
+    bytes_d      = bytes_sum;
+    bytes_add_d  = '{default: '0};
     drop_d       = drop_q;
     open_d       = open_q;
     abort_d      = abort_q;
@@ -289,54 +383,48 @@ module sl_buf_writer
     complete     = '0;
     pop          = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      comp_rec[c]             = '0;
-      comp_rec[c].port        = PortW'(c >> 1);
-      comp_rec[c].preemptable = c[0];
-      comp_rec[c].head        = head_q[c];
-      comp_rec[c].ncells      = ncells_q[c];
-      comp_rec[c].fend        = head_cell[c].fend;
-
       // cell written
-      if (wr_any && wr_grant == CtxW'(c)) begin
-        pop[c]      = 1'b1;
-        ncells_d[c] = ncells_q[c] + 1'b1;
-        bytes_d[c]  = bytes_q[c] + LenW'(head_cell[c].nbytes);
-        if (head_cell[c].last) begin
-          complete[c]        = 1'b1;
-          comp_rec[c].ncells = ncells_q[c] + 1'b1;
-          cur_valid_d[c]     = 1'b0;
-          open_d[c]          = 1'b0;
-        end else if (wr_need_alloc) begin
-          cur_d[c] = alloc_cell_i;
-        end else begin
+      if (wr_hot[c]) begin
+        pop[c]         = 1'b1;
+        ncells_d[c]    = ncells_inc[c];
+        bytes_add_d[c] = head_cell[c].nbytes;
+        if (head_last_q[c]) begin
+          complete[c]    = 1'b1;
+          cur_valid_d[c] = 1'b0;
+          open_d[c]      = 1'b0;
+        end else if (!alloc_valid_i) begin
           cur_valid_d[c] = 1'b0;
           drop_d[c]      = 1'b1;
         end
       end
 
       // head cell allocated
-      if (head_any && head_grant == CtxW'(c)) begin
+      if (head_hot[c]) begin
         cur_valid_d[c] = 1'b1;
-        cur_d[c]       = alloc_cell_i;
-        head_d[c]      = alloc_cell_i;
         open_d[c]      = 1'b1;
       end
+
+      // A context without a cell, or whose cell is written, loads the cell on
+      // offer, and one without a frame loads it as its head. Both copies are
+      // only used once the allocation is made, so the grants never select
+      // these registers.
+      if (!cur_valid_q[c] || wr_hot[c]) cur_d[c] = alloc_cell_i;
+      if (!open_q[c]) head_d[c] = alloc_cell_i;
 
       // rest of an overflowed frame dropped
       if (drop_now[c]) begin
         pop[c]    = 1'b1;
         drop_d[c] = 1'b1;
         open_d[c] = 1'b1;
-        if (head_cell[c].last) begin
+        if (head_last_q[c]) begin
           complete[c] = 1'b1;
           drop_d[c]   = 1'b0;
           open_d[c]   = 1'b0;
-          if (head_cell[c].fend.err == RxErrNone) comp_rec[c].fend.err = RxErrOverflow;
         end
       end
 
       // number of the frame in the context
-      if (!open_q[c]) open_fnum_d[c] = skid_tag_q[c][0].fnum;
+      if (!open_q[c]) open_fnum_d[c] = head_tag[c].fnum;
 
       // port down
       if (abort_start[c]) begin
@@ -345,22 +433,19 @@ module sl_buf_writer
         abort_next_d[c] = second_frame[c];
       end
       if (abort_go && abort_ctx == CtxW'(c)) begin
-        complete[c]                = 1'b1;
-        comp_rec[c].fend.frame_num = abort_fnum_q[c];
-        comp_rec[c].fend.len       = bytes_q[c];
-        comp_rec[c].fend.err       = RxErrAbort;
-        comp_rec[c].fend.hdr_lost  = 1'b0;
-        abort_d[c]                 = abort_next_q[c];
-        abort_next_d[c]            = 1'b0;
-        abort_fnum_d[c]            = abort_next_fnum_q[c];
-        cur_valid_d[c]             = 1'b0;
-        drop_d[c]                  = 1'b0;
-        open_d[c]                  = 1'b0;
+        complete[c]     = 1'b1;
+        abort_d[c]      = abort_next_q[c];
+        abort_next_d[c] = 1'b0;
+        abort_fnum_d[c] = abort_next_fnum_q[c];
+        cur_valid_d[c]  = 1'b0;
+        drop_d[c]       = 1'b0;
+        open_d[c]       = 1'b0;
       end
 
       if (complete[c]) begin
-        ncells_d[c] = '0;
-        bytes_d[c]  = '0;
+        ncells_d[c]    = '0;
+        bytes_d[c]     = '0;
+        bytes_add_d[c] = '0;
       end
     end
   end
@@ -372,6 +457,7 @@ module sl_buf_writer
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       port_up_q      <= '0;
+      head_last_q    <= '0;
       cur_valid_q    <= '0;
       drop_q         <= '0;
       open_q         <= '0;
@@ -386,12 +472,15 @@ module sl_buf_writer
       rel_valid_o    <= 1'b0;
       for (int c = 0; c < NumCtx; c++) begin
         skid_cnt_q[c] <= '0;
+        skid_rd_q[c]  <= '0;
         ncells_q[c]   <= '0;
         bytes_q[c]    <= '0;
+        bytes_add_q[c] <= '0;
       end
       for (int p = 0; p < NumPorts; p++) port_fnum_q[p] <= '0;
     end else begin
       port_up_q      <= port_up_i;
+      head_last_q    <= head_last_d;
       cur_valid_q    <= cur_valid_d;
       drop_q         <= drop_d;
       open_q         <= open_d;
@@ -402,9 +491,11 @@ module sl_buf_writer
       port_fnum_q    <= port_fnum_d;
       ncells_q       <= ncells_d;
       bytes_q        <= bytes_d;
+      bytes_add_q    <= bytes_add_d;
       if (wr_any) wr_ptr_q <= wr_grant + 1'b1;
       if (head_any) head_ptr_q <= head_grant + 1'b1;
       for (int c = 0; c < NumCtx; c++) begin
+        if (pop[c]) skid_rd_q[c] <= skid_rd_q[c] + 1'b1;
         if (!ctx_up[c]) begin
           skid_cnt_q[c] <= '0;
         end else begin
@@ -424,16 +515,12 @@ module sl_buf_writer
     open_fnum_q   <= open_fnum_d;
     abort_fnum_q  <= abort_fnum_d;
     for (int c = 0; c < NumCtx; c++) begin
-      if (abort_start[c]) abort_next_fnum_q[c] <= skid_tag_q[c][1].fnum;
-      if (pop[c]) begin
-        skid_q[c][0]     <= skid_q[c][1];
-        skid_tag_q[c][0] <= skid_tag_q[c][1];
-      end
+      if (abort_start[c]) abort_next_fnum_q[c] <= next_tag[c].fnum;
       if (push[c]) begin
-        skid_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))]     <= cell_i[c>>1];
-        skid_tag_q[c][SkidIdxW'(skid_cnt_q[c]-SkidCntW'(pop[c]))] <= push_tag[c];
+        skid_q[c][skid_wr[c]]     <= cell_i[c>>1];
+        skid_tag_q[c][skid_wr[c]] <= push_tag[c];
       end
-      if (complete[c]) batch_rec_q[c] <= comp_rec[c];
+      if (batch_free[c]) batch_rec_q[c] <= comp_rec[c];
     end
     if (done_valid_o && done_ready_i) done_fifo_q[0] <= done_fifo_q[1];
     if (drain) begin
@@ -475,13 +562,15 @@ module sl_buf_writer
                      clk_i, rst_n_i)
     `SL_ASSERT(a_cur_open, cur_valid_q[c] |-> open_q[c], clk_i, rst_n_i)
     // the first cell of an open frame stays staged until its cell is written
-    `SL_ASSERT(a_head_first, skid_cnt_q[c] != '0 && !open_q[c] |-> skid_tag_q[c][0].first, clk_i,
+    `SL_ASSERT(a_head_first, skid_cnt_q[c] != '0 && !open_q[c] |-> head_tag[c].first, clk_i,
                rst_n_i)
     `SL_ASSERT(a_head_open,
-               skid_cnt_q[c] != '0 && open_q[c] && skid_tag_q[c][0].first |->
+               skid_cnt_q[c] != '0 && open_q[c] && head_tag[c].first |->
                cur_valid_q[c] && ncells_q[c] == '0,
                clk_i, rst_n_i)
     `SL_ASSERT_NEVER(a_ready_abort, push[c] && abort_q[c], clk_i, rst_n_i)
+    `SL_ASSERT(a_head_last, skid_cnt_q[c] != '0 |-> head_last_q[c] == head_cell[c].last, clk_i,
+               rst_n_i)
   end
 
   // Frame numbers counted here must match the number on every last cell

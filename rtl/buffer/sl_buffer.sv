@@ -48,6 +48,7 @@ module sl_buffer
   logic                                 alloc_valid;
   logic              [       CellW-1:0] alloc_cell;
   logic                                 alloc_take;
+  logic                                 free_empty;
   logic              [ NumRetLanes-1:0] ret_valid;
   logic              [       CellW-1:0] ret_cell       [ NumRetLanes];
   logic              [ NumRetLanes-1:0] walk_ret_valid;
@@ -115,7 +116,8 @@ module sl_buffer
       .alloc_take_i (alloc_take),
       .ret_valid_i  (ret_valid),
       .ret_cell_i   (ret_cell),
-      .free_count_o (free_count_o)
+      .free_count_o (free_count_o),
+      .free_empty_o (free_empty)
   );
 
   sl_buf_writer u_writer (
@@ -130,7 +132,7 @@ module sl_buffer
       .alloc_valid_i  (alloc_valid),
       .alloc_cell_i   (alloc_cell),
       .alloc_take_o   (alloc_take),
-      .free_count_i   (free_count_o),
+      .free_empty_i   (free_empty),
       .wr_req_o       (wr_req),
       .done_valid_o   (done_valid_o),
       .done_o         (done_o),
