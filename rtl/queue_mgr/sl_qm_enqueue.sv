@@ -16,21 +16,26 @@ module sl_qm_enqueue
     output logic                            done_ready_o,
     // result FIFO head of the joined context
     output logic           [      CtxW-1:0] res_ctx_o,
+    // Only the assertions read the valid of the joined context
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            res_valid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sl_fwd_result_t                  res_i,
+    input  logic           [    NumCtx-1:0] res_head_valid_i,
+    input  logic           [ FrameNumW-1:0] res_head_num_i  [  NumCtx],
     output logic                            res_pop_o,
     // release credit and stages in flight
     input  logic                            issue_ok_i,
-    output logic           [           1:0] pipe_count_o,
+    output logic           [           1:0] pipe_next_o,
     // queue state
-    input  logic           [  DescCntW-1:0] ring_count_i  [NumPorts][NumQueues],
-    input  logic           [  CellCntW-1:0] occupancy_i   [NumPorts][NumQueues],
-    input  logic           [  CellCntW-1:0] limit_i       [NumPorts][NumQueues],
+    input  logic           [  DescCntW-1:0] ring_count_i    [NumPorts][NumQueues],
+    input  logic           [  CellCntW-1:0] occupancy_i     [NumPorts][NumQueues],
+    input  logic           [  CellCntW-1:0] limit_i         [NumPorts][NumQueues],
     // descriptor writes
     output logic           [  NumPorts-1:0] wr_valid_o,
-    output logic           [    QueueW-1:0] wr_queue_o,
-    output sl_desc_t                        wr_desc_o     [NumPorts],
-    output logic           [FrameCellW-1:0] wr_ncells_o,
+    output logic           [    QueueW-1:0] wr_queue_o      [NumPorts],
+    output sl_desc_t                        wr_desc_o       [NumPorts],
+    output logic           [FrameCellW-1:0] wr_ncells_o     [NumPorts],
     // reference count and release
     output logic                            refset_valid_o,
     output logic           [     CellW-1:0] refset_head_o,
@@ -51,25 +56,43 @@ module sl_qm_enqueue
   // Join stage
   // ===========================================================================
 
-  logic           j_valid_q;
-  sl_frame_done_t j_done_q;
-  logic           j_expect;
-  logic           j_match;
-  logic           j_stale;
-  logic           j_lost;
-  logic           j_fire;
+  logic                        j_valid_q;
+  sl_frame_done_t              j_done_q;
+  logic           [NumCtx-1:0] j_ctx_sel_q;
+  logic           [NumCtx-1:0] j_head_match;
+  logic                        j_head_valid;
+  logic                        j_port_down;
+  logic                        j_head_same;
+  logic                        j_expect;
+  logic                        j_match;
+  logic                        j_stale;
+  logic                        j_lost;
+  logic                        j_fire;
 
+  // The context is also held one-hot, which selects the head state of the
+  // result FIFOs with little logic, because done_ready_o leaves the unit
   always_comb begin
     res_ctx_o = ctx_of(j_done_q.port, j_done_q.preemptable);
+    for (int c = 0; c < NumCtx; c++) begin
+      j_head_match[c] = j_ctx_sel_q[c] && res_head_valid_i[c] &&
+          (res_head_num_i[c] == j_done_q.fend.frame_num);
+    end
+    j_head_valid = (j_ctx_sel_q & res_head_valid_i) != '0;
+    j_head_same  = res_i.frame_num == j_done_q.fend.frame_num;
+    j_port_down  = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      j_port_down = j_port_down || (j_ctx_sel_q[c] && !port_up_i[c/NumClasses]);
+    end
+
     // An abort follows a port reset, after which any result waiting belongs to
     // a newer frame, so an abort neither waits for nor takes a result.
     j_expect  = !j_done_q.fend.hdr_lost && (j_done_q.fend.err != RxErrAbort);
-    j_match   = j_expect && res_valid_i && (res_i.frame_num == j_done_q.fend.frame_num);
-    j_stale   = j_expect && res_valid_i && (res_i.frame_num != j_done_q.fend.frame_num);
+    j_match   = j_expect && (j_head_match != '0);
+    j_stale   = j_expect && j_head_valid && (j_head_match == '0);
 
     // A port that goes down while its result is awaited ends the wait. Its
     // result FIFO is flushed, so the frame leaves without one.
-    j_lost    = j_expect && !res_valid_i && !port_up_i[j_done_q.port];
+    j_lost    = j_expect && !j_head_valid && j_port_down;
 
     j_fire    = j_valid_q && issue_ok_i && (!j_expect || j_match || j_lost);
     res_pop_o = j_valid_q && (j_stale || (j_match && j_fire));
@@ -86,7 +109,10 @@ module sl_qm_enqueue
   end
 
   always_ff @(posedge clk_i) begin
-    if (done_ready_o && done_valid_i) j_done_q <= done_i;
+    if (done_ready_o && done_valid_i) begin
+      j_done_q    <= done_i;
+      j_ctx_sel_q <= NumCtx'(1) << ctx_of(done_i.port, done_i.preemptable);
+    end
   end
 
   // ===========================================================================
@@ -166,20 +192,30 @@ module sl_qm_enqueue
   logic     [  NumPorts-1:0] s2_dest_q;
   logic     [    QueueW-1:0] s2_queue_q;
   logic     [FrameCellW-1:0] s2_ncells_q;
+  logic     [  FrameCellW:0] s2_pair_cells_q;
+  logic                      s2_same_queue_q;
+  logic     [ NumQueues-1:0] s2_queue_sel_q    [NumPorts];
   logic     [  NumPorts-1:0] s2_tag_mask_q;
   sl_desc_t                  s2_desc_q;
 
   logic     [  NumPorts-1:0] s2_accept;
   logic     [  NumPorts-1:0] s2_full;
   logic     [  NumPorts-1:0] s2_down;
+  logic     [       PortW:0] s2_accept_count;
 
   logic                      s3_valid_q;
   sl_drop_e                  s3_reason_q;
   logic     [  NumPorts-1:0] s3_accept_q;
   logic     [  NumPorts-1:0] s3_full_q;
   logic     [  NumPorts-1:0] s3_down_q;
+  logic                      s3_multicast_q;
+  logic                      s3_refset_q;
+  logic                      s3_free_q;
+  logic     [       PortW:0] s3_accept_count_q;
   logic     [    QueueW-1:0] s3_queue_q;
   logic     [FrameCellW-1:0] s3_ncells_q;
+  logic     [    QueueW-1:0] s3_wr_queue_q     [NumPorts];
+  logic     [FrameCellW-1:0] s3_wr_ncells_q    [NumPorts];
   logic     [  NumPorts-1:0] s3_tag_mask_q;
   sl_desc_t                  s3_desc_q;
 
@@ -191,36 +227,66 @@ module sl_qm_enqueue
     end
   end
 
+  // The frame in the admission stage now moves on to the write stage, so its
+  // queue and cell count are paired with those of the next frame here
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_reason_q   <= s1_reason;
-      s2_dest_q     <= (s1_reason == DropNone) ? s1_dest : '0;
-      s2_queue_q    <= s1_res_q.queue_id;
-      s2_ncells_q   <= s1_done_q.ncells;
-      s2_tag_mask_q <= s1_res_q.tag_mask;
-      s2_desc_q     <= s1_desc;
+      s2_reason_q     <= s1_reason;
+      s2_dest_q       <= (s1_reason == DropNone) ? s1_dest : '0;
+      s2_queue_q      <= s1_res_q.queue_id;
+      s2_ncells_q     <= s1_done_q.ncells;
+      s2_pair_cells_q <= (FrameCellW + 1)'(s1_done_q.ncells) + (FrameCellW + 1)'(s2_ncells_q);
+      s2_same_queue_q <= s1_res_q.queue_id == s2_queue_q;
+      s2_tag_mask_q   <= s1_res_q.tag_mask;
+      s2_desc_q       <= s1_desc;
+    end
+  end
+
+  // Queue select per port
+  // Each port takes its own one-hot copy of the queue, loaded only for the
+  // ports that the result names, so the copies stay apart in synthesis and no
+  // select net drives the muxes of every port.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue_sel
+    always_ff @(posedge clk_i) begin
+      if (s1_valid_q && s1_res_q.egress_mask[p]) begin
+        s2_queue_sel_q[p] <= NumQueues'(1) << s1_res_q.queue_id;
+      end
     end
   end
 
   // The frame one stage ahead is written in this cycle and is not yet in the
   // ring and occupancy flops, so its share is added here. Two frames in a row
-  // are then judged as if one after the other.
+  // are then judged as if one after the other. Both outcomes are formed, and
+  // the late forward flag only picks one.
   for (genvar p = 0; p < NumPorts; p++) begin : g_admit
-    logic                forward;
-    logic [DescCntW-1:0] count;
-    logic [  CellCntW:0] cells;
-    logic [  CellCntW:0] total;
-    logic                ring_full;
-    logic                over_limit;
+    logic                 forward;
+    logic [NumQueues-1:0] full_alone;
+    logic [NumQueues-1:0] full_paired;
+    logic                 ring_full;
+    logic [ CellCntW-1:0] occupancy;
+    logic [ CellCntW-1:0] limit;
+    logic [   CellCntW:0] total_alone;
+    logic [   CellCntW:0] total_paired;
+    logic                 over_limit;
 
-    assign forward = s3_valid_q && s3_accept_q[p] && (s3_queue_q == s2_queue_q);
-    assign count = ring_count_i[p][s2_queue_q];
-    assign ring_full  = forward ? (count >= DescCntW'(DescPerQueue - 1))
-                               : (count >= DescCntW'(DescPerQueue));
-    assign cells      = forward ? (CellCntW'(s2_ncells_q) + CellCntW'(s3_ncells_q))
-                               : (CellCntW + 1)'(s2_ncells_q);
-    assign total = (CellCntW + 1)'(occupancy_i[p][s2_queue_q]) + cells;
-    assign over_limit = total > (CellCntW + 1)'(limit_i[p][s2_queue_q]);
+    always_comb begin
+      occupancy = '0;
+      limit     = '0;
+      for (int q = 0; q < NumQueues; q++) begin
+        full_alone[q]  = ring_count_i[p][q] >= DescCntW'(DescPerQueue);
+        full_paired[q] = ring_count_i[p][q] >= DescCntW'(DescPerQueue - 1);
+        occupancy      = occupancy | (s2_queue_sel_q[p][q] ? occupancy_i[p][q] : '0);
+        limit          = limit | (s2_queue_sel_q[p][q] ? limit_i[p][q] : '0);
+      end
+    end
+
+    assign forward = s3_accept_q[p] && s2_same_queue_q;
+    assign ring_full    = forward ? ((full_paired & s2_queue_sel_q[p]) != '0)
+                                  : ((full_alone & s2_queue_sel_q[p]) != '0);
+    assign total_alone = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s2_ncells_q);
+    assign total_paired = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s2_pair_cells_q);
+    assign over_limit   = forward ? (total_paired > (CellCntW + 1)'(limit))
+                                  : (total_alone > (CellCntW + 1)'(limit));
 
     // A port that is down takes every destination of it, whatever its queue
     // holds, because its rings are being flushed.
@@ -229,65 +295,82 @@ module sl_qm_enqueue
     assign s2_accept[p] = s2_dest_q[p] && port_up_i[p] && !ring_full && !over_limit;
   end
 
+  always_comb begin
+    s2_accept_count = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      s2_accept_count = s2_accept_count + (PortW + 1)'(s2_accept[p]);
+    end
+  end
+
   // ===========================================================================
   // Write stage
   // ===========================================================================
 
-  logic           s3_multicast;
-  logic [PortW:0] s3_accept_count;
-
+  // The release and reference count flags are formed a stage early, so the
+  // outputs and the release FIFO see flops
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       s3_valid_q  <= 1'b0;
       s3_accept_q <= '0;
+      s3_refset_q <= 1'b0;
+      s3_free_q   <= 1'b0;
     end else begin
       s3_valid_q  <= s2_valid_q;
       s3_accept_q <= s2_valid_q ? s2_accept : '0;
+      s3_refset_q <= s2_valid_q && (s2_accept_count >= (PortW + 1)'(2));
+      s3_free_q   <= s2_valid_q && (s2_accept == '0) && (s2_ncells_q != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_reason_q   <= s2_reason_q;
-      s3_full_q     <= s2_full;
-      s3_down_q     <= s2_down;
-      s3_queue_q    <= s2_queue_q;
-      s3_ncells_q   <= s2_ncells_q;
-      s3_tag_mask_q <= s2_tag_mask_q;
-      s3_desc_q     <= s2_desc_q;
+      s3_reason_q       <= s2_reason_q;
+      s3_full_q         <= s2_full;
+      s3_down_q         <= s2_down;
+      s3_multicast_q    <= s2_accept_count >= (PortW + 1)'(2);
+      s3_accept_count_q <= s2_accept_count;
+      s3_queue_q        <= s2_queue_q;
+      s3_ncells_q       <= s2_ncells_q;
+      s3_tag_mask_q     <= s2_tag_mask_q;
+      s3_desc_q         <= s2_desc_q;
     end
   end
 
-  always_comb begin
-    s3_accept_count = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      s3_accept_count = s3_accept_count + (PortW + 1)'(s3_accept_q[p]);
+  // Write copies per port
+  // Every ring takes its queue and cell count from flops of its own, loaded
+  // only for the ports that the frame may go to, so they stay apart.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_write
+    always_ff @(posedge clk_i) begin
+      if (s2_valid_q && s2_dest_q[p]) begin
+        s3_wr_queue_q[p]  <= s2_queue_q;
+        s3_wr_ncells_q[p] <= s2_ncells_q;
+      end
     end
-    s3_multicast = (s3_accept_q & (s3_accept_q - NumPorts'(1))) != '0;
   end
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       wr_desc_o[p]            = s3_desc_q;
-      wr_desc_o[p].multicast  = s3_multicast;
+      wr_desc_o[p].multicast  = s3_multicast_q;
       wr_desc_o[p].insert_tag = s3_tag_mask_q[p];
     end
   end
 
-  assign wr_valid_o       = s3_valid_q ? s3_accept_q : '0;
-  assign wr_queue_o       = s3_queue_q;
-  assign wr_ncells_o      = s3_ncells_q;
+  assign wr_valid_o       = s3_accept_q;
+  assign wr_queue_o       = s3_wr_queue_q;
+  assign wr_ncells_o      = s3_wr_ncells_q;
 
-  assign refset_valid_o   = s3_valid_q && s3_multicast;
+  assign refset_valid_o   = s3_refset_q;
   assign refset_head_o    = s3_desc_q.head;
-  assign refset_count_o   = s3_accept_count;
+  assign refset_count_o   = s3_accept_count_q;
 
-  assign free_valid_o     = s3_valid_q && (s3_accept_q == '0) && (s3_ncells_q != '0);
+  assign free_valid_o     = s3_free_q;
   assign free_o.head      = s3_desc_q.head;
   assign free_o.ncells    = s3_ncells_q;
   assign free_o.multicast = 1'b0;
 
-  assign pipe_count_o     = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
+  // Frames past the join in the next cycle
+  assign pipe_next_o      = 2'(j_fire) + 2'(s1_valid_q) + 2'(s2_valid_q);
 
   // ===========================================================================
   // Counting events
@@ -319,6 +402,9 @@ module sl_qm_enqueue
 
   `SL_ASSERT_HANDSHAKE(a_done_hold, done_valid_i, done_ready_o, done_i, clk_i, rst_n_i)
   `SL_ASSERT(a_fire_result, j_fire && j_expect |-> j_match || j_lost, clk_i, rst_n_i)
+  `SL_ASSERT(a_head_valid, j_valid_q |-> j_head_valid == res_valid_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_head_match, j_valid_q && j_head_valid |-> (j_head_match != '0) == j_head_same,
+             clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_accept_dropped, s2_valid_q && (s2_reason_q != DropNone) && (s2_dest_q != '0),
                    clk_i, rst_n_i)
   `SL_ASSERT_NEVER(

@@ -14,7 +14,7 @@ module sl_qm_free
     // enqueue pipeline
     input  logic                          enq_valid_i,
     input  sl_free_req_t                  enq_i,
-    input  logic         [           1:0] pipe_count_i,
+    input  logic         [           1:0] pipe_next_i,
     output logic                          issue_ok_o,
     // flush walks
     input  logic         [  NumPorts-1:0] flush_req_i,
@@ -39,15 +39,35 @@ module sl_qm_free
   // Every frame past the join and every flush read in flight holds a slot, so
   // the pipeline behind the join never stalls. A new frame or flush read is
   // started only with two slots to spare, which covers both in one cycle.
+  // The check is made on the state of the next cycle and registered, because
+  // the flush grant must reach the ring read addresses in the same cycle.
   logic [CountW-1:0] count_q;
   logic [       1:0] flush_inflight_q;
+  logic              credit_ok_q;
+  logic [       1:0] pipe_count_q;
+  logic [CountW-1:0] count_next;
+  logic [       1:0] inflight_next;
   logic [ UsedW-1:0] used;
-  logic              flush_ok;
+  logic [ UsedW-1:0] used_next;
   logic              flush_issue;
+  logic              flush_any;
+  logic              pop;
 
-  assign used = UsedW'(count_q) + UsedW'(pipe_count_i) + UsedW'(flush_inflight_q);
-  assign issue_ok_o = used <= UsedW'(Depth - 2);
-  assign flush_ok = used <= UsedW'(Depth - 2);
+  assign used_next  = UsedW'(count_next) + UsedW'(pipe_next_i) + UsedW'(inflight_next);
+  assign issue_ok_o = credit_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      credit_ok_q  <= 1'b1;
+      pipe_count_q <= '0;
+    end else begin
+      credit_ok_q  <= used_next <= UsedW'(Depth - 2);
+      pipe_count_q <= pipe_next_i;
+    end
+  end
+
+  // Slots in use, for the assertions
+  assign used = UsedW'(count_q) + UsedW'(pipe_count_q) + UsedW'(flush_inflight_q);
 
   // ===========================================================================
   // Flush arbitration
@@ -71,8 +91,10 @@ module sl_qm_free
     end
   end
 
-  assign flush_issue   = flush_ok && (flush_req_i != '0);
+  assign flush_issue   = credit_ok_q && (flush_req_i != '0);
   assign flush_grant_o = flush_issue ? grant : '0;
+
+  assign inflight_next = flush_inflight_q + 2'(flush_issue) - 2'(flush_valid_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -80,7 +102,7 @@ module sl_qm_free
       flush_inflight_q <= '0;
     end else begin
       if (flush_issue) rr_mask_q <= ~((grant << 1) - NumPorts'(1));
-      flush_inflight_q <= flush_inflight_q + 2'(flush_issue) - 2'(flush_valid_i != '0);
+      flush_inflight_q <= inflight_next;
     end
   end
 
@@ -92,8 +114,6 @@ module sl_qm_free
   logic         [PtrW-1:0] rd_ptr_q;
   logic         [PtrW-1:0] wr_ptr_q;
   sl_free_req_t            flush_req;
-  logic                    flush_any;
-  logic                    pop;
   logic         [PtrW-1:0] flush_slot;
 
   always_comb begin
@@ -110,6 +130,7 @@ module sl_qm_free
 
   assign pop        = free_valid_o && free_ready_i;
   assign flush_slot = wr_ptr_q + PtrW'(enq_valid_i);
+  assign count_next = count_q + CountW'(enq_valid_i) + CountW'(flush_any) - CountW'(pop);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -119,7 +140,7 @@ module sl_qm_free
     end else begin
       rd_ptr_q <= rd_ptr_q + PtrW'(pop);
       wr_ptr_q <= wr_ptr_q + PtrW'(enq_valid_i) + PtrW'(flush_any);
-      count_q  <= count_q + CountW'(enq_valid_i) + CountW'(flush_any) - CountW'(pop);
+      count_q  <= count_next;
     end
   end
 
@@ -136,6 +157,7 @@ module sl_qm_free
   // ===========================================================================
 
   `SL_ASSERT(a_count_bound, count_q <= CountW'(Depth), clk_i, rst_n_i)
+  `SL_ASSERT(a_credit, credit_ok_q == (used <= UsedW'(Depth - 2)), clk_i, rst_n_i)
   `SL_ASSERT(a_flush_onehot, $onehot0(flush_valid_i), clk_i, rst_n_i)
   `SL_ASSERT(a_grant_onehot, $onehot0(flush_grant_o), clk_i, rst_n_i)
   `SL_ASSERT(a_inflight_bound, flush_inflight_q <= 2'd2, clk_i, rst_n_i)

@@ -9,16 +9,18 @@ module sl_qm_results
 #(
     parameter int unsigned Depth = 4
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_n_i,
-    input  logic           [NumPorts-1:0] port_up_i,
-    input  logic           [         1:0] res_valid_i,
-    input  sl_cls_out_t                   res_i      [2],
-    output logic           [         1:0] res_ready_o,
-    input  logic           [    CtxW-1:0] rd_ctx_i,
-    output logic                          rd_valid_o,
-    output sl_fwd_result_t                rd_result_o,
-    input  logic                          rd_pop_i
+    input  logic                           clk_i,
+    input  logic                           rst_n_i,
+    input  logic           [ NumPorts-1:0] port_up_i,
+    input  logic           [          1:0] res_valid_i,
+    input  sl_cls_out_t                    res_i       [     2],
+    output logic           [          1:0] res_ready_o,
+    input  logic           [     CtxW-1:0] rd_ctx_i,
+    output logic                           rd_valid_o,
+    output sl_fwd_result_t                 rd_result_o,
+    output logic           [   NumCtx-1:0] head_valid_o,
+    output logic           [FrameNumW-1:0] head_num_o  [NumCtx],
+    input  logic                           rd_pop_i
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
@@ -158,6 +160,14 @@ module sl_qm_results
 
   assign rd_valid_o  = count_q[rd_ctx_i] != '0;
   assign rd_result_o = mem_q[rd_ctx_i][rd_ptr_q[rd_ctx_i]];
+
+  // Head of every context, for the frame number match of the join
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      head_valid_o[c] = count_q[c] != '0;
+      head_num_o[c]   = mem_q[c][rd_ptr_q[c]].frame_num;
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -47,58 +47,96 @@ module sl_qm_rings
   // Ring state
   // ===========================================================================
 
-  logic [ DescIdxW-1:0] head_q      [NumQueues];
-  logic [ DescIdxW-1:0] tail_q      [NumQueues];
-  logic [ DescCntW-1:0] count_q     [NumQueues];
-  logic [ CellCntW-1:0] occ_q       [NumQueues];
-  logic [     LenW-1:0] head_len_q  [NumQueues];
+  logic [ DescIdxW-1:0] head_q          [NumQueues];
+  logic [ DescIdxW-1:0] tail_q          [NumQueues];
+  logic [ DescCntW-1:0] count_q         [NumQueues];
+  logic [ CellCntW-1:0] occ_q           [NumQueues];
+  logic [     LenW-1:0] head_len_q      [NumQueues];
 
-  logic [NumQueues-1:0] nonempty;
+  logic [NumQueues-1:0] nonempty_q;
+  logic                 flush_any_q;
+  logic [   QueueW-1:0] flush_pick_q;
+  logic [ DescCntW-1:0] count_next      [NumQueues];
+  logic [NumQueues-1:0] nonempty_next;
+  logic [   QueueW-1:0] flush_pick_next;
   logic                 deq_take;
   logic                 flush_take;
-  logic [   QueueW-1:0] flush_queue;
   logic                 pop_valid;
   logic [   QueueW-1:0] pop_queue;
-  logic [ DescIdxW-1:0] pop_head;
+  logic [ DescIdxW-1:0] head_next       [NumQueues];
+  logic [ RamAddrW-1:0] flush_addr_q;
+  logic [ RamAddrW-1:0] flush_next_addr;
+  logic [ RamAddrW-1:0] deq_addr;
+  logic [ RamAddrW-1:0] deq_next_addr;
   logic [ RamAddrW-1:0] pop_addr;
   logic [ RamAddrW-1:0] next_addr;
   logic [ RamAddrW-1:0] wr_addr;
   logic [NumQueues-1:0] refill_fwd;
+  logic                 deq_refill;
+  logic                 flush_refill;
   logic                 refill;
+  logic                 pop_keeps;
 
+  // The flush grant comes late from the arbiter, so every read address and
+  // enable is formed for the dequeue and for the flush apart, and the grant
+  // only picks one of them
   always_comb begin
-    for (int q = 0; q < NumQueues; q++) nonempty[q] = count_q[q] != '0;
-
-    flush_queue = '0;
-    for (int q = NumQueues - 1; q >= 0; q--) begin
-      if (nonempty[q]) flush_queue = QueueW'(q);
-    end
-
     // A dequeue on a port that is down is ignored: the flush owns its rings
-    deq_take = deq_valid_i && port_up_i && nonempty[deq_queue_i];
+    deq_take = deq_valid_i && port_up_i && nonempty_q[deq_queue_i];
     flush_take = flush_grant_i;
     pop_valid = deq_take || flush_take;
-    pop_queue = flush_take ? flush_queue : deq_queue_i;
-    pop_head = head_q[pop_queue];
-    pop_addr = {pop_queue, pop_head};
-    next_addr = {pop_queue, pop_head + DescIdxW'(1)};
+    pop_queue = flush_take ? flush_pick_q : deq_queue_i;
+    deq_addr = {deq_queue_i, head_q[deq_queue_i]};
+    deq_next_addr = {deq_queue_i, head_q[deq_queue_i] + DescIdxW'(1)};
+    flush_next_addr = {flush_pick_q, flush_addr_q[DescIdxW-1:0] + DescIdxW'(1)};
+    pop_addr = flush_take ? flush_addr_q : deq_addr;
+    next_addr = flush_take ? flush_next_addr : deq_next_addr;
     wr_addr = {wr_queue_i, tail_q[wr_queue_i]};
 
-    // The ring keeps a head after the pop, either an older entry or the one
-    // written in this cycle
-    refill     = pop_valid && ((count_q[pop_queue] > DescCntW'(1)) ||
-                               (wr_valid_i && (wr_queue_i == pop_queue)));
-
     // The entry behind the head is the one being written exactly when the ring
-    // holds one entry. Decide this per queue from the flops, because the pop
-    // queue comes late through the flush grant.
+    // holds one entry
     for (int q = 0; q < NumQueues; q++) begin
       refill_fwd[q] = wr_valid_i && (wr_queue_i == QueueW'(q)) && (count_q[q] == DescCntW'(1));
     end
+
+    // The ring keeps a head after the pop, either an older entry or the one
+    // written in this cycle
+    deq_refill   = deq_take && ((count_q[deq_queue_i] > DescCntW'(1)) ||
+                                (wr_valid_i && (wr_queue_i == deq_queue_i)));
+    flush_refill = (count_q[flush_pick_q] > DescCntW'(1)) ||
+                   (wr_valid_i && (wr_queue_i == flush_pick_q));
+    refill = flush_take ? flush_refill : deq_refill;
+    pop_keeps = (count_q[pop_queue] > DescCntW'(1)) || (wr_valid_i && (wr_queue_i == pop_queue));
   end
 
-  assign flush_req_o = !port_up_i && (nonempty != '0);
-  assign nonempty_o  = nonempty;
+  // Flush choice
+  // The lowest queue with an entry is flushed first. It is chosen from the
+  // counts of the next cycle and held in flops, because the flush grant
+  // returns from the arbiter late and must reach the RAM read address.
+  always_comb begin
+    flush_pick_next = '0;
+    for (int q = 0; q < NumQueues; q++) nonempty_next[q] = count_next[q] != '0;
+    for (int q = NumQueues - 1; q >= 0; q--) begin
+      if (nonempty_next[q]) flush_pick_next = QueueW'(q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      nonempty_q   <= '0;
+      flush_any_q  <= 1'b0;
+      flush_pick_q <= '0;
+      flush_addr_q <= '0;
+    end else begin
+      nonempty_q   <= nonempty_next;
+      flush_any_q  <= nonempty_next != '0;
+      flush_pick_q <= flush_pick_next;
+      flush_addr_q <= {flush_pick_next, head_next[flush_pick_next]};
+    end
+  end
+
+  assign flush_req_o = !port_up_i && flush_any_q;
+  assign nonempty_o  = nonempty_q;
   assign count_o     = count_q;
   assign occupancy_o = occ_q;
   assign head_len_o  = head_len_q;
@@ -189,7 +227,7 @@ module sl_qm_rings
     end
     // Loaded in every cycle and read only behind refill_q, to keep the late
     // refill decision off their enables
-    refill_fwd_q     <= refill_fwd[pop_queue];
+    refill_fwd_q     <= flush_take ? refill_fwd[flush_pick_q] : refill_fwd[deq_queue_i];
     refill_fwd_len_q <= wr_desc_i.len;
     if (deq_pending_q) begin
       start_q.desc        <= ram_desc;
@@ -231,6 +269,8 @@ module sl_qm_rings
     // The pop comes late through the port state and the flush grant, so it
     // picks between sums formed without it
     assign count_add = count_q[q] + DescCntW'(wr_here);
+    assign count_next[q] = pop_here ? count_add - DescCntW'(1) : count_add;
+    assign head_next[q] = head_q[q] + DescIdxW'(pop_here);
 
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
@@ -240,9 +280,9 @@ module sl_qm_rings
         occ_q[q]      <= '0;
         head_len_q[q] <= '0;
       end else begin
-        head_q[q]  <= head_q[q] + DescIdxW'(pop_here);
+        head_q[q]  <= head_next[q];
         tail_q[q]  <= tail_q[q] + DescIdxW'(wr_here);
-        count_q[q] <= pop_here ? count_add - DescCntW'(1) : count_add;
+        count_q[q] <= count_next[q];
         occ_q[q]   <= occ_q[q] + cells_in - cells_read - cells_flushed;
 
         if (wr_here && (count_q[q] == '0)) begin
@@ -253,6 +293,7 @@ module sl_qm_rings
       end
     end
 
+    `SL_ASSERT(a_nonempty, nonempty_q[q] == (count_q[q] != '0), clk_i, rst_n_i)
     `SL_ASSERT(a_count_bound, count_q[q] <= DescCntW'(DescPerQueue), clk_i, rst_n_i)
     `SL_ASSERT_NEVER(a_write_full, wr_here && (count_q[q] == DescCntW'(DescPerQueue)), clk_i,
                      rst_n_i)
@@ -274,6 +315,10 @@ module sl_qm_rings
   `SL_ASSERT(a_refill_fwd,
              refill |-> refill_fwd[pop_queue] == (wr_valid_i && (wr_addr == next_addr)), clk_i,
              rst_n_i)
+  `SL_ASSERT(a_flush_any, flush_any_q == (nonempty_q != '0), clk_i, rst_n_i)
+  `SL_ASSERT(a_flush_queue, flush_any_q |-> nonempty_q[flush_pick_q], clk_i, rst_n_i)
+  `SL_ASSERT(a_flush_addr, flush_addr_q == {flush_pick_q, head_q[flush_pick_q]}, clk_i, rst_n_i)
+  `SL_ASSERT(a_refill, refill == (pop_valid && pop_keeps), clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_o, clk_i, rst_n_i)
 
 endmodule

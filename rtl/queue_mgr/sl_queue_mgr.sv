@@ -42,37 +42,58 @@ module sl_queue_mgr
   // Result FIFOs
   // ===========================================================================
 
-  logic           [CtxW-1:0] res_ctx;
-  logic                      res_head_valid;
-  sl_fwd_result_t            res_head;
-  logic                      res_pop;
+  logic           [     CtxW-1:0] res_ctx;
+  logic                           res_head_valid;
+  sl_fwd_result_t                 res_head;
+  logic                           res_pop;
+  logic           [   NumCtx-1:0] res_head_valid_all;
+  logic           [FrameNumW-1:0] res_head_num       [NumCtx];
 
   sl_qm_results u_results (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .port_up_i  (port_up_i),
-      .res_valid_i(res_valid_i),
-      .res_i      (res_i),
-      .res_ready_o(res_ready_o),
-      .rd_ctx_i   (res_ctx),
-      .rd_valid_o (res_head_valid),
-      .rd_result_o(res_head),
-      .rd_pop_i   (res_pop)
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .port_up_i   (port_up_i),
+      .res_valid_i (res_valid_i),
+      .res_i       (res_i),
+      .res_ready_o (res_ready_o),
+      .rd_ctx_i    (res_ctx),
+      .rd_valid_o  (res_head_valid),
+      .rd_result_o (res_head),
+      .head_valid_o(res_head_valid_all),
+      .head_num_o  (res_head_num),
+      .rd_pop_i    (res_pop)
   );
+
+  // ===========================================================================
+  // Port state
+  // ===========================================================================
+
+  // The join, admission and rings act on the port state one cycle late, which
+  // keeps the input off the ring read addresses. The result FIFOs take the
+  // input itself, so that no result is dropped after the port comes up.
+  logic [NumPorts-1:0] port_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      port_up_q <= '0;
+    end else begin
+      port_up_q <= port_up_i;
+    end
+  end
 
   // ===========================================================================
   // Enqueue pipeline
   // ===========================================================================
 
   logic                          issue_ok;
-  logic         [           1:0] pipe_count;
+  logic         [           1:0] pipe_next;
   logic         [  DescCntW-1:0] ring_count     [NumPorts] [NumQueues];
   logic         [  CellCntW-1:0] occupancy      [NumPorts] [NumQueues];
   logic         [  CellCntW-1:0] limit          [NumPorts] [NumQueues];
   logic         [  NumPorts-1:0] wr_valid;
-  logic         [    QueueW-1:0] wr_queue;
+  logic         [    QueueW-1:0] wr_queue       [NumPorts];
   sl_desc_t                      wr_desc        [NumPorts];
-  logic         [FrameCellW-1:0] wr_ncells;
+  logic         [FrameCellW-1:0] wr_ncells      [NumPorts];
   logic                          enq_free_valid;
   sl_free_req_t                  enq_free;
   logic                          ev_valid;
@@ -84,37 +105,39 @@ module sl_queue_mgr
   logic         [  NumPorts-1:0] ev_down;
 
   sl_qm_enqueue u_enqueue (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .port_up_i     (port_up_i),
-      .done_valid_i  (done_valid_i),
-      .done_i        (done_i),
-      .done_ready_o  (done_ready_o),
-      .res_ctx_o     (res_ctx),
-      .res_valid_i   (res_head_valid),
-      .res_i         (res_head),
-      .res_pop_o     (res_pop),
-      .issue_ok_i    (issue_ok),
-      .pipe_count_o  (pipe_count),
-      .ring_count_i  (ring_count),
-      .occupancy_i   (occupancy),
-      .limit_i       (limit),
-      .wr_valid_o    (wr_valid),
-      .wr_queue_o    (wr_queue),
-      .wr_desc_o     (wr_desc),
-      .wr_ncells_o   (wr_ncells),
-      .refset_valid_o(refset_valid_o),
-      .refset_head_o (refset_head_o),
-      .refset_count_o(refset_count_o),
-      .free_valid_o  (enq_free_valid),
-      .free_o        (enq_free),
-      .ev_valid_o    (ev_valid),
-      .ev_ingress_o  (ev_ingress),
-      .ev_len_o      (ev_len),
-      .ev_reason_o   (ev_reason),
-      .ev_queue_o    (ev_queue),
-      .ev_full_o     (ev_full),
-      .ev_down_o     (ev_down)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .port_up_i       (port_up_q),
+      .done_valid_i    (done_valid_i),
+      .done_i          (done_i),
+      .done_ready_o    (done_ready_o),
+      .res_ctx_o       (res_ctx),
+      .res_valid_i     (res_head_valid),
+      .res_i           (res_head),
+      .res_head_valid_i(res_head_valid_all),
+      .res_head_num_i  (res_head_num),
+      .res_pop_o       (res_pop),
+      .issue_ok_i      (issue_ok),
+      .pipe_next_o     (pipe_next),
+      .ring_count_i    (ring_count),
+      .occupancy_i     (occupancy),
+      .limit_i         (limit),
+      .wr_valid_o      (wr_valid),
+      .wr_queue_o      (wr_queue),
+      .wr_desc_o       (wr_desc),
+      .wr_ncells_o     (wr_ncells),
+      .refset_valid_o  (refset_valid_o),
+      .refset_head_o   (refset_head_o),
+      .refset_count_o  (refset_count_o),
+      .free_valid_o    (enq_free_valid),
+      .free_o          (enq_free),
+      .ev_valid_o      (ev_valid),
+      .ev_ingress_o    (ev_ingress),
+      .ev_len_o        (ev_len),
+      .ev_reason_o     (ev_reason),
+      .ev_queue_o      (ev_queue),
+      .ev_full_o       (ev_full),
+      .ev_down_o       (ev_down)
   );
 
   // ===========================================================================
@@ -150,11 +173,11 @@ module sl_queue_mgr
     sl_qm_rings u_rings (
         .clk_i            (clk_i),
         .rst_n_i          (rst_n_i),
-        .port_up_i        (port_up_i[p]),
+        .port_up_i        (port_up_q[p]),
         .wr_valid_i       (wr_valid[p]),
-        .wr_queue_i       (wr_queue),
+        .wr_queue_i       (wr_queue[p]),
         .wr_desc_i        (wr_desc[p]),
-        .wr_ncells_i      (wr_ncells),
+        .wr_ncells_i      (wr_ncells[p]),
         .deq_valid_i      (deq_valid_i[p]),
         .deq_queue_i      (deq_queue_i[p]),
         .deq_preemptable_i(deq_preemptable_i[p]),
@@ -184,7 +207,7 @@ module sl_queue_mgr
       .rst_n_i       (rst_n_i),
       .enq_valid_i   (enq_free_valid),
       .enq_i         (enq_free),
-      .pipe_count_i  (pipe_count),
+      .pipe_next_i   (pipe_next),
       .issue_ok_o    (issue_ok),
       .flush_req_i   (flush_req),
       .flush_grant_o (flush_grant),
