@@ -97,7 +97,9 @@ module sl_buf_banks
         link_addr = row_of(rd_cell_q);
       end else if (!wr_hit) begin
         for (int p = NumWalkPorts - 1; p >= 0; p--) begin
-          if (walk_hit[p]) link_addr = row_of(walk_req_i[p].index);
+          if (walk_hit[p]) begin
+            link_addr = row_of(walk_req_i[p].index);
+          end
         end
       end
     end

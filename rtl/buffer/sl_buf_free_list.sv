@@ -150,9 +150,13 @@ module sl_buf_free_list
     in_base = in_cnt_q - in_shift_n;
     for (int i = 0; i < StageDepth; i++) begin
       in_d[i] = in_q[i];
-      if (i + int'(in_shift_n) < StageDepth) in_d[i] = in_q[i+int'(in_shift_n)];
+      if (i + int'(in_shift_n) < StageDepth) begin
+        in_d[i] = in_q[i+int'(in_shift_n)];
+      end
     end
-    if (ret_valid_i[0]) in_d[in_base[StageCntW-2:0]] = ret_cell_i[0];
+    if (ret_valid_i[0]) begin
+      in_d[in_base[StageCntW-2:0]] = ret_cell_i[0];
+    end
     if (ret_valid_i[1]) begin
       in_d[in_base[StageCntW-2:0]+(StageCntW-1)'(ret_valid_i[0])] = ret_cell_i[1];
     end
@@ -176,7 +180,9 @@ module sl_buf_free_list
     out_tail = out_head_q + out_count[StageIdxW-1:0];
     out_d    = out_q;
     for (int k = 0; k < SlotsPerWord; k++) begin
-      if (StageCntW'(k) < land_n) out_d[out_tail+StageIdxW'(k)] = land_cell[k];
+      if (StageCntW'(k) < land_n) begin
+        out_d[out_tail+StageIdxW'(k)] = land_cell[k];
+      end
     end
   end
 
@@ -214,10 +220,18 @@ module sl_buf_free_list
       pop_q       <= pop_out;
       word_cnt_q  <= word_cnt_q + (WordAddrW + 1)'(write) - (WordAddrW + 1)'(issue_rd);
       rd_pend_q   <= issue_rd;
-      if (alloc_take_i && init_next == CellCntW'(NumCells - 1)) init_active_q <= 1'b0;
-      if (pop_out) out_head_q <= out_head_q + 1'b1;
-      if (write) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (issue_rd) rd_ptr_q <= rd_ptr_q + 1'b1;
+      if (alloc_take_i && init_next == CellCntW'(NumCells - 1)) begin
+        init_active_q <= 1'b0;
+      end
+      if (pop_out) begin
+        out_head_q <= out_head_q + 1'b1;
+      end
+      if (write) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (issue_rd) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
       alloc_valid_q <= (init_active && !(alloc_take_i && init_next == CellCntW'(NumCells - 1))) ||
           out_fill > StageCntW'(1) || (out_fill == StageCntW'(1) && !pop_out);
     end
@@ -261,7 +275,9 @@ module sl_buf_free_list
       is_free_q <= '1;
     end else begin
       if (alloc_take_i) begin
-        if (!is_free_q[alloc_cell_o]) $error("free list: cell %0d handed out twice", alloc_cell_o);
+        if (!is_free_q[alloc_cell_o]) begin
+          $error("free list: cell %0d handed out twice", alloc_cell_o);
+        end
         is_free_q[alloc_cell_o] <= 1'b0;
       end
       for (int l = 0; l < NumRetLanes; l++) begin

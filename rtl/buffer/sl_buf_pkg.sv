@@ -35,8 +35,8 @@ package sl_buf_pkg;
 
   // The bank is the low part of the cell index, so consecutive cells fall
   // into consecutive banks.
+  // Each part takes a whole cell index and keeps its own bits
   /* verilator lint_off UNUSEDSIGNAL */
-  // each part takes a whole cell index and keeps its own bits
   function automatic logic [BankW-1:0] bank_of(logic [CellW-1:0] index);
     return index[BankW-1:0];
   endfunction
@@ -63,10 +63,14 @@ package sl_buf_pkg;
     upper = req & ~((NumCtx'(1) << ptr) - NumCtx'(1));
     pick  = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (req[i]) pick = CtxW'(i);
+      if (req[i]) begin
+        pick = CtxW'(i);
+      end
     end
     for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (upper[i]) pick = CtxW'(i);
+      if (upper[i]) begin
+        pick = CtxW'(i);
+      end
     end
     return pick;
   endfunction
@@ -92,7 +96,9 @@ package sl_buf_pkg;
     logic [CtxW-1:0] index;
     index = '0;
     for (int i = 0; i < NumCtx; i++) begin
-      if (hot[i]) index = index | CtxW'(i);
+      if (hot[i]) begin
+        index = index | CtxW'(i);
+      end
     end
     return index;
   endfunction

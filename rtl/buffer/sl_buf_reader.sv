@@ -71,9 +71,13 @@ module sl_buf_reader
   always_comb begin
     start = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (rd_start_valid_i[p]) start[ctx_of(PortW'(p), rd_start_i[p].preemptable)] = 1'b1;
+      if (rd_start_valid_i[p]) begin
+        start[ctx_of(PortW'(p), rd_start_i[p].preemptable)] = 1'b1;
+      end
     end
-    for (int c = 0; c < NumCtx; c++) ctx_up[c] = port_up_q[c>>1];
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_up[c] = port_up_q[c>>1];
+    end
   end
 
   // ===========================================================================
@@ -129,7 +133,9 @@ module sl_buf_reader
       eg_cell_d.meta.seq        = desc_q[rd_resp_i.ctx].seq;
       eg_cell_d.meta.len        = desc_q[rd_resp_i.ctx].len;
     end
-    for (int c = 0; c < NumCtx; c++) resp_mine[c] = rd_resp_i.valid && rd_resp_i.ctx == CtxW'(c);
+    for (int c = 0; c < NumCtx; c++) begin
+      resp_mine[c] = rd_resp_i.valid && rd_resp_i.ctx == CtxW'(c);
+    end
   end
 
   // ===========================================================================
@@ -159,7 +165,9 @@ module sl_buf_reader
     fin_valid = |can_finish;
     fin_ctx   = '0;
     for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (can_finish[c]) fin_ctx = CtxW'(c);
+      if (can_finish[c]) begin
+        fin_ctx = CtxW'(c);
+      end
     end
   end
 
@@ -175,9 +183,15 @@ module sl_buf_reader
     cur_d     = cur_q;
     left_d    = left_q;
     for (int c = 0; c < NumCtx; c++) begin
-      if (st_q[c] == StActive && !ctx_up[c]) abandon_d[c] = 1'b1;
-      if (eg_valid_o[c] && !eg_ready_i[c]) abandon_d[c] = 1'b1;
-      if (grant_valid && grant == CtxW'(c)) pend_d[c] = 1'b1;
+      if (st_q[c] == StActive && !ctx_up[c]) begin
+        abandon_d[c] = 1'b1;
+      end
+      if (eg_valid_o[c] && !eg_ready_i[c]) begin
+        abandon_d[c] = 1'b1;
+      end
+      if (grant_valid && grant == CtxW'(c)) begin
+        pend_d[c] = 1'b1;
+      end
       if (resp_mine[c]) begin
         pend_d[c]  = 1'b0;
         first_d[c] = 1'b0;
@@ -187,7 +201,9 @@ module sl_buf_reader
       if (st_q[c] == StActive && !pend_d[c] && (left_d[c] == '0 || abandon_d[c])) begin
         st_d[c] = StFinish;
       end
-      if (fin_valid && fin_ctx == CtxW'(c)) st_d[c] = StIdle;
+      if (fin_valid && fin_ctx == CtxW'(c)) begin
+        st_d[c] = StIdle;
+      end
       if (start[c]) begin
         st_d[c]      = StActive;
         pend_d[c]    = 1'b0;
@@ -201,7 +217,9 @@ module sl_buf_reader
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      for (int c = 0; c < NumCtx; c++) st_q[c] <= StIdle;
+      for (int c = 0; c < NumCtx; c++) begin
+        st_q[c] <= StIdle;
+      end
       pend_q          <= '0;
       first_q         <= '0;
       abandon_q       <= '0;
@@ -223,14 +241,20 @@ module sl_buf_reader
       pushed_q       <= eg_valid_o & eg_ready_i;
       port_up_q      <= port_up_i;
       rd_req_valid_q <= grant_valid;
-      if (grant_valid) rr_ptr_q <= grant + 1'b1;
+      if (grant_valid) begin
+        rr_ptr_q <= grant + 1'b1;
+      end
       for (int c = 0; c < NumCtx; c++) begin
         rd_idle_o[c]  <= st_q[c] == StIdle && !start[c];
         eg_valid_o[c] <= push && rd_resp_i.ctx == CtxW'(c);
       end
       ret_valid_o <= rd_resp_i.valid && !desc_q[rd_resp_i.ctx].multicast;
-      if (rel_free) rel_valid_o <= fin_valid && need_rel[fin_ctx];
-      if (dec_free) dec_valid_o <= fin_valid && need_dec[fin_ctx];
+      if (rel_free) begin
+        rel_valid_o <= fin_valid && need_rel[fin_ctx];
+      end
+      if (dec_free) begin
+        dec_valid_o <= fin_valid && need_dec[fin_ctx];
+      end
       rd_done_valid_o <= fin_valid;
     end
   end
@@ -249,7 +273,9 @@ module sl_buf_reader
         ncells_q[c] <= cells_of_len(rd_start_i[c>>1].desc.len);
       end
     end
-    if (push) eg_cell_q <= eg_cell_d;
+    if (push) begin
+      eg_cell_q <= eg_cell_d;
+    end
     ret_cell_o <= rd_resp_i.index;
     if (fin_valid) begin
       rd_done_o.port      <= PortW'(fin_ctx >> 1);

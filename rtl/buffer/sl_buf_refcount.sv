@@ -56,9 +56,13 @@ module sl_buf_refcount
     dec_base = dec_cnt_q - DecCntW'(dec_pop);
     for (int i = 0; i < DecDepth; i++) begin
       dec_d[i] = dec_q[i];
-      if (dec_pop && i + 1 < DecDepth) dec_d[i] = dec_q[i+1];
+      if (dec_pop && i + 1 < DecDepth) begin
+        dec_d[i] = dec_q[i+1];
+      end
     end
-    if (dec_valid_i[0] && dec_ready_o) dec_d[dec_base[DecCntW-2:0]] = dec_i[0];
+    if (dec_valid_i[0] && dec_ready_o) begin
+      dec_d[dec_base[DecCntW-2:0]] = dec_i[0];
+    end
     if (dec_valid_i[1] && dec_ready_o) begin
       dec_d[dec_base[DecCntW-2:0]+(DecCntW-1)'(dec_valid_i[0])] = dec_i[1];
     end
@@ -170,7 +174,9 @@ module sl_buf_refcount
     zero_base = zero_cnt_q - ZeroCntW'(zero_pop);
     for (int i = 0; i < ZeroDepth; i++) begin
       zero_d[i] = zero_q[i];
-      if (zero_pop && i + 1 < ZeroDepth) zero_d[i] = zero_q[i+1];
+      if (zero_pop && i + 1 < ZeroDepth) begin
+        zero_d[i] = zero_q[i+1];
+      end
     end
     if (s2_q.valid && s2_zero_q) begin
       zero_d[zero_base[ZeroCntW-2:0]].head   = s2_q.head;

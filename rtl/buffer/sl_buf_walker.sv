@@ -109,7 +109,9 @@ module sl_buf_walker
   // room is reserved for it before the link read leaves.
   always_comb begin
     reserved = ret_cnt_q;
-    for (int c = 0; c < NumChains; c++) reserved = reserved + RetCntW'(issued_q[c]);
+    for (int c = 0; c < NumChains; c++) begin
+      reserved = reserved + RetCntW'(issued_q[c]);
+    end
     taken = '0;
     for (int p = 0; p < NumWalkPorts; p++) begin
       req_next_valid[p] = req_valid_q[p] && !walk_grant_i[p];
@@ -180,11 +182,15 @@ module sl_buf_walker
       end
     end
     for (int p = 0; p < NumWalkPorts; p++) begin
-      if (req_load[p]) issued_d[req_load_chain[p]] = 1'b1;
+      if (req_load[p]) begin
+        issued_d[req_load_chain[p]] = 1'b1;
+      end
     end
     push_valid[NumWalkPorts] = direct;
     push_cell[NumWalkPorts]  = cell_q[direct_chain];
-    if (direct) busy_d[direct_chain] = 1'b0;
+    if (direct) begin
+      busy_d[direct_chain] = 1'b0;
+    end
     if (rel_pop && rel_q[0].ncells != '0) begin
       busy_d[load_chain] = 1'b1;
       cell_d[load_chain] = rel_q[0].head;
@@ -210,7 +216,9 @@ module sl_buf_walker
     end
     for (int i = 0; i < RetDepth; i++) begin
       ret_d[i] = ret_q[i];
-      if (i + int'(ret_pop_n) < RetDepth) ret_d[i] = ret_q[i+int'(ret_pop_n)];
+      if (i + int'(ret_pop_n) < RetDepth) begin
+        ret_d[i] = ret_q[i+int'(ret_pop_n)];
+      end
     end
     ret_base = ret_cnt_q - ret_pop_n;
     for (int k = 0; k < RetPush; k++) begin
@@ -244,9 +252,13 @@ module sl_buf_walker
   always_comb begin
     for (int i = 0; i < RelDepth; i++) begin
       rel_d[i] = rel_q[i];
-      if (rel_pop && i + 1 < RelDepth) rel_d[i] = rel_q[i+1];
+      if (rel_pop && i + 1 < RelDepth) begin
+        rel_d[i] = rel_q[i+1];
+      end
     end
-    if (rel_push) rel_d[rel_cnt_q[RelCntW-2:0]-(RelCntW-1)'(rel_pop)] = rel_in;
+    if (rel_push) begin
+      rel_d[rel_cnt_q[RelCntW-2:0]-(RelCntW-1)'(rel_pop)] = rel_in;
+    end
   end
 
   always_ff @(posedge clk_i) begin

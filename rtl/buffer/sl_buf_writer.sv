@@ -72,7 +72,7 @@ module sl_buf_writer
 
   // A port takes no cell while one of its contexts still owes an abort
   // completion. Frames that arrive meanwhile stay in the receive crossing, so
-  // a second_frame port down cannot strand them in the staging buffer.
+  // a second port-down cannot strand them in the staging buffer.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       cell_ready_o[p] = !port_up_q[p] || (!abort_q[2*p] && !abort_q[2*p+1] &&
@@ -139,7 +139,9 @@ module sl_buf_writer
           port_fnum_d[c>>1]    = port_fnum_q[c>>1] + 1'b1;
           latest_class_d[c>>1] = c[0];
         end
-        if (resync[c]) port_fnum_d[c>>1] = cell_i[c>>1].fend.frame_num + 1'b1;
+        if (resync[c]) begin
+          port_fnum_d[c>>1] = cell_i[c>>1].fend.frame_num + 1'b1;
+        end
       end
       if (!ctx_up[c]) begin
         start_d[c]        = 1'b1;
@@ -187,7 +189,9 @@ module sl_buf_writer
     drain = (batch_q != '0) && (done_cnt_q < DoneCntW'(DoneDepth));
     drain_ctx = '0;
     for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (batch_q[c]) drain_ctx = CtxW'(c);
+      if (batch_q[c]) begin
+        drain_ctx = CtxW'(c);
+      end
     end
     can_complete = (batch_q == '0) || ($onehot(batch_q) && drain);
     batch_free   = ~batch_q | (drain ? first_hot(batch_q) : '0);
@@ -304,7 +308,9 @@ module sl_buf_writer
     abort_go  = |abort_ok;
     abort_ctx = '0;
     for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (abort_ok[c]) abort_ctx = CtxW'(c);
+      if (abort_ok[c]) begin
+        abort_ctx = CtxW'(c);
+      end
     end
   end
 
@@ -408,8 +414,12 @@ module sl_buf_writer
       // offer, and one without a frame loads it as its head. Both copies are
       // only used once the allocation is made, so the grants never select
       // these registers.
-      if (!cur_valid_q[c] || wr_hot[c]) cur_d[c] = alloc_cell_i;
-      if (!open_q[c]) head_d[c] = alloc_cell_i;
+      if (!cur_valid_q[c] || wr_hot[c]) begin
+        cur_d[c] = alloc_cell_i;
+      end
+      if (!open_q[c]) begin
+        head_d[c] = alloc_cell_i;
+      end
 
       // rest of an overflowed frame dropped
       if (drop_now[c]) begin
@@ -424,7 +434,9 @@ module sl_buf_writer
       end
 
       // number of the frame in the context
-      if (!open_q[c]) open_fnum_d[c] = head_tag[c].fnum;
+      if (!open_q[c]) begin
+        open_fnum_d[c] = head_tag[c].fnum;
+      end
 
       // port down
       if (abort_start[c]) begin
@@ -477,7 +489,9 @@ module sl_buf_writer
         bytes_q[c]    <= '0;
         bytes_add_q[c] <= '0;
       end
-      for (int p = 0; p < NumPorts; p++) port_fnum_q[p] <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        port_fnum_q[p] <= '0;
+      end
     end else begin
       port_up_q      <= port_up_i;
       head_last_q    <= head_last_d;
@@ -492,10 +506,16 @@ module sl_buf_writer
       ncells_q       <= ncells_d;
       bytes_q        <= bytes_d;
       bytes_add_q    <= bytes_add_d;
-      if (wr_any) wr_ptr_q <= wr_grant + 1'b1;
-      if (head_any) head_ptr_q <= head_grant + 1'b1;
+      if (wr_any) begin
+        wr_ptr_q <= wr_grant + 1'b1;
+      end
+      if (head_any) begin
+        head_ptr_q <= head_grant + 1'b1;
+      end
       for (int c = 0; c < NumCtx; c++) begin
-        if (pop[c]) skid_rd_q[c] <= skid_rd_q[c] + 1'b1;
+        if (pop[c]) begin
+          skid_rd_q[c] <= skid_rd_q[c] + 1'b1;
+        end
         if (!ctx_up[c]) begin
           skid_cnt_q[c] <= '0;
         end else begin
@@ -504,7 +524,9 @@ module sl_buf_writer
       end
       batch_q <= (batch_q & ~(drain ? NumCtx'(1) << drain_ctx : '0)) | complete;
       done_cnt_q <= done_cnt_q + DoneCntW'(drain) - DoneCntW'(done_valid_o && done_ready_i);
-      if (rel_free) rel_valid_o <= abort_go && cur_valid_q[abort_ctx];
+      if (rel_free) begin
+        rel_valid_o <= abort_go && cur_valid_q[abort_ctx];
+      end
     end
   end
 
@@ -515,14 +537,20 @@ module sl_buf_writer
     open_fnum_q   <= open_fnum_d;
     abort_fnum_q  <= abort_fnum_d;
     for (int c = 0; c < NumCtx; c++) begin
-      if (abort_start[c]) abort_next_fnum_q[c] <= next_tag[c].fnum;
+      if (abort_start[c]) begin
+        abort_next_fnum_q[c] <= next_tag[c].fnum;
+      end
       if (push[c]) begin
         skid_q[c][skid_wr[c]]     <= cell_i[c>>1];
         skid_tag_q[c][skid_wr[c]] <= push_tag[c];
       end
-      if (batch_free[c]) batch_rec_q[c] <= comp_rec[c];
+      if (batch_free[c]) begin
+        batch_rec_q[c] <= comp_rec[c];
+      end
     end
-    if (done_valid_o && done_ready_i) done_fifo_q[0] <= done_fifo_q[1];
+    if (done_valid_o && done_ready_i) begin
+      done_fifo_q[0] <= done_fifo_q[1];
+    end
     if (drain) begin
       done_fifo_q[DoneIdxW'(done_cnt_q - DoneCntW'(done_valid_o && done_ready_i))] <=
           batch_rec_q[drain_ctx];
@@ -585,9 +613,15 @@ module sl_buf_writer
       arrive_known_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (push[c] && start_q[c]) arrive_known_q[c] <= fnum_known_q[c>>1];
-        if (push[c] && resync[c]) fnum_known_q[c>>1] <= 1'b1;
-        if (port_up_q[c>>1] && !port_up_i[c>>1]) fnum_known_q[c>>1] <= 1'b1;
+        if (push[c] && start_q[c]) begin
+          arrive_known_q[c] <= fnum_known_q[c>>1];
+        end
+        if (push[c] && resync[c]) begin
+          fnum_known_q[c>>1] <= 1'b1;
+        end
+        if (port_up_q[c>>1] && !port_up_i[c>>1]) begin
+          fnum_known_q[c>>1] <= 1'b1;
+        end
       end
     end
   end

@@ -13,8 +13,8 @@ module sl_cls_lookup
     input  logic           [  NumPorts-1:0]               port_up_i,
     // header from the arbiter
     input  logic                                          in_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     // Timestamp and lane fields serve the watchdog, not the lookup
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sl_hdr_rec_t                                   in_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [     PortW-1:0]               in_port_i,
@@ -239,8 +239,8 @@ module sl_cls_lookup
   // The stream is registered before the forwarding RAM so that no path runs
   // from one macro through the compare into the next
   logic                sel_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   // The handle leaves this stage as sel_stream_q
+  /* verilator lint_off UNUSEDSIGNAL */
   meta_t               sel_hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [  PortW-1:0] sel_port_q;
@@ -288,8 +288,8 @@ module sl_cls_lookup
   );
 
   logic                      out_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   // The handle leaves this stage as out_stream_q
+  /* verilator lint_off UNUSEDSIGNAL */
   meta_t                     out_hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  PortW-1:0] out_port_q;

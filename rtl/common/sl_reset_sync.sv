@@ -8,8 +8,10 @@ module sl_reset_sync (
     output logic rst_n_o
 );
 
+  localparam int unsigned Stages = 2;
+
   sl_sync #(
-      .Stages    (2),
+      .Stages    (Stages),
       .ResetValue(1'b0)
   ) u_sync (
       .clk_i  (clk_i),

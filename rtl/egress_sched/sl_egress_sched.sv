@@ -102,7 +102,9 @@ module sl_egress_sched
       // start is left alone, in case QUEUE_PREEMPT changed in between.
       always_comb begin
         other_busy = '0;
-        if (inflight_q[OtherCtx]) other_busy[inflight_queue_q[OtherCtx]] = 1'b1;
+        if (inflight_q[OtherCtx]) begin
+          other_busy[inflight_queue_q[OtherCtx]] = 1'b1;
+        end
       end
 
       assign eligible[c] = q_nonempty_i[p] & class_mask & gate_open & ~other_busy;
@@ -116,7 +118,9 @@ module sl_egress_sched
       always_comb begin
         pick[c] = '0;
         for (int q = 0; q < NumQueues; q++) begin
-          if (eligible[c][q]) pick[c] = QueueW'(q);
+          if (eligible[c][q]) begin
+            pick[c] = QueueW'(q);
+          end
         end
       end
     end
@@ -156,8 +160,12 @@ module sl_egress_sched
       inflight_q  <= '0;
       deq_valid_q <= '0;
       deq_pre_q   <= '0;
-      for (int x = 0; x < NumCtx; x++) inflight_queue_q[x] <= '0;
-      for (int p = 0; p < NumPorts; p++) deq_queue_q[p] <= '0;
+      for (int x = 0; x < NumCtx; x++) begin
+        inflight_queue_q[x] <= '0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        deq_queue_q[p] <= '0;
+      end
     end else begin
       inflight_q       <= inflight_d;
       inflight_queue_q <= inflight_queue_d;
@@ -262,7 +270,9 @@ module sl_egress_sched
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      for (int x = 0; x < NumCtx; x++) outstanding_q[x] <= '0;
+      for (int x = 0; x < NumCtx; x++) begin
+        outstanding_q[x] <= '0;
+      end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int c = 0; c < NumClasses; c++) begin

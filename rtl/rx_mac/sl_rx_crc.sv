@@ -21,12 +21,12 @@ module sl_rx_crc
 
   logic         [    31:0] crc_q;
   logic         [    31:0] crc_base;
-  logic         [    31:0] crc_next;
+  logic         [    31:0] crc_d;
   logic         [LenW-1:0] len_q;
   logic         [  LenW:0] len_sum;
-  logic         [LenW-1:0] len_next;
+  logic         [LenW-1:0] len_d;
   logic                    err_q;
-  logic                    err_next;
+  logic                    err_d;
 
   logic                    valid_q;
   sl_rx_word_t             word_q;
@@ -38,12 +38,12 @@ module sl_rx_crc
   // ===========================================================================
 
   assign crc_base = word_i.first ? sl_crc_pkg::CrcInit : crc_q;
-  assign crc_next = sl_crc_pkg::crc32_step(crc_base, word_i.data, 4'(word_i.nbytes));
+  assign crc_d    = sl_crc_pkg::crc32_step(crc_base, word_i.data, 4'(word_i.nbytes));
 
   // The length saturates, which is enough for the oversize check
-  assign len_sum  = {1'b0, (word_i.first ? '0 : len_q)} + (LenW + 1)'(word_i.nbytes);
-  assign len_next = len_sum[LenW] ? LenMax : len_sum[LenW-1:0];
-  assign err_next = (word_i.first ? start_i.pre_err : err_q) | word_i.err;
+  assign len_sum = {1'b0, (word_i.first ? '0 : len_q)} + (LenW + 1)'(word_i.nbytes);
+  assign len_d   = len_sum[LenW] ? LenMax : len_sum[LenW-1:0];
+  assign err_d   = (word_i.first ? start_i.pre_err : err_q) | word_i.err;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -55,13 +55,13 @@ module sl_rx_crc
 
   always_ff @(posedge clk_i) begin
     if (word_valid_i) begin
-      crc_q             <= crc_next;
-      len_q             <= len_next;
-      err_q             <= err_next;
+      crc_q             <= crc_d;
+      len_q             <= len_d;
+      err_q             <= err_d;
       word_q            <= word_i;
-      check_q.xgmii_err <= err_next;
-      check_q.crc_err   <= (crc_next != sl_crc_pkg::CrcResidue);
-      check_q.wire_len  <= len_next;
+      check_q.xgmii_err <= err_d;
+      check_q.crc_err   <= (crc_d != sl_crc_pkg::CrcResidue);
+      check_q.wire_len  <= len_d;
       if (word_i.first) begin
         start_q <= start_i;
       end

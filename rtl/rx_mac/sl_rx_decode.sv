@@ -74,7 +74,9 @@ module sl_rx_decode
     sfd_t result;
     logic pos6_count;
     pos6_count = 1'b0;
-    for (int c = 0; c < 4; c++) pos6_count |= (pos6 == FragCount[c]);
+    for (int c = 0; c < 4; c++) begin
+      pos6_count |= (pos6 == FragCount[c]);
+    end
     result.kind = FrameExpress;
     result.ok   = (sfd == SfdExpress) && (pos6 == PreambleByte);
     for (int c = 0; c < 4; c++) begin

@@ -30,9 +30,9 @@ module sl_rx_fcs
   logic        held_done_q;
   sl_rx_beat_t held_q;
 
-  logic        next_valid;
-  logic        next_done;
-  sl_rx_beat_t next_held;
+  logic        held_valid_d;
+  logic        held_done_d;
+  sl_rx_beat_t held_d;
   logic        out_valid;
   sl_rx_beat_t out_beat;
   sl_rx_beat_t in_beat;
@@ -46,16 +46,16 @@ module sl_rx_fcs
   assign follow = held_valid_q && !held_done_q && beat_valid_i;
 
   always_comb begin
-    next_valid      = held_valid_q;
-    next_done       = held_done_q;
-    next_held       = held_q;
-    next_held.route = route_gate(held_q.route, link_up_i);
-    out_valid       = 1'b0;
-    out_beat        = next_held;
+    held_valid_d = held_valid_q;
+    held_done_d  = held_done_q;
+    held_d       = held_q;
+    held_d.route = route_gate(held_q.route, link_up_i);
+    out_valid    = 1'b0;
+    out_beat     = held_d;
 
     if (held_valid_q && held_done_q) begin
-      out_valid  = 1'b1;
-      next_valid = 1'b0;
+      out_valid    = 1'b1;
+      held_valid_d = 1'b0;
     end
 
     if (follow) begin
@@ -65,23 +65,23 @@ module sl_rx_fcs
         out_beat.nbytes   = FullWord - Fcs + in_beat.nbytes;
         out_beat.err      = in_beat.err;
         out_beat.hdr_lost = in_beat.hdr_lost;
-        next_valid        = 1'b0;
+        held_valid_d      = 1'b0;
       end else if (in_beat.last) begin
-        next_held        = in_beat;
-        next_held.nbytes = in_beat.nbytes - Fcs;
-        next_done        = 1'b1;
-        next_valid       = 1'b1;
+        held_d        = in_beat;
+        held_d.nbytes = in_beat.nbytes - Fcs;
+        held_done_d   = 1'b1;
+        held_valid_d  = 1'b1;
       end else begin
-        next_held  = in_beat;
-        next_done  = 1'b0;
-        next_valid = 1'b1;
+        held_d       = in_beat;
+        held_done_d  = 1'b0;
+        held_valid_d = 1'b1;
       end
     end else if (beat_valid_i && (!held_valid_q || held_done_q)) begin
-      next_held  = in_beat;
-      next_valid = 1'b1;
-      next_done  = in_beat.last;
+      held_d       = in_beat;
+      held_valid_d = 1'b1;
+      held_done_d  = in_beat.last;
       if (in_beat.last) begin
-        next_held.nbytes = (in_beat.nbytes > Fcs) ? in_beat.nbytes - Fcs : '0;
+        held_d.nbytes = (in_beat.nbytes > Fcs) ? in_beat.nbytes - Fcs : '0;
       end
     end
   end
@@ -99,14 +99,14 @@ module sl_rx_fcs
       held_done_q  <= 1'b0;
       out_valid_q  <= 1'b0;
     end else begin
-      held_valid_q <= next_valid;
-      held_done_q  <= next_done;
+      held_valid_q <= held_valid_d;
+      held_done_q  <= held_done_d;
       out_valid_q  <= out_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    held_q <= next_held;
+    held_q <= held_d;
     out_q  <= out_beat;
   end
 

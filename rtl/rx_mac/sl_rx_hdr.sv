@@ -13,8 +13,8 @@ module sl_rx_hdr
     input  sl_port_cfg_t cfg_i,
     input  logic         link_up_i,
     input  logic         word_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     // Word and preamble errors arrive folded into the check record
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sl_rx_word_t  word_i,
     input  sl_rx_start_t start_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,6 +29,8 @@ module sl_rx_hdr
 );
 
   localparam int unsigned DaBytes = 6;
+  localparam logic [1:0] IdxWord0 = 2'd0;
+  localparam logic [1:0] IdxWord1 = 2'd1;
   localparam logic [1:0] IdxHeader = 2'd2;
   localparam logic [1:0] IdxPast = 2'd3;
   localparam logic [WordByteW-1:0] HeaderTailBytes = WordByteW'(HeaderBytes - 2 * WordBytes);
@@ -91,8 +93,8 @@ module sl_rx_hdr
 
   assign idx_cur = word_i.first ? '0 : idx_q;
   assign done_cur = !word_i.first && hdr_done_q;
-  assign bytes0 = (idx_cur == 2'd0) ? word_i.data : word0_q;
-  assign bytes1 = (idx_cur == 2'd1) ? word_i.data : word1_q;
+  assign bytes0 = (idx_cur == IdxWord0) ? word_i.data : word0_q;
+  assign bytes1 = (idx_cur == IdxWord1) ? word_i.data : word1_q;
 
   assign hdr_full = word_valid_i && route_cur.to_cell && !done_cur && (idx_cur == IdxHeader) &&
       (word_i.nbytes >= HeaderTailBytes);
@@ -196,10 +198,10 @@ module sl_rx_hdr
 
   always_ff @(posedge clk_i) begin
     if (word_valid_i) begin
-      if (idx_cur == 2'd0) begin
+      if (idx_cur == IdxWord0) begin
         word0_q <= word_i.data;
       end
-      if (idx_cur == 2'd1) begin
+      if (idx_cur == IdxWord1) begin
         word1_q <= word_i.data;
       end
       beat_q.first    <= word_i.first;

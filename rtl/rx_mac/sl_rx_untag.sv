@@ -19,6 +19,7 @@ module sl_rx_untag
 
   localparam int unsigned ShiftBits = 8 * RtagBytes;
   localparam int unsigned HalfW = XgmiiDataW / 2;
+  localparam int unsigned TagTailBits = ShiftBits - HalfW;
   localparam logic [WordByteW-1:0] TagInWord2 = WordByteW'(RtagBytes);
   localparam logic [WordByteW-1:0] FullWord = WordByteW'(WordBytes);
   localparam logic [1:0] IdxVlan = 2'd1;
@@ -36,11 +37,11 @@ module sl_rx_untag
   logic        [          1:0] idx_q;
   logic                        shift_q;
 
-  logic                        next_valid;
-  logic                        next_done;
-  sl_rx_beat_t                 next_held;
-  logic        [          1:0] next_idx;
-  logic                        next_shift;
+  logic                        held_valid_d;
+  logic                        held_done_d;
+  sl_rx_beat_t                 held_d;
+  logic        [          1:0] idx_d;
+  logic                        shift_d;
   logic                        out_valid;
   sl_rx_beat_t                 out_beat;
 
@@ -49,7 +50,7 @@ module sl_rx_untag
   logic                        tag_at12;
   logic                        tag_at16;
   logic                        shift_now;
-  logic                        rem_from6;
+  logic                        rem_after_tag;
   logic        [WordByteW-1:0] rem_bytes;
   logic        [WordByteW-1:0] take_bytes;
 
@@ -72,9 +73,9 @@ module sl_rx_untag
 
   // Bytes of the incoming word left over after this output
   always_comb begin
-    rem_from6  = tag_at12 || tag_at16 || shift_now;
-    take_bytes = (in_beat.nbytes > TagInWord2) ? TagInWord2 : in_beat.nbytes;
-    if (rem_from6) begin
+    rem_after_tag = tag_at12 || tag_at16 || shift_now;
+    take_bytes    = (in_beat.nbytes > TagInWord2) ? TagInWord2 : in_beat.nbytes;
+    if (rem_after_tag) begin
       rem_bytes = (in_beat.nbytes > TagInWord2) ? in_beat.nbytes - TagInWord2 : '0;
     end else begin
       rem_bytes = in_beat.nbytes;
@@ -82,25 +83,25 @@ module sl_rx_untag
   end
 
   always_comb begin
-    next_valid  = held_valid_q;
-    next_done   = held_done_q;
-    next_held   = held_q;
-    next_idx    = idx_q;
-    next_shift  = shift_q;
-    out_valid   = 1'b0;
-    out_beat    = held_q;
-    next_held.route = route_gate(held_q.route, link_up_i);
-    out_beat.route  = route_gate(held_q.route, link_up_i);
+    held_valid_d   = held_valid_q;
+    held_done_d    = held_done_q;
+    held_d         = held_q;
+    idx_d          = idx_q;
+    shift_d        = shift_q;
+    out_valid      = 1'b0;
+    out_beat       = held_q;
+    held_d.route   = route_gate(held_q.route, link_up_i);
+    out_beat.route = route_gate(held_q.route, link_up_i);
 
     if (held_valid_q && held_done_q) begin
-      out_valid  = 1'b1;
-      next_valid = 1'b0;
+      out_valid    = 1'b1;
+      held_valid_d = 1'b0;
     end
 
     if (follow) begin
       out_valid = 1'b1;
       if (tag_at12) begin
-        out_beat.data = {in_beat.data[ShiftBits-1:16], held_q.data[HalfW-1:0]};
+        out_beat.data = {in_beat.data[ShiftBits-1:TagTailBits], held_q.data[HalfW-1:0]};
       end else if (shift_now) begin
         out_beat.data = {in_beat.data[ShiftBits-1:0], held_q.data[XgmiiDataW-1:ShiftBits]};
       end
@@ -110,31 +111,31 @@ module sl_rx_untag
         out_beat.last     = 1'b1;
         out_beat.err      = in_beat.err;
         out_beat.hdr_lost = in_beat.hdr_lost;
-        next_valid        = 1'b0;
+        held_valid_d      = 1'b0;
       end else if (in_beat.last) begin
-        next_held        = in_beat;
-        next_held.first  = 1'b0;
-        next_held.nbytes = rem_bytes;
-        if (rem_from6) begin
-          next_held.data = {{ShiftBits{1'b0}}, in_beat.data[XgmiiDataW-1:ShiftBits]};
+        held_d        = in_beat;
+        held_d.first  = 1'b0;
+        held_d.nbytes = rem_bytes;
+        if (rem_after_tag) begin
+          held_d.data = {{ShiftBits{1'b0}}, in_beat.data[XgmiiDataW-1:ShiftBits]};
         end
-        next_done  = 1'b1;
-        next_valid = 1'b1;
+        held_done_d  = 1'b1;
+        held_valid_d = 1'b1;
       end else begin
-        next_held  = in_beat;
-        next_done  = 1'b0;
-        next_valid = 1'b1;
-        next_idx   = (idx_q == IdxShift) ? IdxShift : idx_q + 2'd1;
+        held_d       = in_beat;
+        held_done_d  = 1'b0;
+        held_valid_d = 1'b1;
+        idx_d        = (idx_q == IdxShift) ? IdxShift : idx_q + 2'd1;
         if (idx_q == IdxVlan) begin
-          next_shift = tag_at12 || tag_at16;
+          shift_d = tag_at12 || tag_at16;
         end
       end
     end else if (beat_valid_i && (!held_valid_q || held_done_q)) begin
-      next_held  = in_beat;
-      next_valid = 1'b1;
-      next_done  = in_beat.last;
-      next_idx   = '0;
-      next_shift = 1'b0;
+      held_d       = in_beat;
+      held_valid_d = 1'b1;
+      held_done_d  = in_beat.last;
+      idx_d        = '0;
+      shift_d      = 1'b0;
     end
   end
 
@@ -153,16 +154,16 @@ module sl_rx_untag
       shift_q      <= 1'b0;
       out_valid_q  <= 1'b0;
     end else begin
-      held_valid_q <= next_valid;
-      held_done_q  <= next_done;
-      idx_q        <= next_idx;
-      shift_q      <= next_shift;
+      held_valid_q <= held_valid_d;
+      held_done_q  <= held_done_d;
+      idx_q        <= idx_d;
+      shift_q      <= shift_d;
       out_valid_q  <= out_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    held_q <= next_held;
+    held_q <= held_d;
     out_q  <= out_beat;
   end
 

@@ -188,7 +188,9 @@ module sl_tx_frame
         end
         default: begin
           // A slot passed without a start: the next one is late
-          if (gap_q <= GapW'(1)) late_d = 1'b1;
+          if (gap_q <= GapW'(1)) begin
+            late_d = 1'b1;
+          end
           gap_d = (gap_q >= GapW'(2)) ? gap_q - GapW'(2) : '0;
         end
       endcase
@@ -228,7 +230,9 @@ module sl_tx_frame
       tail_ctl_q     <= '1;
       txd_q          <= IdleWord;
       txc_q          <= '1;
-      for (int c = 0; c < NumClasses; c++) crc_q[c] <= CrcInit;
+      for (int c = 0; c < NumClasses; c++) begin
+        crc_q[c] <= CrcInit;
+      end
     end else begin
       state_q        <= state_d;
       lane4_q        <= lane4;

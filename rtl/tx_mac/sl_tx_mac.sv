@@ -110,12 +110,20 @@ module sl_tx_mac
           bad_control = 1'b1;
         end
         if (b == XgmiiStart) begin
-          if (l != 0 && l != 4) bad_start_lane = 1'b1;
-          if (mon_in_frame_d) bad_start = 1'b1;
-          if (mon_seen_end_d && mon_gap_d < GapCntW'(MinGapBytes)) short_gap = 1'b1;
+          if (l != 0 && l != 4) begin
+            bad_start_lane = 1'b1;
+          end
+          if (mon_in_frame_d) begin
+            bad_start = 1'b1;
+          end
+          if (mon_seen_end_d && mon_gap_d < GapCntW'(MinGapBytes)) begin
+            short_gap = 1'b1;
+          end
           mon_in_frame_d = 1'b1;
         end else if (b == XgmiiTerminate) begin
-          if (!mon_in_frame_d) bad_terminate = 1'b1;
+          if (!mon_in_frame_d) begin
+            bad_terminate = 1'b1;
+          end
           mon_in_frame_d = 1'b0;
           mon_seen_end_d = 1'b1;
           mon_gap_d      = GapCntW'(1);

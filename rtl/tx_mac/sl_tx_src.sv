@@ -163,11 +163,17 @@ module sl_tx_src
   assign adv = run_q && (!out_valid_q || word_ready_i);
 
   always_comb begin
-    if (active_q != SrcNone) src = active_q;
-    else if (estop_start) src = SrcEstop;
-    else if (cell_start[ClassExpress]) src = SrcExpress;
-    else if (cell_start[ClassPreempt]) src = SrcPreempt;
-    else src = SrcNone;
+    if (active_q != SrcNone) begin
+      src = active_q;
+    end else if (estop_start) begin
+      src = SrcEstop;
+    end else if (cell_start[ClassExpress]) begin
+      src = SrcExpress;
+    end else if (cell_start[ClassPreempt]) begin
+      src = SrcPreempt;
+    end else begin
+      src = SrcNone;
+    end
   end
 
   assign starting = (active_q == SrcNone) && (src != SrcNone);
@@ -212,13 +218,19 @@ module sl_tx_src
 
     // Leftover cells of an ended frame
     for (int c = 0; c < NumClasses; c++) begin
-      if (run_q && cell_stray[c]) cell_ready[c] = 1'b1;
+      if (run_q && cell_stray[c]) begin
+        cell_ready[c] = 1'b1;
+      end
     end
-    if (run_q && estop_stray) estop_ready = 1'b1;
+    if (run_q && estop_stray) begin
+      estop_ready = 1'b1;
+    end
 
     // Cut frames waiting on the output
     for (int c = 0; c < NumClasses; c++) begin
-      if (cell_cut[c]) ctx_d[c].cut = 1'b1;
+      if (cell_cut[c]) begin
+        ctx_d[c].cut = 1'b1;
+      end
     end
     cx.cut = cx.cut || cell_cut[cls];
 
@@ -263,8 +275,11 @@ module sl_tx_src
             out_d.bad = 1'b1;
             cx.phase = PhIdle;
           end else begin
-            if (cx.estop) estop_ready = 1'b1;
-            else if (last_in_cell) cell_ready[cls] = 1'b1;
+            if (cx.estop) begin
+              estop_ready = 1'b1;
+            end else if (last_in_cell) begin
+              cell_ready[cls] = 1'b1;
+            end
             cx.word_idx = last_in_cell ? '0 : cx.word_idx + 1'b1;
 
             // Tag insertion: six bytes after SA, or after the VLAN tag
@@ -339,7 +354,9 @@ module sl_tx_src
         end
       end
 
-      if (cx.out_words <= PadFullWords) cx.out_words = cx.out_words + 1'b1;
+      if (cx.out_words <= PadFullWords) begin
+        cx.out_words = cx.out_words + 1'b1;
+      end
 
       // An underrun or abort can end a frame inside a cell. Clear the unpacking
       // state then, because the next frame's first word is read at word_idx.
@@ -364,7 +381,9 @@ module sl_tx_src
       out_valid_q <= 1'b0;
       out_q       <= '0;
       underrun_q  <= 1'b0;
-      for (int c = 0; c < NumClasses; c++) ctx_q[c] <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        ctx_q[c] <= '0;
+      end
     end else begin
       run_q       <= 1'b1;
       active_q    <= active_d;
