@@ -46,6 +46,9 @@ help:
 	@echo "make lint   lint of the whole design, builds: $(BUILDS)"
 	@echo "make elab   structural checks of synthesis, builds: $(BUILDS)"
 	@echo "make test   every test of dv/*/tests.list (TESTS=pattern to filter)"
+	@echo "make mutants  the mutants of units that have joined, each against its test"
+	@echo "make synth  synthesis and timing of the units and the switch (outside CI)"
+	@echo "make model  the Murphi protocol models (outside CI)"
 	@echo "make clean  remove $(BUILD_DIR)/"
 	@echo "Tool settings are in tools/tools.mk, see tools/README.rst."
 
@@ -102,6 +105,18 @@ test: | $(BUILD_DIR)/test
 	SIM='$(SIM)' SIM_SMALL_DEFINE='$(SIM_SMALL_DEFINE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+
+# Each mutant is applied to a copy of the tree under $(BUILD_DIR)/mutants and
+# run against the test that the table names
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import os
 import re
 import shutil
@@ -41,18 +42,20 @@ CONTROL_WORDS = re.compile(
     r"\b(if|else|case|valid|ready|state|grant|done|full|empty|enable|busy|"
     r"pending|last|first|up)\b|_valid|_ready|_state|_grant|_en\b|_full|_empty")
 
+# Declarations, loop headers and simulation-only lines carry no fault worth a test
 SKIP_LINE = re.compile(
     r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|"
-    r"output|logic|function|endfunction|assert|assume|cover|\$)")
+    r"output|logic|function|endfunction|assert|assume|cover|for\s*\(|\$)")
 
 
-def units(root):
+def units(root, exclude=()):
     found = {}
     for entry in sorted(os.listdir(os.path.join(root, "rtl"))):
         folder = os.path.join(root, "rtl", entry)
         if os.path.isdir(folder) and entry not in ("top",):
             files = sorted(f for f in os.listdir(folder)
-                           if f.endswith(".sv") and not f.endswith("_pkg.sv"))
+                           if f.endswith(".sv") and not f.endswith("_pkg.sv")
+                           and not any(fnmatch.fnmatch(f, pattern) for pattern in exclude))
             if files:
                 found[entry] = [os.path.join("rtl", entry, f) for f in files]
     return found
@@ -128,10 +131,10 @@ def write_table(root, rows):
             writer.writerow(row)
 
 
-def draw(root, count, unit_names, tests):
+def draw(root, count, unit_names, tests, exclude):
     rows = read_table(root)
     taken = {(r["file"], r["line"]) for r in rows}
-    unit_files = {u: f for u, f in units(root).items() if u in unit_names}
+    unit_files = {u: f for u, f in units(root, exclude).items() if u in unit_names}
     pool = [c for c in candidates(root, unit_files) if (c[1], str(c[2])) not in taken]
     control = [c for c in pool if c[3] == "control"]
     data = [c for c in pool if c[3] == "data"]
@@ -246,6 +249,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--units", nargs="+", required=True)
+    draw_parser.add_argument("--exclude", nargs="*", default=[],
+                             help="file name patterns left out of the draw")
     draw_parser.add_argument("--test", action="append", default=[],
                              help="unit=test-name or file.sv=test-name")
     run_parser = sub.add_parser("run")
@@ -258,7 +263,7 @@ def main():
     root = os.path.abspath(args.root)
     if args.command == "draw":
         tests = dict(item.split("=", 1) for item in args.test)
-        draw(root, args.count, args.units, tests)
+        draw(root, args.count, args.units, tests, args.exclude)
         return 0
     return run(root, args.ids, args.jobs, args.timeout, not args.all)
 

@@ -1,0 +1,34 @@
+.. ============================================================================
+.. mutants.rst: one-line RTL faults and the tests that catch them
+.. ============================================================================
+
+=======
+Mutants
+=======
+
+1 Method
+========
+
+Each mutant is a one-line fault in the RTL. The lines were drawn once with
+``shuf`` across the units whose own tests pass, half of them from control
+logic and half from data paths, and each line's fault is the first operator
+of a fixed list that applies to it (``scripts/mutants.py``). The table was
+committed before any mutant was run. A row leaves the table only if its
+mutant does not build or its line is gone, and later draws only add rows.
+
+``make mutants`` applies each mutant of a unit that has joined to a copy of
+the source tree under ``build/mutants`` and runs the test that its row names.
+The product never carries a mutant or a switch for one. A mutant is killed
+when its test fails, including by the testbench's cycle watchdog. A build
+error or a wall-clock time-out is not a kill.
+
+2 Table
+=======
+
+The table lists each mutant with its line, its old and new text and the
+test that catches it.
+
+.. csv-table:: Mutants
+   :file: ../dv/mutants/mutants.tsv
+   :delim: tab
+   :header-rows: 1
