@@ -414,8 +414,15 @@ arrived.
 
 Each egress port serves its express class, then its preemptable class. A
 queue belongs to the preemptable class when its ``QUEUE_PREEMPT`` bit is set.
-Within a class the highest-numbered non-empty queue is served first. Until
-the gate engine is built every gate is open and the port never holds.
+Until the gate engine is built every gate is open and the port never holds.
+
+A class selects its next frame when its previous frame has been read out and
+its transmit crossing holds at most four cells. The preemptable class selects
+only while the express class is also ready to select and has nothing waiting.
+The frame selected is the head of the highest-numbered non-empty queue of the
+class at that moment. A selected preemptable frame is sent after every express
+frame that starts before it, so express traffic that arrives after the
+selection delays it.
 
 A transmitted frame consists of the stored frame with the redundancy tag
 inserted where the descriptor asks for it, padded with zero bytes to 60 bytes

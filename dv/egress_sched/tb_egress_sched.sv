@@ -148,7 +148,8 @@ module tb_egress_sched;
         want_valid[p] = 1;
         want_queue[p] = pick[0];
         want_pre[p]   = 0;
-      end else if (can[1] && has[1]) begin
+      end else if (can[1] && has[1] && can[0] && !has[0]) begin
+        // preemptable only while the express class is idle with nothing waiting
         want_valid[p] = 1;
         want_queue[p] = pick[1];
         want_pre[p]   = 1;

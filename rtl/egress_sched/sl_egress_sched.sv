@@ -125,9 +125,17 @@ module sl_egress_sched
       end
     end
 
+    // The preemptable class selects only once the express class has nothing
+    // waiting and at most the tail of a frame in its FIFO. A selection made
+    // earlier could sit behind express traffic while a higher preemptable
+    // queue fills.
+    logic express_quiet;
+
+    assign express_quiet = ready[ClassExpress] && !(|eligible[ClassExpress]);
+
     // Express first when both classes can go
     assign issue[ClassExpress] = want[ClassExpress];
-    assign issue[ClassPreempt] = want[ClassPreempt] && !want[ClassExpress];
+    assign issue[ClassPreempt] = want[ClassPreempt] && express_quiet;
 
     assign deq_valid_d[p] = |issue;
     assign deq_queue_d[p] = issue[ClassExpress] ? pick[ClassExpress] : pick[ClassPreempt];
