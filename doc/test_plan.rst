@@ -9,6 +9,9 @@ sl_tsn_switch top-level tests
 1 Testbench
 ===========
 
+1.1 Parts
+---------
+
 The top-level testbench (``dv/tb``) drives ``sl_tsn_switch`` through its ports
 only. It is written in class-based SystemVerilog without a methodology
 library. One package, ``sl_tb_pkg``, holds the classes, and ``tb_top``
@@ -39,6 +42,7 @@ The testbench parts are listed in the table below.
    * - AXI4-Lite master
      - Random delays of 0 to 4 cycles on every channel, one access at a
        time, and a write and read together in one cycle where a test asks.
+       Checks the response time of every access (section 1.2).
    * - Time source
      - ``ptp_time_i`` from a random start, 2.5 ns per core cycle.
    * - Reference model
@@ -49,17 +53,77 @@ The testbench parts are listed in the table below.
    * - Scoreboard
      - Matches every egress frame to its frame by an identifier in the
        payload, checks it byte for byte, checks order per ingress port and
-       queue, and keeps bounds for every counter.
+       queue, and keeps bounds for every counter. Checks strict priority at
+       the ports a test names (section 1.3).
+   * - Coverage
+     - Covergroups and hit counters for the cover points of section 3. The
+       counters are the printed figures.
    * - Watchdog
      - Ends the test as failed after a number of core cycles (2,000,000
        unless ``+MAX_CYCLES=`` is given).
 
+The resets at the start of a test meet no traffic, so every frame sent
+afterwards is owed at its destinations until a test resets a port again. A
+drain ends once the scoreboard expects no frame, and neither a receive line
+nor a transmit line has carried a frame for 4 us, so that counter and
+interrupt updates of frames that leave nowhere have arrived.
+
 Every test ends with the scoreboard closed, every counter read over AXI and
 compared with the model, and ``FREE_CELLS``, ``QUEUE_OCCUPANCY`` and
-``QUEUE_DEPTH`` read back as empty. It prints ``TEST PASSED`` or ``TEST
-FAILED:`` with the first reason, and calls ``$fatal`` on failure. The design's
-own assertions make the simulator exit non-zero on their own, so a test passes
-only when the line reads ``TEST PASSED`` and the simulator exits with 0.
+``QUEUE_DEPTH`` read back as empty. It prints the coverage summary, the
+longest AXI response, and ``TEST PASSED`` or ``TEST FAILED:`` with the first
+reason, and calls ``$fatal`` on failure. The design's own assertions make the
+simulator exit non-zero on their own, so a test passes only when the line
+reads ``TEST PASSED`` and the simulator exits with 0.
+
+1.2 Register response time
+--------------------------
+
+The AXI master times every access from the cycle in which the slave has
+taken it to the first cycle of ``bvalid`` or ``rvalid``. A write is taken
+with the later of its address and data handshakes. A read taken while a
+write is pending is timed from the write response, because the write is
+served first. The bound is the 64 cycles that a unit may take plus 4 cycles
+of the register block (request register, decode, answer register and
+response channel), so 68 core cycles. An access to ``KEY_CTRL`` or
+``KEY_STATUS`` waits for the previous key command, which may take 64 cycles
+after its write response, and is timed from the later of the two.
+
+1.3 Strict priority
+-------------------
+
+At a checked port, every frame start on the transmit line is compared with
+the frames that the model has admitted for that port and that have not left.
+The start is an error when one of them was waiting in a queue that is
+served first. A queue is served first when it is express and the started
+frame is preemptable, or when both are of one class and its number is
+higher.
+
+A waiting frame is one that ended on its receive line at least 400 ns
+before the started frame can have been selected. The 400 ns cover
+reception, classification and enqueue, where an idle switch takes about
+150 ns from Terminate to Start. The selection time is bounded by the frame
+sent before on the same port, as listed in the table below, less 200 ns for
+four cells (102.4 ns at line rate), gap, preamble and the crossing.
+
+.. list-table:: Earliest selection of a started frame
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Frame sent before
+     - Earliest selection
+   * - None, or the line idle for more than 40 ns
+     - Its own start
+   * - Same class, more than four cells
+     - End of that frame, because its class dequeues only once four cells
+       of it are left
+   * - Same class, four cells or fewer
+     - The earliest selection of that frame, or its end if sooner
+   * - Other class
+     - Start of that frame
+
+A selection held back while the other class sends for longer than one
+frame is reported.
 
 2 Tests
 =======
@@ -133,37 +197,75 @@ table below with the seeds given in ``dv/tb/tests.list``.
        frame per stream, 8 keys removed, and a key held by another stream
        refused with its interrupt. Three seeds in the large build and two in
        the small build.
+   * - ``priority``
+     - Every port but one sends to that port at line rate, with its own
+       random ``PCP_MAP`` and one stream per queue reached by key and by
+       redundancy tag, so frames of all eight queues meet. Four bursts with
+       ``QUEUE_PREEMPT`` split at random, all express, all preemptable and
+       random. Each burst fits the descriptor rings and three quarters of the
+       buffer, so nothing may be dropped. Strict priority is checked at the
+       port (section 1.3), and the test fails when no start had a waiting
+       frame of a lower queue.
 
 3 Cover points
 ==============
 
-The cover points are reached by construction and are listed below. The
-testbench does not measure them yet.
+The testbench counts every cover point and prints the counts at the end of
+each test, followed by the number of bins hit. The same points are sampled
+in covergroups. A bin that is not hit does not fail a test. The points and
+the tests built to reach them are listed in the table below.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 43 35
+
+   * - Point
+     - Bins
+     - Test
+   * - Start lane
+     - Lane 0 and lane 4, receive and transmit
+     - ``line_rate``
+   * - Frame length
+     - 64, 65 to 127, 128 to 511, 512 to 1,023, 1,024 to 1,518 and 1,519
+       to 2,040 bytes, receive and transmit. Runts are counted apart.
+     - ``errors``, ``line_rate``
+   * - Drop reason
+     - 1, 2, 3, 6 and 7, from the counters read at the end
+     - ``errors``, ``oversubscribe``, ``multicast``, ``resets``
+   * - Tag insertion
+     - Into a frame without and with a VLAN tag
+     - ``multicast``, ``priority``
+   * - Multicast fan-out
+     - Each count of destinations from 1 to ``NumPorts`` - 1
+     - ``multicast``
+   * - Key place
+     - Table A, table B and the overflow table
+     - ``top_b3_install``
+   * - Port reset
+     - Receive line idle, in the preamble, in the first 22 frame bytes, and
+       later in the frame
+     - ``top_l4_port_reset``, ``resets``
+
+Random keys did not reach the overflow table in 20 seeds of
+``top_b3_install``, because the testbench does not know the placement
+functions. That bin needs keys chosen with the table's hash functions.
+
+The points below are reached by construction and are not counted.
+
+.. list-table:: Points reached by construction
+   :header-rows: 1
+   :widths: 40 60
 
    * - Point
      - Test
-   * - Start in lane 0 and lane 4, both directions
-     - ``line_rate``
    * - Gaps of 9 to 15 bytes in receive
      - ``line_rate``, ``oversubscribe``
-   * - Frame lengths 63, 64, ``MAX_FRAME_LEN``, ``MAX_FRAME_LEN`` + 1
+   * - Frame lengths 63, ``MAX_FRAME_LEN`` and ``MAX_FRAME_LEN`` + 1
      - ``errors``
    * - Padding after tag removal (frames below 60 bytes stored)
      - ``multicast``
-   * - Tag insertion with and without a VLAN tag
-     - ``multicast``
-   * - Every drop reason built (1, 2, 3, 6, 7)
-     - ``errors``, ``oversubscribe``, ``multicast``, ``resets``
    * - Ring full and queue cell limit
      - ``oversubscribe``
-   * - Keys placed in table A, table B and the overflow table
-     - ``top_b3_install`` (the placement is printed)
-   * - Port reset before, during and after the header
-     - ``top_l4_port_reset``
 
 4 Relaxations
 =============
@@ -198,6 +300,10 @@ bounds. They are listed in the table below.
    * - Settings copied into the port domains (``MAX_FRAME_LEN``,
        ``ESTOP_*``)
      - Given 1 us after the write response before frames rely on them.
+   * - Strict priority (``priority``)
+     - A frame of a lower queue may start while a frame of a queue served
+       first waits, if that frame ended on its receive line less than 400 ns
+       before the started frame can have been selected (section 1.3).
 
 5 Run time
 ==========

@@ -5,13 +5,34 @@
 class sl_tb_axil_master;
   localparam int Timeout = 4000;
 
+  // Response bound in core cycles: the unit's 64 plus 4 of the register
+  // block, which registers the request, decodes it, registers the answer and
+  // drives the response channel
+  localparam int UnitCycles = 64;
+  localparam int OwnCycles = 4;
+  localparam int ResponseBound = UnitCycles + OwnCycles;
+
   virtual sl_tb_axil_if vif;
   int                   max_delay = 4;
-  semaphore             lock;
+  std::semaphore        lock;
   int unsigned          accesses;
   bit [1:0]             last_bresp;
   bit [31:0]            last_rdata;
   bit [1:0]             last_rresp;
+
+  // Response timing
+  longint               cycle;
+  longint               aw_at;
+  longint               w_at;
+  longint               ar_at;
+  longint               b_done_at;
+  longint               key_done_at;
+  bit [19:0]            aw_address;
+  bit [19:0]            ar_address;
+  bit                   b_checked;
+  bit                   r_checked;
+  int                   longest_response;
+  int unsigned          responses_checked;
 
   function new(virtual sl_tb_axil_if vif);
     this.vif = vif;
@@ -31,6 +52,98 @@ class sl_tb_axil_master;
     vif.arprot  <= '0;
     vif.rready  <= 1'b0;
   endfunction
+
+  // ===========================================================================
+  // Response time
+  // ===========================================================================
+
+  // KEY_CTRL and KEY_STATUS wait for the previous key command, which may take
+  // 64 cycles after its write response
+  function bit key_command(bit [19:0] addr);
+    int offset = addr % 20'h40;
+    return addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40 &&
+           (offset == 'h08 || offset == 'h0C);
+  endfunction
+
+  function longint start_of(longint accepted, bit [19:0] addr);
+    longint start = accepted;
+    if (key_command(addr) && key_done_at + UnitCycles > start) start = key_done_at + UnitCycles;
+    return start;
+  endfunction
+
+  function void check_response(string kind, bit [19:0] addr, longint start);
+    int taken = int'(cycle - start);
+    responses_checked++;
+    if (taken > longest_response) longest_response = taken;
+    if (taken > ResponseBound)
+      sl_tb_log::error($sformatf("AXI: %s %05h answered %0d core cycles after the request, bound %0d",
+                                 kind, addr, taken, ResponseBound));
+  endfunction
+
+  function void clear_timing();
+    aw_at       = -1;
+    w_at        = -1;
+    ar_at       = -1;
+    b_done_at   = -1;
+    key_done_at = -1000;
+    b_checked   = 1'b0;
+    r_checked   = 1'b0;
+  endfunction
+
+  // Values are those sampled by the slave at this edge
+  function void sample_timing();
+    if (vif.rst_n !== 1'b1) begin
+      clear_timing();
+      return;
+    end
+    if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+      aw_at      = cycle;
+      aw_address = vif.awaddr;
+    end
+    if (vif.wvalid === 1'b1 && vif.wready === 1'b1) w_at = cycle;
+    if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+      ar_at      = cycle;
+      ar_address = vif.araddr;
+    end
+
+    // Write response: measured from the later of address and data
+    if (vif.bvalid === 1'b1 && !b_checked && aw_at >= 0 && w_at >= 0) begin
+      check_response("write", aw_address,
+                     start_of(aw_at > w_at ? aw_at : w_at, aw_address));
+      b_checked = 1'b1;
+    end
+    if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+      if (key_command(aw_address) && aw_address % 20'h40 == 'h08) key_done_at = cycle;
+      b_done_at = cycle;
+      aw_at     = -1;
+      w_at      = -1;
+      b_checked = 1'b0;
+    end
+
+    // Read response: a read accepted with a write pending waits for the write
+    if (vif.rvalid === 1'b1 && !r_checked && ar_at >= 0) begin
+      check_response("read", ar_address,
+                     start_of(b_done_at > ar_at ? b_done_at : ar_at, ar_address));
+      r_checked = 1'b1;
+    end
+    if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+      ar_at     = -1;
+      r_checked = 1'b0;
+    end
+  endfunction
+
+  task watch();
+    clear_timing();
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      sample_timing();
+    end
+  endtask
+
+  // ===========================================================================
+  // Accesses
+  // ===========================================================================
 
   task cycles(int count);
     repeat (count) @(posedge vif.clk);

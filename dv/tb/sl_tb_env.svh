@@ -8,6 +8,7 @@ class sl_tb_env;
   sl_tb_axil_master      axi;
   sl_tb_model            model;
   sl_tb_scoreboard       sb;
+  sl_tb_coverage         cov;
   virtual sl_tb_xgmii_if port_vif[NumPorts];
   virtual sl_tb_axil_if  core_vif;
 
@@ -19,11 +20,15 @@ class sl_tb_env;
     model         = new();
     sb            = new(model);
     axi           = new(core_vif);
+    cov           = new();
+    sb.cov        = cov;
     for (int p = 0; p < NumPorts; p++) begin
-      drivers[p]     = new(p, port_vif[p]);
-      monitors[p]    = new(p, port_vif[p]);
-      drivers[p].sb  = sb;
-      monitors[p].sb = sb;
+      drivers[p]      = new(p, port_vif[p]);
+      monitors[p]     = new(p, port_vif[p]);
+      drivers[p].sb   = sb;
+      monitors[p].sb  = sb;
+      drivers[p].cov  = cov;
+      monitors[p].cov = cov;
     end
   endfunction
 
@@ -67,6 +72,9 @@ class sl_tb_env;
         monitors[port].run();
       join_none
     end
+    fork
+      axi.watch();
+    join_none
 
     // Release every reset after a few cycles of its own clock
     axi.cycles(16);
@@ -76,6 +84,12 @@ class sl_tb_env;
     core_vif.rst_n <= 1'b1;
     axi.cycles(4);
     wait_ports_up();
+
+    // The first resets meet no traffic, so every frame is owed again
+    for (int p = 0; p < NumPorts; p++) begin
+      model.egress_unsure[p]  = 1'b0;
+      model.ingress_unsure[p] = 1'b0;
+    end
   endtask
 
   task wait_ports_up(int timeout_cycles = 4000);
@@ -162,6 +176,7 @@ class sl_tb_env;
     write(reg_stream(stream, StreamKeyDaHi), {4'h0, vid, da[47:32]});
     write(reg_stream(stream, StreamKeyCtrl), 32'h1);
     read_into(reg_stream(stream, StreamKeyStat), status);
+    if (status[0]) cov.key_placed(status[3:2]);
   endtask
 
   task remove_key(int stream);
@@ -191,6 +206,13 @@ class sl_tb_env;
     return 1'b0;
   endfunction
 
+  // Frames that leave nowhere (drops, emergency stops) still have counter and
+  // interrupt updates in flight shortly after their Terminate
+  function bit drivers_quiet(realtime span);
+    foreach (drivers[p]) if ($realtime - drivers[p].last_end < span) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function bit monitors_quiet(realtime span);
     foreach (monitors[p]) if (!monitors[p].quiet(span)) return 1'b0;
     return 1'b1;
@@ -212,7 +234,7 @@ class sl_tb_env;
         return;
       end
     end
-    while (sb.outstanding != 0 || !monitors_quiet(quiet_ns)) begin
+    while (sb.outstanding != 0 || !monitors_quiet(quiet_ns) || !drivers_quiet(quiet_ns)) begin
       axi.cycles(40);
       if ($realtime - start > timeout_ns) begin
         sl_tb_log::error($sformatf("%0d frames still expected at the drain time-out",
@@ -269,11 +291,14 @@ class sl_tb_env;
       end
       read_into(reg_counter(p, CntFrameErr), value);
       check_range("DROP_FRAME_ERR", p, value, model.frame_err[p]);
+      cov.drops(DropFrameErr, value);
       read_into(reg_counter(p, CntOverflow), value);
       check_range("DROP_OVERFLOW", p, value, model.overflow[p]);
+      cov.drops(DropOverflow, value);
       overflow_total += value;
       read_into(reg_counter(p, CntNoDest), value);
       check_range("DROP_NO_DEST", p, value, model.no_dest[p]);
+      cov.drops(DropNoDest, value);
 
       range = '{sb.delivered[p] - sb.delivered_uncertain[p],
                 sb.delivered[p] + missing_p + sb.cut_frames[p]};
@@ -286,10 +311,12 @@ class sl_tb_env;
 
       read_into(reg_counter(p, CntPortDown), value);
       check_range("DROP_PORT_DOWN", p, value, model.port_down[p]);
+      cov.drops(DropPortDown, value);
       port_down_may += value - model.port_down[p].lo;
       for (int q = 0; q < NumQueues; q++) begin
         read_into(reg_queue_full(p, q), value);
         check_range($sformatf("DROP_QUEUE_FULL[%0d]", q), p, value, model.queue_full[p][q]);
+        cov.drops(DropQueueFull, value);
         queue_full_may += value - model.queue_full[p][q].lo;
         if (sb.uncertain_frames == 0 && value - model.queue_full[p][q].lo > sb.missing[p][q])
           sl_tb_log::error($sformatf("DROP_QUEUE_FULL[%0d] of port %0d is %0d, but only %0d frames are missing there",
@@ -338,6 +365,9 @@ class sl_tb_env;
   function void report(string test_name);
     int unsigned total = 0;
     foreach (monitors[p]) total += monitors[p].frames;
+    cov.report(test_name);
+    $display("%s: AXI responses checked %0d, longest %0d core cycles (bound %0d)", test_name,
+             axi.responses_checked, axi.longest_response, axi.ResponseBound);
     $display("%s: %0d frames started, %0d frames left, %0d AXI accesses, %0d errors", test_name,
              sb.started, total, axi.accesses, sl_tb_log::errors);
     if (sl_tb_log::errors == 0) begin

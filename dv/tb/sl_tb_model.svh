@@ -111,6 +111,7 @@ class sl_tb_model;
   int                     max_frame_len;
   bit [NumPorts-1:0]      default_mask[NumPorts];
   bit [23:0]              pcp_map[NumPorts];
+  bit [NumQueues-1:0]     queue_preempt[NumPorts];
   longint                 queue_limit[NumPorts][NumQueues];
   bit [31:0]              stage_da_lo[NumStreams];
   bit [31:0]              stage_da_hi[NumStreams];
@@ -152,8 +153,9 @@ class sl_tb_model;
     estop_da      = '0;
     estop_enable  = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      default_mask[p] = '1;
-      pcp_map[p]      = PcpMapIdentity;
+      default_mask[p]  = '1;
+      pcp_map[p]       = PcpMapIdentity;
+      queue_preempt[p] = '0;
       for (int q = 0; q < NumQueues; q++) queue_limit[p][q] = NumCells;
     end
     for (int s = 0; s < NumStreams; s++) begin
@@ -207,6 +209,7 @@ class sl_tb_model;
       offset = (addr - 20'h1_0000) % 20'h400;
       if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
       else if (offset == 'h004) pcp_map[port] = data[23:0];
+      else if (offset == 'h040) queue_preempt[port] = data[NumQueues-1:0];
       else if (offset >= 'h080 && offset < 'h0A0) queue_limit[port][(offset-'h080)/4] = data;
     end else if (addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40) begin
       stream = (addr - 20'h2_0000) / 20'h40;
@@ -358,6 +361,7 @@ class sl_tb_model;
     frame.is_stream = stream >= 0;
     frame.stream    = stream;
     frame.queue     = queue;
+    frame.fanout    = $countones(mask);
 
     if (mask == '0) begin
       frame.drop_reason = DropNoDest;
@@ -383,12 +387,12 @@ class sl_tb_model;
         continue;
       end
       entry           = new();
-      entry.frame    = frame;
-      entry.egress   = egress;
-      entry.queue    = queue;
-      entry.bytes    = egress_bytes(data, vlan, rtag, stream >= 0 && tag_mask[egress],
-                                     16'(stream), seq);
-      entry.may_drop = egress_unsure[egress] || congested[egress] || exhausted;
+      entry.frame     = frame;
+      entry.egress    = egress;
+      entry.queue     = queue;
+      entry.tag_added = stream >= 0 && tag_mask[egress];
+      entry.bytes     = egress_bytes(data, vlan, rtag, entry.tag_added, 16'(stream), seq);
+      entry.may_drop  = egress_unsure[egress] || congested[egress] || exhausted;
       if (egress_unsure[egress]) port_down[egress].hi++;
       if (congested[egress] || exhausted) queue_full[egress][queue].hi++;
       frame.dest[egress] = entry;

@@ -11,6 +11,7 @@ package sl_tb_pkg;
   import sl_pkg::*;
 
   `include "sl_tb_frame.svh"
+  `include "sl_tb_coverage.svh"
   `include "sl_tb_xgmii_driver.svh"
   `include "sl_tb_xgmii_monitor.svh"
   `include "sl_tb_axil_master.svh"

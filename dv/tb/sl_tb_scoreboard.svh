@@ -7,6 +7,7 @@ class sl_tb_scoreboard;
   localparam int RecentFrames = 64;
 
   sl_tb_model      model;
+  sl_tb_coverage   cov;
   sl_tb_expect     pending[Lists][$];
   sl_tb_frame      frames[int unsigned];
   sl_tb_frame      recent[NumPorts][$];
@@ -61,6 +62,7 @@ class sl_tb_scoreboard;
     // A Start in the cycle of the release meets the port's internal reset
     if (frame.t_start == release_time[frame.ingress]) frame.ignored = 1'b1;
     model.decide(frame);
+    if (frame.drop_reason == 0 && cov != null) cov.destinations(frame.fanout);
     if (model.ingress_unsure[frame.ingress]) relax(frame);
     frames[frame.id] = frame;
     started++;
@@ -138,6 +140,99 @@ class sl_tb_scoreboard;
   endfunction
 
   // ===========================================================================
+  // Strict priority at an egress port
+  // ===========================================================================
+
+  // A frame of a queue served first is an error once it has been admitted
+  // before the latest time at which the started frame can have been selected.
+  // Admission is given 400 ns from the Terminate. Selection is bounded by the
+  // frame on the wire before it. After a frame of the same class with more
+  // than four cells, a class dequeues only once four cells are left, so
+  // selection follows its end less the four cells, gap, preamble and
+  // crossing (200 ns). After a short frame of the same class the bound of
+  // that frame applies, and after a frame of the other class its start.
+  localparam realtime AdmitNs = 400.0;
+  localparam realtime SelectNs = 200.0;
+  localparam realtime IdleNs = 40.0;
+
+  bit              priority_check[NumPorts];
+  int unsigned     priority_starts;
+  int unsigned     priority_contested;
+  int unsigned     priority_close;
+  int unsigned     priority_errors;
+  bit              wire_used[NumPorts];
+  realtime         wire_start[NumPorts];
+  realtime         wire_end[NumPorts];
+  bit              wire_preempt[NumPorts];
+  int              wire_cells[NumPorts];
+  realtime         class_bound[NumPorts][2];
+
+  // True when queue first is served ahead of queue second at the port
+  function bit outranks(int port, int first, int second);
+    bit first_preempt = model.queue_preempt[port][first];
+    bit second_preempt = model.queue_preempt[port][second];
+    if (first_preempt != second_preempt) return !first_preempt;
+    return first > second;
+  endfunction
+
+  // Earliest time at which the frame starting at t_start can have been selected
+  function realtime selection_bound(int port, bit preempt, realtime t_start);
+    realtime bound;
+    if (!wire_used[port] || t_start - wire_end[port] > IdleNs) bound = t_start;
+    else if (wire_preempt[port] != preempt) bound = wire_start[port];
+    else if (wire_cells[port] > TxDeqMaxCells) bound = wire_end[port];
+    else bound = class_bound[port][preempt] < wire_end[port] ? class_bound[port][preempt] :
+        wire_end[port];
+    return bound - SelectNs;
+  endfunction
+
+  function void check_priority(int port, sl_tb_expect entry, realtime t_start, realtime t_end);
+    bit      contested = 1'b0;
+    bit      close = 1'b0;
+    bit      preempt = model.queue_preempt[port][entry.queue];
+    realtime bound = selection_bound(port, preempt, t_start);
+
+    priority_starts++;
+    class_bound[port][preempt] = bound + SelectNs;
+    wire_used[port]    = 1'b1;
+    wire_start[port]   = t_start;
+    wire_end[port]     = t_end;
+    wire_preempt[port] = preempt;
+    wire_cells[port]   = model.cells_of(entry.frame.stored_len);
+
+    for (int ingress = 0; ingress < NumPorts; ingress++)
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        int list = index(port, ingress, queue);
+        if (queue == entry.queue) continue;
+        for (int i = 0; i < pending[list].size(); i++) begin
+          sl_tb_expect other = pending[list][i];
+          realtime     admitted;
+          if (other.done || other.may_drop || !other.frame.ended) continue;
+          admitted = other.frame.t_end + AdmitNs;
+          if (!outranks(port, queue, entry.queue)) begin
+            if (admitted < bound) contested = 1'b1;
+            continue;
+          end
+          if (admitted >= bound) begin
+            if (other.frame.t_end < t_start) close = 1'b1;
+            continue;
+          end
+          priority_errors++;
+          sl_tb_log::error($sformatf(
+                           "egress port %0d: %s from queue %0d (%s) started at %0.1f ns, selected after %0.1f ns, while %s of queue %0d (%s) had ended at %0.1f ns",
+                           port, entry.frame.describe(), entry.queue,
+                           preempt ? "preemptable" : "express", t_start, bound,
+                           other.frame.describe(), queue,
+                           model.queue_preempt[port][queue] ? "preemptable" : "express",
+                           other.frame.t_end));
+          return;
+        end
+      end
+    if (contested) priority_contested++;
+    if (close) priority_close++;
+  endfunction
+
+  // ===========================================================================
   // Egress
   // ===========================================================================
 
@@ -186,6 +281,8 @@ class sl_tb_scoreboard;
       return;
     end
 
+    if (priority_check[port]) check_priority(port, entry, t_start, $realtime);
+
     // Order within the ingress port and queue
     list = index(port, frame.ingress, entry.queue);
     for (int i = 0; i < pending[list].size(); i++)
@@ -223,6 +320,7 @@ class sl_tb_scoreboard;
     delivered[port]++;
     delivered_bytes[port] += frame.stored_len;
     if (frame.uncertain) delivered_uncertain[port]++;
+    if (entry.tag_added && cov != null) cov.tag_inserted(frame.has_vlan);
     compare(port, frame, entry.bytes, bytes);
   endfunction
 

@@ -730,8 +730,10 @@ class sl_tb_test_egress_reset extends sl_tb_test;
         sl_tb_frame frame = make(1518 - 200 * n, unicast_da());
         send(source, frame);
       end
-      wait (env.monitors[victim_port].in_frame() &&
-            env.monitors[victim_port].bytes_in_frame() >= depth);
+      // Polled, because one simulator does not wake a wait on method calls
+      while (!env.monitors[victim_port].in_frame() ||
+             env.monitors[victim_port].bytes_in_frame() < depth)
+        @(posedge env.port_vif[victim_port].clk);
       reset_port(victim_port, $urandom_range(30, 2), 1'b1, null);
       settle_port(victim_port);
       env.drain();
@@ -831,6 +833,126 @@ class sl_tb_test_stream_table extends sl_tb_test;
 endclass
 
 // =============================================================================
+// priority: strict priority at one congested egress port
+// =============================================================================
+
+class sl_tb_test_priority extends sl_tb_test;
+  int        target;
+  int        streams[NumQueues];
+  bit [47:0] stream_da[NumQueues];
+  bit [11:0] stream_vid[NumQueues];
+  int        queue_frames[NumQueues];
+
+  function new(sl_tb_env env);
+    super.new(env, "priority", 24);
+  endfunction
+
+  // Every other port sends to the target, each with its own PCP map, and one
+  // stream per queue is reached by key and by redundancy tag
+  task configure();
+    int        ids[$];
+    bit [31:0] status;
+
+    target = $urandom_range(NumPorts - 1, 0);
+    for (int p = 0; p < NumPorts; p++) begin
+      int        queues[NumQueues];
+      bit [23:0] map;
+      if (p == target) continue;
+      foreach (queues[q]) queues[q] = q;
+      queues.shuffle();
+      foreach (queues[q]) map[3*q+:3] = 3'(queues[q]);
+      env.set_pcp_map(p, map);
+      env.set_default_mask(p, NumPorts'(1) << target);
+    end
+
+    for (int s = 0; s < NumStreams; s++) ids.push_back(s);
+    ids.shuffle();
+    for (int q = 0; q < NumQueues; q++) begin
+      streams[q]    = ids[q];
+      stream_da[q]  = multicast_da();
+      stream_vid[q] = (q % 2 == 0) ? 12'h0 : 12'($urandom_range(4094, 1));
+      env.install_key(streams[q], stream_da[q], stream_vid[q], status);
+      if (!status[0] || status[1])
+        sl_tb_log::error($sformatf("stream %0d: KEY_STATUS %h after install", streams[q], status));
+      env.set_stream(streams[q], NumPorts'(1) << target, q, NumPorts'($urandom()), 1'b1);
+    end
+  endtask
+
+  // A frame for queue q by PCP, by key or by redundancy tag
+  function sl_tb_frame frame_for(int port, int queue);
+    sl_tb_frame frame;
+    int         len;
+    case ($urandom_range(7, 0))
+      0:       len = MinFrameBytes;
+      1:       len = 1518;
+      default: len = $urandom_range(900, MinFrameBytes);
+    endcase
+    case ($urandom_range(3, 0))
+      0: begin
+        frame = make(len, stream_da[queue]);
+        if (stream_vid[queue] != 0 || $urandom_range(1, 0))
+          vlan(frame, $urandom_range(7, 0), stream_vid[queue]);
+      end
+      1: begin
+        frame = make(len, unicast_da());
+        if ($urandom_range(1, 0)) vlan(frame, $urandom_range(7, 0), $urandom_range(4094, 1));
+        rtag(frame, streams[queue], $urandom_range(65535, 0));
+      end
+      default: begin
+        int pcp = 0;
+        for (int n = 0; n < 8; n++) if (env.model.pcp_map[port][3*n+:3] == queue) pcp = n;
+        frame = make(len, unicast_da());
+        if (pcp != 0 || $urandom_range(1, 0)) vlan(frame, pcp, $urandom_range(4094, 1));
+      end
+    endcase
+    return frame;
+  endfunction
+
+  // Every other port at line rate into the target. The burst is kept inside
+  // one ring per queue and inside the buffer, so nothing may be dropped.
+  task burst(bit [NumQueues-1:0] preempt);
+    int cells = 0;
+    int ring_cap = DescPerQueue - 2;
+    int cell_cap = NumCells * 3 / 4;
+
+    env.write(reg_port(target, 'h040), 32'(preempt));
+    foreach (queue_frames[q]) queue_frames[q] = 0;
+    for (int i = 0; i < frames_per_port; i++)
+      for (int p = 0; p < NumPorts; p++) begin
+        sl_tb_frame frame;
+        int         queue = $urandom_range(NumQueues - 1, 0);
+        if (p == target) continue;
+        for (int n = 0; n < NumQueues && queue_frames[queue] >= ring_cap; n++)
+          queue = (queue + 1) % NumQueues;
+        if (queue_frames[queue] >= ring_cap) continue;
+        frame = frame_for(p, queue);
+        if (cells + (frame.len + CellBytes - 1) / CellBytes > cell_cap) continue;
+        cells += (frame.len + CellBytes - 1) / CellBytes;
+        queue_frames[queue]++;
+        frame.gap = 12;
+        send(p, frame);
+      end
+    env.drain();
+    $display("priority: QUEUE_PREEMPT %08b, frames per queue %p", preempt, queue_frames);
+  endtask
+
+  virtual task body();
+    bit [NumQueues-1:0] split;
+    configure();
+    env.sb.priority_check[target] = 1'b1;
+    do split = NumQueues'($urandom()); while (split == '0 || split == '1);
+    burst(split);
+    burst('0);
+    burst('1);
+    burst(NumQueues'($urandom()));
+    $display("priority: egress port %0d, %0d starts checked, %0d with a lower queue waiting, %0d with a higher queue inside the margin",
+             target, env.sb.priority_starts, env.sb.priority_contested, env.sb.priority_close);
+    if (env.sb.priority_contested == 0)
+      sl_tb_log::error("priority: no start had a competing queue, so nothing was checked");
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
@@ -846,6 +968,7 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
   sl_tb_test_port_reset_offsets reset_offsets;
   sl_tb_test_egress_reset       egress_reset;
   sl_tb_test_stream_table       stream_table;
+  sl_tb_test_priority           priority_test;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -890,6 +1013,10 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
     "top_b3_install": begin
       stream_table = new(env);
       return stream_table;
+    end
+    "priority": begin
+      priority_test = new(env);
+      return priority_test;
     end
     default: return null;
   endcase

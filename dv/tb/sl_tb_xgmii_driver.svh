@@ -11,6 +11,7 @@ class sl_tb_xgmii_driver;
 
   virtual sl_tb_xgmii_if vif;
   sl_tb_scoreboard       sb;
+  sl_tb_coverage         cov;
   int                    port;
 
   sl_tb_frame            queue[$];
@@ -28,6 +29,7 @@ class sl_tb_xgmii_driver;
   realtime               reset_start;
   event                  frame_started;
   event                  reset_released;
+  int unsigned           resets;
 
   // Statistics
   int unsigned           frames_sent;
@@ -69,7 +71,7 @@ class sl_tb_xgmii_driver;
     end
   endtask
 
-  function void load(sl_tb_frame frame);
+  function void load(sl_tb_frame frame, int lane);
     lanes.delete();
     lanes.push_back({1'b1, XgmiiStart});
     repeat (5) lanes.push_back({1'b0, PreambleByte});
@@ -86,6 +88,7 @@ class sl_tb_xgmii_driver;
     if (frames_sent == 0) first_start = $realtime;
     frames_sent++;
     wire_bytes += frame.len + 8;
+    if (cov != null) cov.frame_start(sl_tb_coverage::Receive, lane, frame.len);
     sb.frame_started(frame);
     ->frame_started;
   endfunction
@@ -109,6 +112,16 @@ class sl_tb_xgmii_driver;
     return 1'b0;
   endfunction
 
+  // Reset point on the receive line: idle, preamble, header or later
+  function int reset_phase();
+    int bytes;
+    if (current == null) return 0;
+    bytes = current.data.size() + 9 - lanes.size() - 8;
+    if (bytes <= 0) return 1;
+    if (bytes <= HeaderBytes) return 2;
+    return 3;
+  endfunction
+
   function void step();
     logic [XgmiiDataW-1:0] data;
     logic [XgmiiCtlW-1:0]  ctl;
@@ -120,6 +133,7 @@ class sl_tb_xgmii_driver;
       reset_active = 1'b1;
       reset_start  = $realtime;
       vif.rst_n <= 1'b0;
+      if (resets++ > 0 && cov != null) cov.port_reset(reset_phase());
       sb.ingress_reset(port, current);
       if (reset_cut && current != null) begin
         current.cut = 1'b1;
@@ -143,7 +157,7 @@ class sl_tb_xgmii_driver;
     // Lanes of this word
     for (int lane = 0; lane < XgmiiLanes; lane++) begin
       if (lanes.size() == 0 && current == null && (lane == 0 || lane == 4) && may_start())
-        load(queue.pop_front());
+        load(queue.pop_front(), lane);
       if (lanes.size() > 0) begin
         lane_code = lanes.pop_front();
         if (lane_code == {1'b1, XgmiiTerminate}) begin

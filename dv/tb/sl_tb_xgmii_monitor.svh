@@ -16,6 +16,7 @@ class sl_tb_xgmii_monitor;
 
   virtual sl_tb_xgmii_if vif;
   sl_tb_scoreboard       sb;
+  sl_tb_coverage         cov;
   int                    port;
   bit                    allow_abort;
   bit                    trace;
@@ -147,6 +148,7 @@ class sl_tb_xgmii_monitor;
   function void start_of_frame(int lane);
     if (lane != 0 && lane != 4) fail($sformatf("Start in lane %0d", lane));
     if (lane == 4) lane4_starts++;
+    if (cov != null) cov.transmit_start(lane);
 
     // Gap from the Terminate, kept to a mean of 12 by the deficit idle count
     if (gap < 1000) begin
@@ -187,6 +189,7 @@ class sl_tb_xgmii_monitor;
     end
     if (buffer.size() < MinFrameBytes)
       fail($sformatf("frame of %0d bytes is shorter than 64", buffer.size()));
+    if (cov != null) cov.transmit_length(buffer.size());
     if (frames == 0) first_start = t_start;
     frames++;
     frame_bytes += buffer.size();
