@@ -102,11 +102,14 @@ higher.
 A waiting frame is one that ended on its receive line at least 400 ns
 before the started frame can have been selected. The 400 ns cover
 reception, classification and enqueue, where an idle switch takes about
-150 ns from Terminate to Start. The selection time is bounded by the frame
-sent before on the same port, as listed in the table below, less 200 ns for
-four cells (102.4 ns at line rate), gap, preamble and the crossing.
+150 ns from Terminate to Start. A bound that follows the end of a frame on
+the line is taken 200 ns before that end, for four cells (102.4 ns at line
+rate), gap, preamble and the crossing.
 
-.. list-table:: Earliest selection of a started frame
+The earliest selection of an express frame is bounded by the frame sent
+before it on the same port, as listed in the table below.
+
+.. list-table:: Earliest selection of an express frame
    :header-rows: 1
    :widths: 45 55
 
@@ -114,16 +117,32 @@ four cells (102.4 ns at line rate), gap, preamble and the crossing.
      - Earliest selection
    * - None, or the line idle for more than 40 ns
      - Its own start
-   * - Same class, more than four cells
+   * - Express, more than four cells
      - End of that frame, because its class dequeues only once four cells
        of it are left
-   * - Same class, four cells or fewer
+   * - Express, four cells or fewer
      - The earliest selection of that frame, or its end if sooner
-   * - Other class
+   * - Preemptable
      - Start of that frame
 
-A selection held back while the other class sends for longer than one
-frame is reported.
+A preemptable frame can be selected long before it starts, because express
+frames that arrive after the selection are still sent first. Its earliest
+selection is the first moment that follows all of the events listed below.
+
+* The frame ended on its receive line.
+* The previous preemptable frame left four cells, bounded as for an express
+  frame by its end or by its own earliest selection.
+* Its own start less 200 ns, when the line was idle for more than 40 ns.
+
+That moment is then moved past every express frame that holds the class. An
+express frame holds it from 400 ns after its Terminate until 200 ns before
+its end on the line. If an express frame admitted by the moment has still not
+started, the preemptable start is an error, because its class could not have
+selected it.
+
+An express frame still waiting at a preemptable start must have been sent
+first when it was admitted before the bound that the table above gives for
+the frame sent before, with the two classes exchanged.
 
 2 Tests
 =======

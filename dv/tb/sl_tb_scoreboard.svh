@@ -144,13 +144,16 @@ class sl_tb_scoreboard;
   // ===========================================================================
 
   // A frame of a queue served first is an error once it has been admitted
-  // before the latest time at which the started frame can have been selected.
-  // Admission is given 400 ns from the Terminate. Selection is bounded by the
-  // frame on the wire before it. After a frame of the same class with more
-  // than four cells, a class dequeues only once four cells are left, so
-  // selection follows its end less the four cells, gap, preamble and
-  // crossing (200 ns). After a short frame of the same class the bound of
-  // that frame applies, and after a frame of the other class its start.
+  // before the earliest time at which the started frame can have been
+  // selected. Admission is given 400 ns from the Terminate, and a class is
+  // given 200 ns before the end of its frame on the line for four cells, gap,
+  // preamble and crossing.
+  //
+  // A preemptable frame can be selected long before its start, because express
+  // frames that arrive after the selection still go first. Its bound is the
+  // first moment after its own arrival and its class being free at which no
+  // express frame held the class. An express frame holds it from admission to
+  // 200 ns before its end.
   localparam realtime AdmitNs = 400.0;
   localparam realtime SelectNs = 200.0;
   localparam realtime IdleNs = 40.0;
@@ -167,6 +170,14 @@ class sl_tb_scoreboard;
   int              wire_cells[NumPorts];
   realtime         class_bound[NumPorts][2];
 
+  // Preemptable class and the express frames that held it
+  bit              preempt_used[NumPorts];
+  realtime         preempt_end[NumPorts];
+  int              preempt_cells[NumPorts];
+  realtime         preempt_select[NumPorts];
+  realtime         express_hold_from[NumPorts][$];
+  realtime         express_hold_until[NumPorts][$];
+
   // True when queue first is served ahead of queue second at the port
   function bit outranks(int port, int first, int second);
     bit first_preempt = model.queue_preempt[port][first];
@@ -175,7 +186,8 @@ class sl_tb_scoreboard;
     return first > second;
   endfunction
 
-  // Earliest time at which the frame starting at t_start can have been selected
+  // Earliest time at which the frame starting at t_start can have been
+  // selected, judged from the frame on the line before it
   function realtime selection_bound(int port, bit preempt, realtime t_start);
     realtime bound;
     if (!wire_used[port] || t_start - wire_end[port] > IdleNs) bound = t_start;
@@ -186,11 +198,57 @@ class sl_tb_scoreboard;
     return bound - SelectNs;
   endfunction
 
+  // Earliest time at which a preemptable frame can have been selected. Sets
+  // held when an express frame admitted by then had still not started.
+  function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start,
+                                      output sl_tb_expect held);
+    realtime from = entry.frame.t_end;
+    bit      moved;
+
+    // Own arrival, own class free, idle line
+    if (preempt_used[port]) begin
+      realtime ready = preempt_end[port] - SelectNs;
+      if (preempt_cells[port] <= TxDeqMaxCells && preempt_select[port] < ready)
+        ready = preempt_select[port];
+      if (ready > from) from = ready;
+    end
+    if ((!wire_used[port] || t_start - wire_end[port] > IdleNs) && t_start - SelectNs > from)
+      from = t_start - SelectNs;
+
+    // Express frames that have left
+    do begin
+      moved = 1'b0;
+      for (int i = 0; i < express_hold_from[port].size(); i++)
+        if (express_hold_from[port][i] <= from && from < express_hold_until[port][i]) begin
+          from  = express_hold_until[port][i];
+          moved = 1'b1;
+        end
+    end while (moved);
+
+    // Express frames still waiting
+    held = null;
+    for (int ingress = 0; ingress < NumPorts; ingress++)
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        int list = index(port, ingress, queue);
+        if (model.queue_preempt[port][queue]) continue;
+        for (int i = 0; i < pending[list].size(); i++) begin
+          sl_tb_expect other = pending[list][i];
+          if (other.done || other.may_drop || !other.frame.ended) continue;
+          if (other.frame.t_end + AdmitNs <= from) held = other;
+        end
+      end
+    return from;
+  endfunction
+
   function void check_priority(int port, sl_tb_expect entry, realtime t_start, realtime t_end);
-    bit      contested = 1'b0;
-    bit      close = 1'b0;
-    bit      preempt = model.queue_preempt[port][entry.queue];
-    realtime bound = selection_bound(port, preempt, t_start);
+    bit          contested = 1'b0;
+    bit          close = 1'b0;
+    bit          preempt = model.queue_preempt[port][entry.queue];
+    realtime     bound = selection_bound(port, preempt, t_start);
+    realtime     class_select = bound;
+    sl_tb_expect held;
+
+    if (preempt) class_select = preempt_selection(port, entry, t_start, held);
 
     priority_starts++;
     class_bound[port][preempt] = bound + SelectNs;
@@ -199,21 +257,32 @@ class sl_tb_scoreboard;
     wire_end[port]     = t_end;
     wire_preempt[port] = preempt;
     wire_cells[port]   = model.cells_of(entry.frame.stored_len);
+    if (preempt) begin
+      preempt_used[port]   = 1'b1;
+      preempt_end[port]    = t_end;
+      preempt_cells[port]  = wire_cells[port];
+      preempt_select[port] = class_select;
+    end else if (entry.frame.t_end + AdmitNs < t_end - SelectNs) begin
+      express_hold_from[port].push_back(entry.frame.t_end + AdmitNs);
+      express_hold_until[port].push_back(t_end - SelectNs);
+    end
 
     for (int ingress = 0; ingress < NumPorts; ingress++)
       for (int queue = 0; queue < NumQueues; queue++) begin
-        int list = index(port, ingress, queue);
+        int      list = index(port, ingress, queue);
+        realtime limit = bound;
         if (queue == entry.queue) continue;
+        if (model.queue_preempt[port][queue] == preempt) limit = class_select;
         for (int i = 0; i < pending[list].size(); i++) begin
           sl_tb_expect other = pending[list][i];
           realtime     admitted;
           if (other.done || other.may_drop || !other.frame.ended) continue;
           admitted = other.frame.t_end + AdmitNs;
           if (!outranks(port, queue, entry.queue)) begin
-            if (admitted < bound) contested = 1'b1;
+            if (admitted < limit) contested = 1'b1;
             continue;
           end
-          if (admitted >= bound) begin
+          if (admitted >= limit) begin
             if (other.frame.t_end < t_start) close = 1'b1;
             continue;
           end
@@ -221,13 +290,22 @@ class sl_tb_scoreboard;
           sl_tb_log::error($sformatf(
                            "egress port %0d: %s from queue %0d (%s) started at %0.1f ns, selected after %0.1f ns, while %s of queue %0d (%s) had ended at %0.1f ns",
                            port, entry.frame.describe(), entry.queue,
-                           preempt ? "preemptable" : "express", t_start, bound,
+                           preempt ? "preemptable" : "express", t_start, limit,
                            other.frame.describe(), queue,
                            model.queue_preempt[port][queue] ? "preemptable" : "express",
                            other.frame.t_end));
           return;
         end
       end
+
+    if (held != null) begin
+      priority_errors++;
+      sl_tb_log::error($sformatf(
+                       "egress port %0d: %s from queue %0d (preemptable) started at %0.1f ns, although %s of queue %0d (express) had waited since %0.1f ns, before the frame can have been selected",
+                       port, entry.frame.describe(), entry.queue, t_start,
+                       held.frame.describe(), held.queue, held.frame.t_end + AdmitNs));
+      return;
+    end
     if (contested) priority_contested++;
     if (close) priority_close++;
   endfunction
