@@ -121,13 +121,13 @@ Unit             Cells    Area       Macros  Worst slack (ps)               Pass
 sl_rx_mac          7,579    1,117.9       0  clk_port 2,083, outputs 2,282  yes
 sl_tx_mac          3,427      522.6       0  clk_port 2,168, outputs 927    yes
 sl_classifier     50,738   12,601.8      47  clk_core 33, outputs 29        yes
-sl_egress_sched    2,983      472.8       0  clk_core 649, outputs 866      yes
+sl_egress_sched    3,008      474.0       0  clk_core 643, outputs 880      yes
 sl_regs            1,833      265.1       0  clk_core 543, outputs 1,412    yes
 sl_port           55,000    8,254.6       0  clk_core 946, clk_port 2,933,  yes
                                              outputs 759
-sl_buffer         67,560  130,715.0     144  clk_core -98, outputs 658      no
-sl_queue_mgr      62,195   27,623.4      64  clk_core -874, outputs -61     no
-sl_tsn_switch    545,499  217,983.2     223  clk_core -928, outputs 1,461,  no
+sl_buffer         68,082  130,717.2     144  clk_core 226, outputs 714      yes
+sl_queue_mgr      63,645   27,884.9      64  clk_core 158, outputs 305      yes
+sl_tsn_switch    547,907  218,329.7     223  clk_core 38, outputs 1,466,    yes
                                              port clocks 2,461 or more
 ===============  =======  =========  ======  =============================  =======
 
@@ -136,31 +136,12 @@ RAMs of the queue manager (``u_len_ram``) are removed there. Their read data
 reaches the scheduler's ``q_head_len_i``, which the scheduler does not read
 yet.
 
-The paths with negative slack are given in the next table. Depth counts the
-cells between the launching and the capturing register.
-
-===============  ====================================  ====================================  ======  =====
-Unit             Start                                 End                                   Slack   Depth
-===============  ====================================  ====================================  ======  =====
-sl_buffer        u_writer.batch_q[1]                   u_free_list.init_q[13],               -98     30
-                                                       14 endpoints
-sl_queue_mgr     u_enqueue.s3_ncells_q[1]              u_enqueue.s3_accept_q[1],             -874    23
-                                                       463 endpoints
-sl_tsn_switch    u_queue_mgr.u_enqueue.s3_ncells_q[1]  u_queue_mgr.u_enqueue.s3_full_q[4],   -928    25
-                                                       621 endpoints
-===============  ====================================  ====================================  ======  =====
-
-No failing path starts at a RAM macro. In the queue manager unit, 215 of the
-failing endpoints are read address pins of the descriptor and length RAMs,
-reached from the input ``port_up_i`` (worst slack -570 ps). In the queue
-manager the first stage of the failing register paths is an inverter that
-drives 37 loads (48 in the switch) with a slew of 2.4 ns, because synthesis
-leaves the buffering of such nets to layout. The layout estimate of synthesis
-counts these nets as buffered and meets the core clock in both designs, by
-30 ps and 12 ps.
-
-The buffer and queue manager were changing while these runs were made, so
-their figures hold for the sources of that run only.
+Every path meets the core clock and the port clocks. The margins of the
+classifier (33 ps) and of the whole switch (38 ps) are small. They rest on
+ideal clocks and on wire loads estimated by fan-out, so they are not a
+sign-off figure. Synthesis does not buffer nets of high fan-out, so the
+register copies that keep such nets short in the queue manager and the buffer
+are written in the RTL.
 
 5. Reports
 ==========
