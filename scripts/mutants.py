@@ -157,7 +157,20 @@ def draw(root, count, unit_names, tests, exclude):
 # Run
 # -----------------------------------------------------------------------------
 
-COPY_ITEMS = ["rtl", "dv", "scripts", "tools", "lint", "Makefile", "doc"]
+COPY_ITEMS = ["rtl", "dv", "scripts", "tools", "lint", "syn", "Makefile", "doc"]
+
+
+def test_build(root, name):
+    """The build a test runs in, from its tests.list line."""
+    for folder in sorted(os.listdir(os.path.join(root, "dv"))):
+        path = os.path.join(root, "dv", folder, "tests.list")
+        if os.path.exists(path):
+            with open(path, encoding="utf-8") as handle:
+                for line in handle:
+                    words = line.split("#", 1)[0].split()
+                    if len(words) >= 2 and words[0] == name:
+                        return words[1]
+    return "large"
 
 
 def run_one(root, row, work, timeout):
@@ -186,7 +199,8 @@ def run_one(root, row, work, timeout):
         handle.writelines(lines)
 
     log_path = os.path.join(copy, "mutant.log")
-    for define in ([], ["-DSL_BUILD_SMALL"]):
+    defines = [["-DSL_BUILD_SMALL"]] if test_build(root, row["test"]) == "small" else [[]]
+    for define in defines:
         compiled = subprocess.run(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--top-module", "sl_tsn_switch", "-f", "rtl/sl_tsn_switch.f"] + define,
@@ -212,6 +226,17 @@ def run_one(root, row, work, timeout):
         return row, "survived", log_path
     if "time-out" in output or "timed out" in output:
         return row, "wall-clock time-out (not a kill)", log_path
+
+    # A kill needs a failure reported by the running simulation: a failed
+    # check, an assertion or the cycle watchdog. A test that never started
+    # counts as a build error.
+    test_log = os.path.join(copy, "build", "test", row["test"] + ".log")
+    text = ""
+    if os.path.exists(test_log):
+        with open(test_log, encoding="utf-8", errors="replace") as handle:
+            text = handle.read()
+    if not re.search(r"TEST FAILED|^ERROR: ", text, re.MULTILINE):
+        return row, "no simulation failure in the log (not a kill)", log_path
     return row, "killed", log_path
 
 

@@ -78,6 +78,8 @@ module tb_buffer;
   bit                            expect_overflow;
   bit                            forbid_overflow;
   bit                            express_only;
+  bit                            alternate_class;
+  int                            preempt_pct;
   bit                            hold_done;
   int                            rounds;
   longint                        max_cycles;
@@ -172,6 +174,11 @@ module tb_buffer;
   int         in_idx         [NumPorts];
   int         in_left        [NumPorts];
   int         in_fnum        [NumPorts];
+  int         in_cls         [NumPorts];
+  int         in_susp_fid    [NumPorts];
+  int         in_susp_idx    [NumPorts];
+  bit         in_preempt     [NumPorts];
+  bit         down_armed     [NumPorts];
   longint     in_next        [NumPorts];
   longint     in_sched       [NumPorts];
   int         in_stall       [NumPorts];
@@ -199,6 +206,7 @@ module tb_buffer;
   longint     n_overflow;
   longint     n_abort;
   longint     n_abandoned;
+  longint     n_preempted;
   longint     n_mc;
   longint     n_setdec;
   longint     n_adjdec;
@@ -671,6 +679,8 @@ module tb_buffer;
       if (in_idx[p] == 0) in_left[p]++;
       in_fid[p] = -1;
     end
+    in_susp_fid[p] = -1;
+    in_preempt[p]  = 1'b0;
 
     // the port reset restarts the frame numbers of the receive MAC
     in_fnum[p] = 0;
@@ -682,7 +692,8 @@ module tb_buffer;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      port_up <= '0;
+      // a core reset alone leaves the ports up
+      if (cycle == 0) port_up <= '0;
     end else begin
       cycle++;
       if (cycle == 1) port_up <= '1;
@@ -705,7 +716,18 @@ module tb_buffer;
             if (line_rate) begin
               if (cycle - in_sched[p] > max_lag) max_lag = cycle - in_sched[p];
             end
-            if (in_idx[p] == f.ncells) in_fid[p] = -1;
+            if (in_idx[p] == f.ncells) begin
+              in_fid[p] = -1;
+            end else if (f.cls == 1 && in_susp_fid[p] < 0 && in_left[p] > 0) begin
+              // an express frame preempts the rest of this one
+              if (preempt_pct > 0 && chance(preempt_pct)) begin
+                in_susp_fid[p] = f.id;
+                in_susp_idx[p] = in_idx[p];
+                in_preempt[p]  = 1'b1;
+                n_preempted++;
+                in_fid[p]      = -1;
+              end
+            end
           end else begin
             in_stall[p]++;
             if (in_stall[p] > max_stall) max_stall = in_stall[p];
@@ -744,6 +766,17 @@ module tb_buffer;
         end
       end
 
+      // ports taken down in the middle of a frame
+      for (int p = 0; p < NumPorts; p++) begin
+        if (down_armed[p] && in_fid[p] >= 0 && in_idx[p] > 0) begin
+          if (in_left[p] == 0 || chance(30)) begin
+            down_armed[p] = 1'b0;
+            port_down(p, rand_range(12, 40));
+            in_left[p] = 0;
+          end
+        end
+      end
+
       drive_ingress();
       drive_qm();
       drive_egress();
@@ -758,11 +791,20 @@ module tb_buffer;
     for (int p = 0; p < NumPorts; p++) begin
       frame_c      f;
       sl_rx_cell_t c;
+      if (in_fid[p] < 0 && in_susp_fid[p] >= 0 && !in_preempt[p]) begin
+        in_fid[p]      = in_susp_fid[p];
+        in_idx[p]      = in_susp_idx[p];
+        in_susp_fid[p] = -1;
+      end
       if (in_fid[p] < 0 && in_left[p] > 0 && port_up[p] && down_until[p] == 0) begin
         f = new();
         f.id = next_fid++;
         f.port = p;
-        f.cls = express_only ? 0 : int'($urandom_range(1));
+        if (express_only || in_preempt[p]) f.cls = 0;
+        else if (alternate_class) f.cls = 1 - in_cls[p];
+        else f.cls = int'($urandom_range(1));
+        in_cls[p]     = f.cls;
+        in_preempt[p] = 1'b0;
         f.fnum = in_fnum[p]++;
         if (chance(short_pct)) f.len = rand_range(1, 64);
         else f.len = rand_range(len_min, len_max);
@@ -927,7 +969,10 @@ module tb_buffer;
 
   function automatic bit quiet();
     for (int p = 0; p < NumPorts; p++) begin
-      if (in_left[p] > 0 || in_fid[p] >= 0 || down_until[p] != 0) return 1'b0;
+      if (in_left[p] > 0 || in_fid[p] >= 0 || in_susp_fid[p] >= 0 || down_until[p] != 0) begin
+        return 1'b0;
+      end
+      if (down_armed[p]) return 1'b0;
     end
     for (int k = 0; k < NumCtx; k++) begin
       if (pend_done[k].size() > 0 || dq[k].size() > 0 || rd_busy[k]) return 1'b0;
@@ -935,12 +980,8 @@ module tb_buffer;
     return fq.size() == 0 && refset_pend.size() == 0;
   endfunction
 
-  task automatic run_phase(int frames_each);
+  task automatic settle_cells();
     int settle;
-    for (int p = 0; p < NumPorts; p++) in_left[p] = (sync_start && p != 0) ? 0 : frames_each;
-    traffic_on = 1'b1;
-    while (!quiet()) @(posedge clk);
-    traffic_on = 1'b0;
     settle = 0;
     while (settle < 64) begin
       @(posedge clk);
@@ -948,6 +989,14 @@ module tb_buffer;
       else settle = 0;
       if (cycle > max_cycles) break;
     end
+  endtask
+
+  task automatic run_phase(int frames_each);
+    for (int p = 0; p < NumPorts; p++) in_left[p] = (sync_start && p != 0) ? 0 : frames_each;
+    traffic_on = 1'b1;
+    while (!quiet()) @(posedge clk);
+    traffic_on = 1'b0;
+    settle_cells();
   endtask
 
   // Port 0 sends three frames that fill the completion path while it is
@@ -984,6 +1033,54 @@ module tb_buffer;
     end
   endtask
 
+  // Each round starts the frame numbers of the receive MACs at a random
+  // offset, as after a core reset alone, and completes frames of alternating
+  // classes with some preempted. Every port then goes down in the middle of a
+  // frame, and each abort must carry the number that the MAC gave the frame.
+  task automatic resync();
+    for (int r = 0; r < rounds; r++) begin
+      longint aborts;
+      longint limit;
+
+      // numbering ahead of the buffer
+      for (int p = 0; p < NumPorts; p++) begin
+        in_fnum[p] = rand_range(1, 255);
+        in_left[p] = rand_range(3, 8);
+      end
+      traffic_on = 1'b1;
+      while (!quiet()) @(posedge clk);
+
+      // ports down with frames open
+      aborts    = n_abort;
+      hold_done = chance(50);
+      limit     = cycle + 300;
+      for (int p = 0; p < NumPorts; p++) begin
+        in_left[p]    = rand_range(2, 6);
+        down_armed[p] = 1'b1;
+      end
+      while (!quiet()) begin
+        @(posedge clk);
+        if (cycle > limit) hold_done = 1'b0;
+      end
+      hold_done  = 1'b0;
+      traffic_on = 1'b0;
+      settle_cells();
+      if (n_abort - aborts < NumPorts) begin
+        fail($sformatf("round %0d: %0d abort completions, expected at least %0d", r,
+                       n_abort - aborts, NumPorts));
+      end
+
+      // core reset alone
+      if (r < rounds - 1) begin
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        for (int k = 0; k < NumCtx; k++) abort_wait[k] = 1'b0;
+        repeat (4) @(posedge clk);
+      end
+    end
+  endtask
+
   task automatic configure();
     frames_per_port = 60;
     len_min = 60;
@@ -1007,6 +1104,8 @@ module tb_buffer;
     expect_overflow = 1'b0;
     forbid_overflow = 1'b1;
     express_only = 1'b0;
+    alternate_class = 1'b0;
+    preempt_pct = 0;
     hold_done = 1'b0;
     rounds = 0;
     max_cycles = 400000;
@@ -1070,6 +1169,14 @@ module tb_buffer;
         drop_pct = 0;
         rounds = 40;
       end
+      "resync": begin
+        alternate_class = 1'b1;
+        preempt_pct = 30;
+        len_min = CellBytes + 1;
+        len_max = 12 * CellBytes;
+        short_pct = 0;
+        rounds = 6;
+      end
       "linerate": begin
         line_rate = 1'b1;
         fixed_dest = 1'b1;
@@ -1123,6 +1230,11 @@ module tb_buffer;
       in_fid[p] = -1;
       in_left[p] = 0;
       in_fnum[p] = 0;
+      in_cls[p] = 1;
+      in_susp_fid[p] = -1;
+      in_susp_idx[p] = 0;
+      in_preempt[p] = 1'b0;
+      down_armed[p] = 1'b0;
       in_next[p] = 0;
       in_stall[p] = 0;
       down_until[p] = 0;
@@ -1171,6 +1283,7 @@ module tb_buffer;
         join
       end
       "abort_two": abort_two();
+      "resync": resync();
       default: run_phase(frames_per_port);
     endcase
 
@@ -1191,6 +1304,7 @@ module tb_buffer;
     if (test_name == "ingress_down" && n_abort == 0) fail("no frame aborted at ingress");
     if (test_name == "abort_two" && n_abort != 2 * rounds)
       fail("not every round aborted two frames");
+    if (test_name == "resync" && n_preempted == 0) fail("no frame was preempted");
     if (test_name == "linerate") begin
       real wr_rate;
       real rd_rate;
