@@ -52,11 +52,14 @@ regions answer SLVERR.
 * An access that a unit answers after the 64-cycle time-out could be taken
   as the answer to the next access of that unit. Units never answer late in
   simulation, where an assertion checks it.
-* The RAM wrappers are behavioural models. Synthesis replaces arrays above
-  4,096 bits with boxes timed by the ASAP7 macro models, and the wrappers do
-  not yet instantiate the macros. Placement and routing (``make pnr``) and
-  the equivalence check have not been run.
-* Hold timing and the fast corner have not been checked.
+* Timing has been checked by synthesis only, at the slow corner with ideal
+  clocks and wire loads estimated by fan-out. The core clock is met with
+  38 ps to spare in the whole switch and 33 ps in the classifier. Placement
+  and routing (``make pnr``), hold timing, the fast corner and the
+  equivalence check have not been run.
+* The RAM macro models have timing at one corner only, which synthesis also
+  uses at the slow corner. Some arrays fill their macros poorly (the
+  reference counts use 3 of 64 bits of each register-file word).
 * Coverage, formal proofs and the remaining mutants join CI once every unit
   of the block runs at the top level.
 * Agreement of watchdog verdicts at 0.8 ns resolution is read as a
