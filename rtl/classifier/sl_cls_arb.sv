@@ -26,14 +26,38 @@ module sl_cls_arb
   // Helpers
   // ===========================================================================
 
-  function automatic logic [NumPorts-1:0] pick_from(logic [NumPorts-1:0] request,
-                                                    logic [PortW-1:0] start);
-    logic [NumPorts-1:0] upper;
-    upper = request & ~((NumPorts'(1) << start) - NumPorts'(1));
-    if (|upper) begin
-      return upper & (~upper + NumPorts'(1));
+  // Ports ahead of each port in round-robin order from start
+  function automatic logic [NumPorts-1:0][NumPorts-1:0] order_from(logic [PortW-1:0] start);
+    logic [NumPorts-1:0][NumPorts-1:0] ahead;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned q = 0; q < NumPorts; q++) begin
+        ahead[p][q] = (PortW'(q) - start) < (PortW'(p) - start);
+      end
     end
-    return request & (~request + NumPorts'(1));
+    return ahead;
+  endfunction
+
+  // The order depends on registers only, so each grant is a flat AND of the
+  // requests ahead of its port rather than a search along them
+  function automatic logic [NumPorts-1:0] pick_from(logic [NumPorts-1:0] request,
+                                                    logic [NumPorts-1:0][NumPorts-1:0] ahead);
+    logic [NumPorts-1:0] pick;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      pick[p] = request[p] && !(|(request & ahead[p]));
+    end
+    return pick;
+  endfunction
+
+  // Grants and releases arrive late in the cycle, so they select between the
+  // count stepped up and down rather than feed an adder
+  function automatic logic [ResCntW-1:0] step(logic [ResCntW-1:0] count, logic up, logic down);
+    if (up && !down) begin
+      return count + ResCntW'(1);
+    end
+    if (down && !up) begin
+      return count - ResCntW'(1);
+    end
+    return count;
   endfunction
 
   function automatic logic [PortW-1:0] index_of(logic [NumPorts-1:0] onehot);
@@ -80,8 +104,8 @@ module sl_cls_arb
       end
     end
 
-    grant[0] = lane_open[0] ? pick_from(eligible[0], start_q[0]) : '0;
-    grant[1] = lane_open[1] ? pick_from(eligible[1] & ~grant[0], start_q[1]) : '0;
+    grant[0] = lane_open[0] ? pick_from(eligible[0], order_from(start_q[0])) : '0;
+    grant[1] = lane_open[1] ? pick_from(eligible[1] & ~grant[0], order_from(start_q[1])) : '0;
 
     for (int unsigned l = 0; l < NumLanes; l++) begin
       grant_port[l] = index_of(grant[l]);
@@ -97,11 +121,11 @@ module sl_cls_arb
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      used_d[l]  = used_q[l] + ResCntW'(|grant[l]) - ResCntW'(release_i[l]);
+      used_d[l]  = step(used_q[l], |grant[l], release_i[l]);
       start_d[l] = (|grant[l]) ? grant_port[l] + PortW'(1) : start_q[l];
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        pending_d[p][l] = pending_q[p][l] + ResCntW'(grant[l][p])
-            - ResCntW'(release_i[l] && (release_port_i[l] == PortW'(p)));
+        pending_d[p][l] =
+            step(pending_q[p][l], grant[l][p], release_i[l] && (release_port_i[l] == PortW'(p)));
       end
     end
   end
@@ -132,9 +156,20 @@ module sl_cls_arb
   // Lane registers
   // ===========================================================================
 
+  // The header registers load whenever their lane could be granted, which
+  // keeps the wide enable off the grant and so off the ready path. Only a
+  // granted header is marked valid.
+  logic [NumLanes-1:0] lane_load;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_load[l] = lane_open[l] && (|eligible[l]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (|grant[l]) begin
+      if (lane_load[l]) begin
         lane_hdr_q[l]  <= hdr_i[grant_port[l]];
         lane_port_q[l] <= grant_port[l];
       end

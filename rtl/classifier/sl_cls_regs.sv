@@ -77,6 +77,34 @@ module sl_cls_regs
     AccFwdCtrl
   } access_e;
 
+  // ===========================================================================
+  // Request register
+  // ===========================================================================
+
+  // The request is registered before it is decoded, so that no path runs from
+  // the bus into the stream tables. The bus holds a request until done, and
+  // the valid seen in the cycle after done is dropped, because the bus lowers
+  // it only then.
+  sl_cfg_req_t req_q;
+  sl_cfg_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      req_q <= '0;
+    end else begin
+      req_q <= '{
+          valid: cfg_req_i.valid && !rsp_q.done,
+          write: cfg_req_i.write,
+          addr: cfg_req_i.addr,
+          wdata: cfg_req_i.wdata
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
   logic    [             3:0] region;
   logic    [  PortIndexW-1:0] port_index;
   logic    [StreamIndexW-1:0] stream_index;
@@ -84,26 +112,26 @@ module sl_cls_regs
   logic    [     StreamW-1:0] stream_sel;
   access_e                    access;
 
-  assign region       = cfg_req_i.addr[19:16];
-  assign port_index   = cfg_req_i.addr[15:10];
-  assign stream_index = cfg_req_i.addr[15:6];
+  assign region       = req_q.addr[19:16];
+  assign port_index   = req_q.addr[15:10];
+  assign stream_index = req_q.addr[15:6];
   assign port_sel     = port_index[PortW-1:0];
   assign stream_sel   = stream_index[StreamW-1:0];
 
   always_comb begin
     access = AccError;
     if (region == RegionPort && port_index < PortIndexW'(NumPorts)) begin
-      unique case (cfg_req_i.addr[9:0])
+      unique case (req_q.addr[9:0])
         OffDefaultMask: access = AccDefaultMask;
         OffPcpMap:      access = AccPcpMap;
         default:        access = AccError;
       endcase
     end else if (region == RegionStream && stream_index < StreamIndexW'(NumStreams)) begin
-      unique case (cfg_req_i.addr[5:0])
+      unique case (req_q.addr[5:0])
         OffKeyDaLo:   access = AccKeyDaLo;
         OffKeyDaHi:   access = AccKeyDaHi;
         OffKeyCtrl:   access = AccKeyCtrl;
-        OffKeyStatus: access = cfg_req_i.write ? AccError : AccKeyStatus;
+        OffKeyStatus: access = req_q.write ? AccError : AccKeyStatus;
         OffFwdMask:   access = AccFwdMask;
         OffFwdCtrl:   access = AccFwdCtrl;
         default:      access = AccError;
@@ -125,7 +153,6 @@ module sl_cls_regs
 
   state_e      state_q;
   state_e      state_d;
-  sl_cfg_rsp_t rsp_q;
   sl_cfg_rsp_t rsp_d;
   logic        accept;
   logic        key_wait;
@@ -133,7 +160,7 @@ module sl_cls_regs
   // The request stays up in the cycle of done, so a new access starts only
   // once done has been seen. KEY_CTRL and KEY_STATUS wait for the engine.
   assign key_wait = engine_busy_i && (access == AccKeyCtrl || access == AccKeyStatus);
-  assign accept   = cfg_req_i.valid && !rsp_q.done && (state_q == StIdle) && !key_wait;
+  assign accept   = req_q.valid && !rsp_q.done && (state_q == StIdle) && !key_wait;
 
   // ===========================================================================
   // Stream storage
@@ -161,13 +188,13 @@ module sl_cls_regs
   logic                          write_hi;
   logic                          write_stage;
 
-  assign write_lo = accept && cfg_req_i.write && access == AccKeyDaLo;
-  assign write_hi = accept && cfg_req_i.write && access == AccKeyDaHi;
-  assign write_stage = accept && cfg_req_i.write && access == AccFwdMask;
-  assign key_lo_req = accept && (access == AccKeyDaLo || (access == AccKeyCtrl && cfg_req_i.write));
-  assign key_hi_req = accept && (access == AccKeyDaHi || (access == AccKeyCtrl && cfg_req_i.write));
-  assign stage_req = write_stage || (accept && cfg_req_i.write && access == AccFwdCtrl);
-  assign committed_req = (accept && !cfg_req_i.write && (access == AccFwdMask || access == AccFwdCtrl))
+  assign write_lo = accept && req_q.write && access == AccKeyDaLo;
+  assign write_hi = accept && req_q.write && access == AccKeyDaHi;
+  assign write_stage = accept && req_q.write && access == AccFwdMask;
+  assign key_lo_req = accept && (access == AccKeyDaLo || (access == AccKeyCtrl && req_q.write));
+  assign key_hi_req = accept && (access == AccKeyDaHi || (access == AccKeyCtrl && req_q.write));
+  assign stage_req = write_stage || (accept && req_q.write && access == AccFwdCtrl);
+  assign committed_req = (accept && !req_q.write && (access == AccFwdMask || access == AccFwdCtrl))
       || committed_we;
   assign committed_we = (state_q == StFwdCommit);
 
@@ -179,7 +206,7 @@ module sl_cls_regs
       .req_i  (key_lo_req),
       .we_i   (write_lo),
       .addr_i (stream_sel),
-      .wdata_i(cfg_req_i.wdata),
+      .wdata_i(req_q.wdata),
       .rdata_o(key_lo_rdata)
   );
 
@@ -191,7 +218,7 @@ module sl_cls_regs
       .req_i  (key_hi_req),
       .we_i   (write_hi),
       .addr_i (stream_sel),
-      .wdata_i(cfg_req_i.wdata[HiVid+VidW-1:0]),
+      .wdata_i(req_q.wdata[HiVid+VidW-1:0]),
       .rdata_o(key_hi_rdata)
   );
 
@@ -203,7 +230,7 @@ module sl_cls_regs
       .req_i  (stage_req),
       .we_i   (write_stage),
       .addr_i (stream_sel),
-      .wdata_i(cfg_req_i.wdata[NumPorts-1:0]),
+      .wdata_i(req_q.wdata[NumPorts-1:0]),
       .rdata_o(stage_rdata)
   );
 
@@ -234,11 +261,11 @@ module sl_cls_regs
   always_comb begin
     commit_entry                 = '0;
     commit_entry.mask            = stage_mask;
-    commit_entry.tag_mask        = cfg_req_i.wdata[CtrlTagMask+:NumPorts];
-    commit_entry.queue_id        = cfg_req_i.wdata[QueueW-1:0];
-    commit_entry.seq_gen         = cfg_req_i.wdata[CtrlSeqGen];
-    commit_entry.seq_recover     = cfg_req_i.wdata[CtrlSeqRecover];
-    commit_entry.drop_on_verdict = cfg_req_i.wdata[CtrlDropOnVerdict];
+    commit_entry.tag_mask        = req_q.wdata[CtrlTagMask+:NumPorts];
+    commit_entry.queue_id        = req_q.wdata[QueueW-1:0];
+    commit_entry.seq_gen         = req_q.wdata[CtrlSeqGen];
+    commit_entry.seq_recover     = req_q.wdata[CtrlSeqRecover];
+    commit_entry.drop_on_verdict = req_q.wdata[CtrlDropOnVerdict];
   end
 
   // ===========================================================================
@@ -260,7 +287,7 @@ module sl_cls_regs
             AccDefaultMask: rsp_d.rdata = 32'(default_mask_q[port_sel]);
             AccPcpMap:      rsp_d.rdata = 32'(pcp_map_q[port_sel]);
             AccKeyCtrl: begin
-              if (cfg_req_i.write) begin
+              if (req_q.write) begin
                 rsp_d.done = 1'b0;
                 state_d    = StKeyCmd;
               end else begin
@@ -272,14 +299,14 @@ module sl_cls_regs
               state_d    = StStatus;
             end
             AccKeyDaLo, AccKeyDaHi, AccFwdMask: begin
-              if (!cfg_req_i.write) begin
+              if (!req_q.write) begin
                 rsp_d.done = 1'b0;
                 state_d    = StRead;
               end
             end
             AccFwdCtrl: begin
               rsp_d.done = 1'b0;
-              state_d    = cfg_req_i.write ? StFwdCommit : StRead;
+              state_d    = req_q.write ? StFwdCommit : StRead;
             end
             default:        rsp_d.err = 1'b1;
           endcase
@@ -342,13 +369,13 @@ module sl_cls_regs
       state_q <= state_d;
       rsp_q   <= rsp_d;
 
-      if (accept && cfg_req_i.write) begin
+      if (accept && req_q.write) begin
         unique case (access)
-          AccDefaultMask: default_mask_q[port_sel] <= cfg_req_i.wdata[NumPorts-1:0];
-          AccPcpMap:      pcp_map_q[port_sel] <= cfg_req_i.wdata[PcpMapW-1:0];
+          AccDefaultMask: default_mask_q[port_sel] <= req_q.wdata[NumPorts-1:0];
+          AccPcpMap:      pcp_map_q[port_sel] <= req_q.wdata[PcpMapW-1:0];
           AccKeyDaLo:     key_lo_set_q[stream_sel] <= 1'b1;
           AccKeyDaHi:     key_hi_set_q[stream_sel] <= 1'b1;
-          AccKeyCtrl:     key_ctrl_q[stream_sel] <= cfg_req_i.wdata[0];
+          AccKeyCtrl:     key_ctrl_q[stream_sel] <= req_q.wdata[0];
           AccFwdMask:     fwd_mask_set_q[stream_sel] <= 1'b1;
           default:        ;
         endcase
@@ -356,7 +383,7 @@ module sl_cls_regs
 
       if (state_q == StFwdCommit) begin
         fwd_set_q[stream_sel]   <= 1'b1;
-        fwd_valid_q[stream_sel] <= cfg_req_i.wdata[CtrlValid];
+        fwd_valid_q[stream_sel] <= req_q.wdata[CtrlValid];
       end
     end
   end
@@ -373,10 +400,10 @@ module sl_cls_regs
   assign fwd_we_o = (state_q == StFwdCommit);
   assign fwd_waddr_o = stream_sel;
   assign fwd_wdata_o = commit_entry;
-  assign fwd_wvalid_o = cfg_req_i.wdata[CtrlValid];
+  assign fwd_wvalid_o = req_q.wdata[CtrlValid];
 
   assign cmd_valid_o = (state_q == StKeyCmd) || accept && access == AccKeyStatus;
-  assign cmd_o = (state_q == StKeyCmd) ? (cfg_req_i.wdata[0] ? CmdInstall : CmdRemove) : CmdStatus;
+  assign cmd_o = (state_q == StKeyCmd) ? (req_q.wdata[0] ? CmdInstall : CmdRemove) : CmdStatus;
   assign cmd_stream_o = stream_sel;
   assign cmd_key_o = '{vid: key_hi_word[HiVid+:VidW], da: {key_hi_word[KeyHiW-1:0], key_lo_word}};
 
@@ -384,8 +411,15 @@ module sl_cls_regs
   // Assertions
   // ===========================================================================
 
+  // An accepted request is still the one on the bus
+  logic req_held;
+
+  assign req_held = cfg_req_i.valid && (cfg_req_i.write == req_q.write) &&
+      (cfg_req_i.addr == req_q.addr) && (cfg_req_i.wdata == req_q.wdata);
+
   `SL_ASSERT(a_done_pulse, rsp_q.done |=> !rsp_q.done, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_done_no_req, rsp_q.done && !cfg_req_i.valid, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_accept_held, accept && !req_held, clk_i, rst_n_i)
   `SL_ASSERT(a_req_stable, cfg_req_i.valid && !rsp_q.done |=> cfg_req_i.valid && $stable(cfg_req_i),
              clk_i, rst_n_i)
   `SL_ASSERT(a_answer_bound, $rose(cfg_req_i.valid) |-> ##[1:CfgTimeoutCycles] rsp_q.done, clk_i,
