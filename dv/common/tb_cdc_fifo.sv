@@ -64,6 +64,7 @@ module tb_cdc_fifo #(
   int unsigned            wr_edges_since_rd_rst = 0;
   int unsigned            rd_edges_since_wr_rst = 0;
   int unsigned            rd_edges_since_event = 0;
+  int unsigned            wr_edges_since_event = 0;
   int unsigned            wr_prob = 50;
   int unsigned            rd_prob = 50;
   bit                     traffic_on = 1'b1;
@@ -237,8 +238,15 @@ module tb_cdc_fifo #(
   always @(posedge wr_clk) begin
     wr_edges_since_rd_rst <= rd_rst_n ? 0 : wr_edges_since_rd_rst + 1;
     wr_prev_rst_n <= wr_rst_n;
-    // Writes after the write side has dropped its connection belong to the new epoch
-    if (in_event && (!wr_rst_n || !wr_connected)) wr_seen_event <= 1'b1;
+    // Writes after the write side has dropped its connection belong to the new
+    // epoch. A side still about to connect when the other side's reset asserts
+    // can connect for a few edges, so being unconnected counts as having seen
+    // the event only after those edges.
+    wr_edges_since_event <= wr_edges_since_event + 1;
+    if (in_event && (!wr_rst_n || (wr_prev_connected && !wr_connected) ||
+                     (!wr_connected && wr_edges_since_event > DetectEdges))) begin
+      wr_seen_event <= 1'b1;
+    end
     wr_prev_connected <= wr_connected;
     if (wr_rst_n) begin
       if (!rd_rst_n && wr_edges_since_rd_rst > DetectEdges) begin
@@ -299,6 +307,7 @@ module tb_cdc_fifo #(
     epoch++;
     in_event = 1'b1;
     wr_seen_event = 1'b0;
+    wr_edges_since_event = 0;
     rd_edges_since_event = 0;
   endtask
 

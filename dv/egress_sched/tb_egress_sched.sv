@@ -89,6 +89,7 @@ module tb_egress_sched;
   int                   fifo_level       [    NumCtx];
   bit                   traffic = 0;
   int                   enqueue_pct = 20;
+  int                   queue_cap = 0;  // frames per queue, 0: no cap
   int                   idle_pct = 0;
   int                   low_free_pct = 0;
   int                   down_pct = 0;
@@ -242,7 +243,9 @@ module tb_egress_sched;
       // arrivals
       if (traffic) begin
         for (int q = 0; q < NumQueues; q++) begin
-          if (($urandom % 100) < enqueue_pct) q_frames[p][q]++;
+          if (($urandom % 100) < enqueue_pct && (queue_cap == 0 || q_frames[p][q] < queue_cap)) begin
+            q_frames[p][q]++;
+          end
         end
       end
       for (int q = 0; q < NumQueues; q++) q_nonempty[p][q] = (q_frames[p][q] != 0);
@@ -397,7 +400,11 @@ module tb_egress_sched;
 
   task automatic test_random();
     traffic = 1;
+    // Offered load changes with every preemption write, and the queues are
+    // capped, so that the express class drains at times and the preemptable
+    // class is served. Unbounded queues at a fixed load starve it.
     enqueue_pct = 3;
+    queue_cap = 4;
     idle_pct = 15;
     low_free_pct = 10;
     down_pct = 2;
@@ -407,6 +414,7 @@ module tb_egress_sched;
           int p = $urandom % NumPorts;
           repeat (RandomCycles / 50) @(negedge clk);
           cfg_expect(1, PortBase + p * PortStride + OffPreempt, $urandom, 0, 0);
+          enqueue_pct = $urandom_range(1, 3);
         end
       end
       begin

@@ -1082,14 +1082,17 @@ module tb_queue_mgr;
   task automatic test_random(int nframes);
     int next_cp;
     int next_reset;
-    gen_auto = 1'b1;
     next_cp = nframes / 4;
     next_reset = nframes / 6 + $urandom_range(0, 50);
+    // Set the limits before traffic starts. The model judges a frame when its
+    // end is taken, a few cycles ahead of the design, so it cannot follow a
+    // limit written while frames are being admitted.
     for (int p = 0; p < NumPorts; p++) begin
       for (int q = 0; q < 3; q++) begin
         if ($urandom_range(0, 1) != 0) set_limit(p, q, $urandom_range(8, 120));
       end
     end
+    gen_auto = 1'b1;
     while (next_id < nframes) begin
       step();
       free_rate = (now % 500 < 60) ? 20 : 85;
