@@ -120,15 +120,15 @@ Unit             Cells    Area       Macros  Worst slack (ps)               Pass
 ===============  =======  =========  ======  =============================  =======
 sl_rx_mac          7,579    1,117.9       0  clk_port 2,083, outputs 2,282  yes
 sl_tx_mac          3,427      522.6       0  clk_port 2,168, outputs 927    yes
-sl_classifier     50,738   12,601.8      47  clk_core 33, outputs 29        yes
+sl_classifier     50,939   12,640.8      47  clk_core 553, outputs 244      yes
 sl_egress_sched    3,008      474.0       0  clk_core 643, outputs 880      yes
 sl_regs            1,833      265.1       0  clk_core 543, outputs 1,412    yes
 sl_port           55,000    8,254.6       0  clk_core 946, clk_port 2,933,  yes
                                              outputs 759
 sl_buffer         68,082  130,717.2     144  clk_core 226, outputs 714      yes
 sl_queue_mgr      63,645   27,884.9      64  clk_core 158, outputs 305      yes
-sl_tsn_switch    547,907  218,329.7     223  clk_core 38, outputs 1,466,    yes
-                                             port clocks 2,461 or more
+sl_tsn_switch    548,399  218,358.3     223  clk_core 146, outputs 1,472,   yes
+                                             port clocks 2,527 or more
 ===============  =======  =========  ======  =============================  =======
 
 The switch holds 32 macros fewer than its units, because the descriptor length
@@ -136,12 +136,15 @@ RAMs of the queue manager (``u_len_ram``) are removed there. Their read data
 reaches the scheduler's ``q_head_len_i``, which the scheduler does not read
 yet.
 
-Every path meets the core clock and the port clocks. The margins of the
-classifier (33 ps) and of the whole switch (38 ps) are small. They rest on
-ideal clocks and on wire loads estimated by fan-out, so they are not a
-sign-off figure. Synthesis does not buffer nets of high fan-out, so the
-register copies that keep such nets short in the queue manager and the buffer
-are written in the RTL.
+Every path meets the core clock and the port clocks. The worst core-clock
+path of the whole switch runs inside the queue manager's admission stage. The
+figures rest on ideal clocks and on wire loads estimated by fan-out, so they
+are not a sign-off figure. The buffer's path from the writer's completion
+batch to the free list's output stage has about 30 cells and nets of fan-out
+20 to 47, and its slack in the whole switch has moved by more than 100 ps with
+changes elsewhere in the design. Synthesis does not buffer nets of high
+fan-out, so the register copies that keep such nets short in the queue
+manager and the buffer are written in the RTL.
 
 5. Reports
 ==========
