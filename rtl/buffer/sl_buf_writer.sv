@@ -180,7 +180,8 @@ module sl_buf_writer
   logic           [  DoneCntW-1:0] done_cnt_q;
   logic                            drain;
   logic           [      CtxW-1:0] drain_ctx;
-  logic                            can_complete;
+  logic                            can_complete_q;
+  logic           [    NumCtx-1:0] last_ok_q;
   logic           [    NumCtx-1:0] batch_free;
 
   // A batch entry is rewritten every cycle that it holds no completion, so
@@ -193,8 +194,7 @@ module sl_buf_writer
         drain_ctx = CtxW'(c);
       end
     end
-    can_complete = (batch_q == '0) || ($onehot(batch_q) && drain);
-    batch_free   = ~batch_q | (drain ? first_hot(batch_q) : '0);
+    batch_free = ~batch_q | (drain ? first_hot(batch_q) : '0);
   end
 
   // ===========================================================================
@@ -214,10 +214,9 @@ module sl_buf_writer
       has[c] = skid_cnt_q[c] != '0 && ctx_up[c] && !abort_q[c];
       bank_busy[c] = rd_busy_valid_i && bank_of(cur_q[c]) == rd_busy_bank_i;
       wr_ok[c] = has[c] && !drop_q[c] && cur_valid_q[c] && !bank_busy[c] &&
-          (head_last_q[c] ? can_complete : (alloc_valid_i || exhausted));
+          (head_last_q[c] ? last_ok_q[c] : (alloc_valid_i || exhausted));
       head_ok[c] = has[c] && !drop_q[c] && !cur_valid_q[c] && alloc_valid_i;
-      drop_now[c] = has[c] && (drop_q[c] || (!cur_valid_q[c] && exhausted)) &&
-          (!head_last_q[c] || can_complete);
+      drop_now[c] = has[c] && (drop_q[c] || (!cur_valid_q[c] && exhausted)) && last_ok_q[c];
     end
   end
 
@@ -303,7 +302,7 @@ module sl_buf_writer
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      abort_ok[c] = abort_q[c] && can_complete && (!cur_valid_q[c] || rel_free);
+      abort_ok[c] = abort_q[c] && can_complete_q && (!cur_valid_q[c] || rel_free);
     end
     abort_go  = |abort_ok;
     abort_ctx = '0;
@@ -463,6 +462,49 @@ module sl_buf_writer
   end
 
   // ===========================================================================
+  // Completion permission of the next cycle
+  // ===========================================================================
+
+  // Whether the batch can take completions in the next cycle is registered,
+  // so that the batch and the done count never feed the arbiters or the
+  // allocation. Each context has its own copy (last_ok_q) that also admits a
+  // cell that is not the last, to keep the load on each register small.
+  //
+  // Completions other than a granted last cell follow from registers, so the
+  // late write grant only enters through wr_done. Completions are only made
+  // while can_complete_q is set, and the batch then drains to empty, so what
+  // remains of the batch only counts while can_complete_q is clear.
+  logic [  NumCtx-1:0] batch_rest;
+  logic [  NumCtx-1:0] early_done;
+  logic                wr_done;
+  logic                early_zero;
+  logic                batch_zero_d;
+  logic                batch_one_d;
+  logic [DoneCntW-1:0] done_cnt_d;
+  logic                can_complete_d;
+  logic [  NumCtx-1:0] last_ok_d;
+
+  always_comb begin
+    batch_rest = batch_q & ~(drain ? first_hot(batch_q) : '0);
+    for (int c = 0; c < NumCtx; c++) begin
+      early_done[c] = (drop_now[c] && head_last_q[c]) || (abort_go && abort_ctx == CtxW'(c));
+    end
+    wr_done = wr_any && wr_last;
+    early_zero = early_done == '0;
+
+    if (can_complete_q) begin
+      batch_zero_d = early_zero && !wr_done;
+      batch_one_d  = early_zero ? wr_done : ($onehot(early_done) && !wr_done);
+    end else begin
+      batch_zero_d = 1'b0;
+      batch_one_d  = $onehot(drain ? batch_q & (batch_q - 1'b1) : batch_q);
+    end
+    done_cnt_d = done_cnt_q + DoneCntW'(drain) - DoneCntW'(done_valid_o && done_ready_i);
+    can_complete_d = batch_zero_d || (batch_one_d && done_cnt_d < DoneCntW'(DoneDepth));
+    last_ok_d = ~head_last_d | {NumCtx{can_complete_d}};
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -479,6 +521,8 @@ module sl_buf_writer
       latest_class_q <= '0;
       batch_q        <= '0;
       done_cnt_q     <= '0;
+      can_complete_q <= 1'b1;
+      last_ok_q      <= '1;
       wr_ptr_q       <= '0;
       head_ptr_q     <= '0;
       rel_valid_o    <= 1'b0;
@@ -522,8 +566,10 @@ module sl_buf_writer
           skid_cnt_q[c] <= skid_cnt_q[c] + SkidCntW'(push[c]) - SkidCntW'(pop[c]);
         end
       end
-      batch_q <= (batch_q & ~(drain ? NumCtx'(1) << drain_ctx : '0)) | complete;
-      done_cnt_q <= done_cnt_q + DoneCntW'(drain) - DoneCntW'(done_valid_o && done_ready_i);
+      batch_q        <= batch_rest | complete;
+      done_cnt_q     <= done_cnt_d;
+      can_complete_q <= can_complete_d;
+      last_ok_q      <= last_ok_d;
       if (rel_free) begin
         rel_valid_o <= abort_go && cur_valid_q[abort_ctx];
       end
@@ -637,6 +683,12 @@ module sl_buf_writer
   `SL_ASSERT(a_take_valid, alloc_take_o |-> alloc_valid_i, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_wr_rd_bank, wr_req_o.valid && rd_busy_valid_i && bank_of(wr_req_o.index
                    ) == rd_busy_bank_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_complete_match, can_complete_q == ((batch_q == '0) || ($onehot(batch_q) && drain)),
+             clk_i, rst_n_i)
+  `SL_ASSERT(a_last_ok_match, last_ok_q == (~head_last_q | {NumCtx{can_complete_q}}), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_complete_allowed, complete != '0 |-> can_complete_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_early_done, complete == ((wr_hot & head_last_q) | early_done), clk_i, rst_n_i)
   `SL_ASSERT(a_done_bound, done_cnt_q <= DoneCntW'(DoneDepth), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_batch_overrun,
                    (complete & batch_q & ~(drain ? NumCtx'(1) << drain_ctx : '0)) != '0, clk_i,
