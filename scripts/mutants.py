@@ -234,7 +234,7 @@ def run_one(root, row, work, timeout):
     text = ""
     if os.path.exists(test_log):
         with open(test_log, encoding="utf-8", errors="replace") as handle:
-            text = handle.read()
+            text = handle.read(64 << 20)
     if not re.search(r"TEST FAILED|^ERROR: ", text, re.MULTILINE):
         return row, "no simulation failure in the log (not a kill)", log_path
     return row, "killed", log_path

@@ -19,6 +19,7 @@ import time
 
 BUILDS = ("large", "small")
 PASS_TEXT = "TEST PASSED"
+MAX_LOG_BYTES = 256 << 20
 
 # Any of these in a log fails the test, whatever the exit status
 FAILURE_PATTERNS = [
@@ -209,6 +210,10 @@ def run_test(test, sim, small_define, root, log_dir, timeout, stop_event):
     seconds = time.monotonic() - start
     if timed_out:
         return Result(test, False, f"time-out after {timeout} s", seconds)
+    # A log that floods is a failing test, and is not read whole
+    if os.path.getsize(log_path) > MAX_LOG_BYTES:
+        return Result(test, False, f"log over {MAX_LOG_BYTES >> 20} MiB, see "
+                      f"{os.path.relpath(log_path, root)}", seconds)
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read().split("\n", 1)[-1]
     passed, reason = judge(process.returncode, text)

@@ -179,9 +179,15 @@ module tb_queue_mgr;
   // Reporting
   // ===========================================================================
 
+  localparam int unsigned MaxErrors = 100;
+
   function automatic void fail(string msg);
     errors++;
     $error("[%0d] %s", now, msg);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
   endfunction
 
   // ===========================================================================
