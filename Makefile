@@ -216,3 +216,25 @@ model: model-tool | $(MODEL_DIR)
 	  model/preemption.m > $(MODEL_DIR)/preemption_counts_only.m
 	$(call run_model,preemption_counts_only,$(MODEL_DIR)/preemption_counts_only.m,fail,damaged frame delivered)
 	@echo "model: passed"
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage, run outside CI
+# -----------------------------------------------------------------------------
+
+# Every test of dv/*/tests.list runs on a coverage build of Verilator.
+# COVER_TESTS=pattern picks a subset of them, BUILD=large one build.
+VERILATOR_COVERAGE ?= verilator_coverage
+COVER_DIR          ?= $(BUILD_DIR)/coverage
+COVER_TESTS        ?=
+COVER_TIMEOUT      ?= 1800
+COVER_TARGET       ?= 90
+
+.PHONY: coverage
+
+coverage:
+	$(call require,$(VERILATOR))
+	$(call require,$(VERILATOR_COVERAGE))
+	VERILATOR='$(VERILATOR)' VERILATOR_COVERAGE='$(VERILATOR_COVERAGE)' \
+	  COVER_SMALL_DEFINE='$(SMALL_DEFINE)' \
+	  $(PYTHON) scripts/coverage.py --jobs $(JOBS) --timeout $(COVER_TIMEOUT) \
+	  --target $(COVER_TARGET) --builds '$(BUILDS)' --out-dir $(COVER_DIR) $(if $(COVER_TESTS),--filter '$(COVER_TESTS)')
