@@ -63,7 +63,11 @@ regions answer SLVERR.
   uses at the slow corner. Some arrays fill their macros poorly (the
   reference counts use 3 of 64 bits of each register-file word).
 * Coverage, formal proofs and the remaining mutants join CI once every unit
-  of the block runs at the top level.
+  of the block runs at the top level. ``make coverage`` runs outside CI. The
+  shared primitives reach 72.6 percent of lines, because the shape function
+  of the RAM macro wrappers runs only during elaboration, and six branch
+  points that return from a function are never counted by the coverage
+  tool.
 * Agreement of watchdog verdicts at 0.8 ns resolution is read as a
   difference below 0.8 ns between stamp and model, because no crossing
   between asynchronous clocks can give identical values. Verdicts within the
