@@ -54,11 +54,9 @@ regions answer SLVERR.
   simulation, where an assertion checks it.
 * Timing has been checked by synthesis only, at the slow corner with ideal
   clocks and wire loads estimated by fan-out. The core clock is met with
-  146 ps to spare in the whole switch. The buffer's path from the writer's
-  completion batch to the free list's output stage has moved by more than
-  100 ps with changes elsewhere and failed in one intermediate run, so it
-  needs a structural fix. Placement and routing (``make pnr``), hold timing,
-  the fast corner and the equivalence check have not been run.
+  159 ps to spare in the whole switch. Placement and routing
+  (``make pnr``), hold timing, the fast corner and the equivalence check
+  have not been run.
 * The RAM macro models have timing at one corner only, which synthesis also
   uses at the slow corner. Some arrays fill their macros poorly (the
   reference counts use 3 of 64 bits of each register-file word).

@@ -125,9 +125,9 @@ sl_egress_sched    3,008      474.0       0  clk_core 643, outputs 880      yes
 sl_regs            1,833      265.1       0  clk_core 543, outputs 1,412    yes
 sl_port           55,000    8,254.6       0  clk_core 946, clk_port 2,933,  yes
                                              outputs 759
-sl_buffer         68,082  130,717.2     144  clk_core 226, outputs 714      yes
+sl_buffer         68,329  130,767.1     144  clk_core 203, outputs 853      yes
 sl_queue_mgr      63,645   27,884.9      64  clk_core 158, outputs 305      yes
-sl_tsn_switch    548,399  218,358.3     223  clk_core 146, outputs 1,472,   yes
+sl_tsn_switch    548,372  218,335.0     223  clk_core 159, outputs 1,472,   yes
                                              port clocks 2,527 or more
 ===============  =======  =========  ======  =============================  =======
 
@@ -139,10 +139,9 @@ yet.
 Every path meets the core clock and the port clocks. The worst core-clock
 path of the whole switch runs inside the queue manager's admission stage. The
 figures rest on ideal clocks and on wire loads estimated by fan-out, so they
-are not a sign-off figure. The buffer's path from the writer's completion
-batch to the free list's output stage has about 30 cells and nets of fan-out
-20 to 47, and its slack in the whole switch has moved by more than 100 ps with
-changes elsewhere in the design. Synthesis does not buffer nets of high
+are not a sign-off figure. No path runs from the buffer writer's completion batch into the free list,
+which earlier moved by more than 100 ps with changes elsewhere in the design.
+Synthesis does not buffer nets of high
 fan-out, so the register copies that keep such nets short in the queue
 manager and the buffer are written in the RTL.
 
