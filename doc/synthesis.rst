@@ -136,14 +136,14 @@ RAMs of the queue manager (``u_len_ram``) are removed there. Their read data
 reaches the scheduler's ``q_head_len_i``, which the scheduler does not read
 yet.
 
-Every path meets the core clock and the port clocks. The worst core-clock
-path of the whole switch runs inside the queue manager's admission stage. The
+Every path meets the core clock and the port clocks. The worst core-clock path
+of the whole switch runs inside the queue manager's admission stage. The
 figures rest on ideal clocks and on wire loads estimated by fan-out, so they
-are not a sign-off figure. No path runs from the buffer writer's completion batch into the free list,
-which earlier moved by more than 100 ps with changes elsewhere in the design.
-Synthesis does not buffer nets of high
-fan-out, so the register copies that keep such nets short in the queue
-manager and the buffer are written in the RTL.
+are not a sign-off figure. No path runs from the buffer writer's completion
+batch into the free list, which earlier moved by more than 100 ps with changes
+elsewhere in the design. Synthesis does not buffer nets of high fan-out, so
+the register copies that keep such nets short in the queue manager and the
+buffer are written in the RTL.
 
 5. Reports
 ==========
