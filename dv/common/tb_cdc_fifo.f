@@ -6,5 +6,6 @@ dv/common/tb_timescale.sv
 +incdir+rtl/common
 rtl/common/sl_sync.sv
 rtl/common/sl_reset_sync.sv
+rtl/common/sl_cdc_link.sv
 rtl/common/sl_cdc_fifo.sv
 dv/common/tb_cdc_fifo.sv

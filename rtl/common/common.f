@@ -11,5 +11,6 @@ rtl/common/sl_ram_1rw.sv
 rtl/common/sl_ram_1r1w.sv
 rtl/common/sl_ram_macro_1rw.sv
 rtl/common/sl_ram_macro_1r1w.sv
+rtl/common/sl_cdc_link.sv
 rtl/common/sl_cdc_fifo.sv
 rtl/common/sl_cdc_snapshot.sv

@@ -62,37 +62,27 @@ module sl_cdc_fifo #(
   // Signals
   // ===========================================================================
 
-  logic                      wr_link_rst_in_n;
-  logic                      wr_link_rst_n;
-  logic                      wr_link_q;
-  logic                      wr_link_self;
-  logic                      wr_link_peer;
-  logic [LinkHoldStages-1:0] wr_link_hold_q;
-  logic                      wr_connected;
-  ptr_t                      wr_ptr_q;
-  ptr_t                      wr_gray_q;
-  ptr_t                      wr_rd_gray;
-  ptr_t                      wr_rd_ptr;
-  ptr_t                      wr_used;
-  logic                      wr_full;
-  logic                      wr_push;
+  logic wr_link_q;
+  logic wr_connected;
+  ptr_t wr_ptr_q;
+  ptr_t wr_gray_q;
+  ptr_t wr_rd_gray;
+  ptr_t wr_rd_ptr;
+  ptr_t wr_used;
+  logic wr_full;
+  logic wr_push;
 
-  logic                      rd_link_rst_in_n;
-  logic                      rd_link_rst_n;
-  logic                      rd_link_q;
-  logic                      rd_link_self;
-  logic                      rd_link_peer;
-  logic [LinkHoldStages-1:0] rd_link_hold_q;
-  logic                      rd_connected;
-  ptr_t                      rd_ptr_q;
-  ptr_t                      rd_gray_q;
-  ptr_t                      rd_wr_gray;
-  ptr_t                      rd_wr_ptr;
-  ptr_t                      rd_used;
-  logic                      rd_empty;
-  logic                      rd_pop;
+  logic rd_link_q;
+  logic rd_connected;
+  ptr_t rd_ptr_q;
+  ptr_t rd_gray_q;
+  ptr_t rd_wr_gray;
+  ptr_t rd_wr_ptr;
+  ptr_t rd_used;
+  logic rd_empty;
+  logic rd_pop;
 
-  T                          mem_q            [Depth];
+  T     mem_q        [Depth];
 
   // ===========================================================================
   // Link handshake
@@ -104,94 +94,30 @@ module sl_cdc_fifo #(
   // side's reset only through synchronizers.
 
   // Write side link
-  assign wr_link_rst_in_n = wr_rst_n_i & rd_rst_n_i;
-
-  sl_reset_sync u_wr_link_rst (
-      .clk_i  (wr_clk_i),
-      .rst_n_i(wr_link_rst_in_n),
-      .rst_n_o(wr_link_rst_n)
+  sl_cdc_link #(
+      .Stages    (LinkStages),
+      .HoldStages(LinkHoldStages)
+  ) u_wr_link (
+      .clk_i       (wr_clk_i),
+      .rst_n_i     (wr_rst_n_i),
+      .peer_rst_n_i(rd_rst_n_i),
+      .peer_link_i (rd_link_q),
+      .link_o      (wr_link_q),
+      .connected_o (wr_connected)
   );
-
-  always_ff @(posedge wr_clk_i or negedge wr_link_rst_n) begin
-    if (!wr_link_rst_n) begin
-      wr_link_q <= 1'b0;
-    end else if (!wr_link_self) begin
-      wr_link_q <= 1'b1;
-    end
-  end
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_wr_link_self (
-      .clk_i  (wr_clk_i),
-      .rst_n_i(wr_rst_n_i),
-      .d_i    (wr_link_q),
-      .q_o    (wr_link_self)
-  );
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_wr_link_peer (
-      .clk_i  (wr_clk_i),
-      .rst_n_i(wr_rst_n_i),
-      .d_i    (rd_link_q),
-      .q_o    (wr_link_peer)
-  );
-
-  always_ff @(posedge wr_clk_i or negedge wr_rst_n_i) begin
-    if (!wr_rst_n_i) begin
-      wr_link_hold_q <= '0;
-    end else begin
-      wr_link_hold_q <= {wr_link_hold_q[LinkHoldStages-2:0], wr_link_peer};
-    end
-  end
-
-  assign wr_connected = wr_link_self & wr_link_peer & wr_link_hold_q[LinkHoldStages-1];
 
   // Read side link
-  assign rd_link_rst_in_n = rd_rst_n_i & wr_rst_n_i;
-
-  sl_reset_sync u_rd_link_rst (
-      .clk_i  (rd_clk_i),
-      .rst_n_i(rd_link_rst_in_n),
-      .rst_n_o(rd_link_rst_n)
+  sl_cdc_link #(
+      .Stages    (LinkStages),
+      .HoldStages(LinkHoldStages)
+  ) u_rd_link (
+      .clk_i       (rd_clk_i),
+      .rst_n_i     (rd_rst_n_i),
+      .peer_rst_n_i(wr_rst_n_i),
+      .peer_link_i (wr_link_q),
+      .link_o      (rd_link_q),
+      .connected_o (rd_connected)
   );
-
-  always_ff @(posedge rd_clk_i or negedge rd_link_rst_n) begin
-    if (!rd_link_rst_n) begin
-      rd_link_q <= 1'b0;
-    end else if (!rd_link_self) begin
-      rd_link_q <= 1'b1;
-    end
-  end
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_rd_link_self (
-      .clk_i  (rd_clk_i),
-      .rst_n_i(rd_rst_n_i),
-      .d_i    (rd_link_q),
-      .q_o    (rd_link_self)
-  );
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_rd_link_peer (
-      .clk_i  (rd_clk_i),
-      .rst_n_i(rd_rst_n_i),
-      .d_i    (wr_link_q),
-      .q_o    (rd_link_peer)
-  );
-
-  always_ff @(posedge rd_clk_i or negedge rd_rst_n_i) begin
-    if (!rd_rst_n_i) begin
-      rd_link_hold_q <= '0;
-    end else begin
-      rd_link_hold_q <= {rd_link_hold_q[LinkHoldStages-2:0], rd_link_peer};
-    end
-  end
-
-  assign rd_connected = rd_link_self & rd_link_peer & rd_link_hold_q[LinkHoldStages-1];
 
   // ===========================================================================
   // Write side

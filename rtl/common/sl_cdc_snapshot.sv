@@ -30,124 +30,50 @@ module sl_cdc_snapshot #(
   // Signals
   // ===========================================================================
 
-  logic                      src_link_rst_in_n;
-  logic                      src_link_rst_n;
-  logic                      src_link_q;
-  logic                      src_link_self;
-  logic                      src_link_peer;
-  logic [LinkHoldStages-1:0] src_link_hold_q;
-  logic                      src_connected;
-  logic                      src_req_q;
-  logic                      src_ack;
-  logic                      src_idle;
-  T                          src_data_q;
+  logic src_link_q;
+  logic src_connected;
+  logic src_req_q;
+  logic src_ack;
+  logic src_idle;
+  T     src_data_q;
 
-  logic                      dst_link_rst_in_n;
-  logic                      dst_link_rst_n;
-  logic                      dst_link_q;
-  logic                      dst_link_self;
-  logic                      dst_link_peer;
-  logic [LinkHoldStages-1:0] dst_link_hold_q;
-  logic                      dst_connected;
-  logic                      dst_req;
-  logic                      dst_ack_q;
-  logic                      dst_capture;
-  T                          dst_data_q;
-  logic                      dst_update_q;
+  logic dst_link_q;
+  logic dst_connected;
+  logic dst_req;
+  logic dst_ack_q;
+  logic dst_capture;
+  T     dst_data_q;
+  logic dst_update_q;
 
   // ===========================================================================
   // Link handshake
   // ===========================================================================
 
   // Source side link
-  assign src_link_rst_in_n = src_rst_n_i & dst_rst_n_i;
-
-  sl_reset_sync u_src_link_rst (
-      .clk_i  (src_clk_i),
-      .rst_n_i(src_link_rst_in_n),
-      .rst_n_o(src_link_rst_n)
+  sl_cdc_link #(
+      .Stages    (LinkStages),
+      .HoldStages(LinkHoldStages)
+  ) u_src_link (
+      .clk_i       (src_clk_i),
+      .rst_n_i     (src_rst_n_i),
+      .peer_rst_n_i(dst_rst_n_i),
+      .peer_link_i (dst_link_q),
+      .link_o      (src_link_q),
+      .connected_o (src_connected)
   );
-
-  always_ff @(posedge src_clk_i or negedge src_link_rst_n) begin
-    if (!src_link_rst_n) begin
-      src_link_q <= 1'b0;
-    end else if (!src_link_self) begin
-      src_link_q <= 1'b1;
-    end
-  end
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_src_link_self (
-      .clk_i  (src_clk_i),
-      .rst_n_i(src_rst_n_i),
-      .d_i    (src_link_q),
-      .q_o    (src_link_self)
-  );
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_src_link_peer (
-      .clk_i  (src_clk_i),
-      .rst_n_i(src_rst_n_i),
-      .d_i    (dst_link_q),
-      .q_o    (src_link_peer)
-  );
-
-  always_ff @(posedge src_clk_i or negedge src_rst_n_i) begin
-    if (!src_rst_n_i) begin
-      src_link_hold_q <= '0;
-    end else begin
-      src_link_hold_q <= {src_link_hold_q[LinkHoldStages-2:0], src_link_peer};
-    end
-  end
-
-  assign src_connected = src_link_self & src_link_peer & src_link_hold_q[LinkHoldStages-1];
 
   // Destination side link
-  assign dst_link_rst_in_n = dst_rst_n_i & src_rst_n_i;
-
-  sl_reset_sync u_dst_link_rst (
-      .clk_i  (dst_clk_i),
-      .rst_n_i(dst_link_rst_in_n),
-      .rst_n_o(dst_link_rst_n)
+  sl_cdc_link #(
+      .Stages    (LinkStages),
+      .HoldStages(LinkHoldStages)
+  ) u_dst_link (
+      .clk_i       (dst_clk_i),
+      .rst_n_i     (dst_rst_n_i),
+      .peer_rst_n_i(src_rst_n_i),
+      .peer_link_i (src_link_q),
+      .link_o      (dst_link_q),
+      .connected_o (dst_connected)
   );
-
-  always_ff @(posedge dst_clk_i or negedge dst_link_rst_n) begin
-    if (!dst_link_rst_n) begin
-      dst_link_q <= 1'b0;
-    end else if (!dst_link_self) begin
-      dst_link_q <= 1'b1;
-    end
-  end
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_dst_link_self (
-      .clk_i  (dst_clk_i),
-      .rst_n_i(dst_rst_n_i),
-      .d_i    (dst_link_q),
-      .q_o    (dst_link_self)
-  );
-
-  sl_sync #(
-      .Stages(LinkStages)
-  ) u_dst_link_peer (
-      .clk_i  (dst_clk_i),
-      .rst_n_i(dst_rst_n_i),
-      .d_i    (src_link_q),
-      .q_o    (dst_link_peer)
-  );
-
-  always_ff @(posedge dst_clk_i or negedge dst_rst_n_i) begin
-    if (!dst_rst_n_i) begin
-      dst_link_hold_q <= '0;
-    end else begin
-      dst_link_hold_q <= {dst_link_hold_q[LinkHoldStages-2:0], dst_link_peer};
-    end
-  end
-
-  assign dst_connected = dst_link_self & dst_link_peer & dst_link_hold_q[LinkHoldStages-1];
 
   // ===========================================================================
   // Source
