@@ -12,4 +12,7 @@
 -f rtl/egress_sched/egress_sched.f
 -f rtl/tx_mac/tx_mac.f
 -f rtl/regs/regs.f
+-f rtl/time/time.f
+-f rtl/watchdog/watchdog.f
+-f rtl/estop/estop.f
 rtl/top/sl_tsn_switch.sv

@@ -62,7 +62,10 @@ module tb_classifier;
       .res_ready_i  (res_ready),
       .cfg_req_i    (cfg_req),
       .cfg_rsp_o    (cfg_rsp),
-      .install_err_o(install_err)
+      .install_err_o(install_err),
+      .jq_valid_o   (),
+      .jq_o         (),
+      .jv_i         ('{default: '0})
   );
 
   // ===========================================================================

@@ -72,7 +72,11 @@ module tb_queue_mgr;
       .rd_start_valid_o (rd_start_valid),
       .rd_start_o       (rd_start),
       .cfg_req_i        (cfg_req),
-      .cfg_rsp_o        (cfg_rsp)
+      .cfg_rsp_o        (cfg_rsp),
+      .seq_cfg_req_i    ('0),
+      .seq_cfg_rsp_o    (),
+      .oc_valid_o       (),
+      .oc_o             ()
   );
 
   // ===========================================================================

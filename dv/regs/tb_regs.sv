@@ -146,6 +146,7 @@ module tb_regs;
       .cfg_rsp_i       (cfg_rsp),
       .port_cfg_o      (port_cfg),
       .estop_mask_o    (estop_mask),
+      .rearm_thresh_o  (),
       .free_count_i    (free_count),
       .port_up_i       (port_up),
       .irq_event_i     (irq_event),
@@ -409,7 +410,18 @@ module tb_regs;
     int unsigned offset;
     if (value % 4 != 0) return -1;
     if (write && strb != 4'hF) return -1;
-    if (value < 'h10000) return (find_global(addr) >= 0) ? -2 : -1;
+    if (value < 'h10000) begin
+      if (find_global(addr) >= 0) return -2;
+      if (value < 'h1000) begin
+        case (value / 'h100)
+          1: return int'(CfgTgtWatchdog);
+          2: return int'(CfgTgtEstop);
+          3: return int'(CfgTgtSeq);
+          default: return -1;
+        endcase
+      end
+      return -1;
+    end
     if (value < 'h20000) begin
       index  = (value - 'h10000) / 'h400;
       offset = (value - 'h10000) % 'h400;
@@ -423,10 +435,17 @@ module tb_regs;
       index  = (value - 'h20000) / 'h40;
       offset = (value - 'h20000) % 'h40;
       if (index >= Streams) return -1;
-      return (offset < 'h20) ? int'(CfgTgtClassifier) : int'(CfgTgtWatchdog);
+      if (offset < 'h20) return int'(CfgTgtClassifier);
+      return (offset < 'h38) ? int'(CfgTgtWatchdog) : int'(CfgTgtSeq);
     end
     if (value < 'h50000) return int'(CfgTgtSched);
-    if (value < 'h70000) return int'(CfgTgtQueueMgr);
+    if (value < 'h60000) return int'(CfgTgtQueueMgr);
+    if (value < 'h70000) begin
+      index  = (value - 'h60000) / 'h40;
+      offset = (value - 'h60000) % 'h40;
+      if (index >= Streams) return -1;
+      return (offset < 'h20) ? int'(CfgTgtWatchdog) : int'(CfgTgtSeq);
+    end
     if (value < 'h80000) return int'(CfgTgtWatchdog);
     return -1;
   endfunction
@@ -761,7 +780,8 @@ module tb_regs;
       20'h0002C,
       20'h00058,
       20'h000FC,
-      20'h00100,
+      20'h00400,
+      20'h01000,
       20'h08000,
       20'h0FFFC,
       20'h00011,
@@ -842,8 +862,15 @@ module tb_regs;
       20'h58000,
       20'h5FFFC,
       20'h60000,
+      20'h60024,
+      20'(32'h60000 + (Streams - 1) * 32'h40 + 32'h3C),
       20'h6ABC4,
       20'h6FFFC,
+      20'h00100,
+      20'h001FC,
+      20'h00200,
+      20'h00300,
+      20'h003FC,
       20'h70000,
       20'h7FFFC
     };

@@ -54,7 +54,8 @@ module tb_rx_mac;
       .cell_free_i  (cell_free),
       .estop_valid_o(estop_valid),
       .estop_o      (estop),
-      .estop_ready_i(estop_ready)
+      .estop_ready_i(estop_ready),
+      .rec_count_o  ()
   );
 
   // ===========================================================================

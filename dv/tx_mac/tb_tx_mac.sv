@@ -76,6 +76,7 @@ module tb_tx_mac;
       .estop_valid_i   (estop_valid),
       .estop_i         (estop),
       .estop_ready_o   (estop_ready),
+      .estop_count_i   (FifoCntW'(EstopFifoDepth)),
       .hold_i          (1'b0),
       .xgmii_txd_o     (txd),
       .xgmii_txc_o     (txc),

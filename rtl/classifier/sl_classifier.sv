@@ -17,7 +17,10 @@ module sl_classifier
     input  logic        [         1:0] res_ready_i,
     input  sl_cfg_req_t                cfg_req_i,
     output sl_cfg_rsp_t                cfg_rsp_o,
-    output logic                       install_err_o
+    output logic                       install_err_o,
+    output logic        [         1:0] jq_valid_o,
+    output sl_wd_judge_t               jq_o         [       2],
+    input  sl_wd_verdict_t             jv_i         [       2]
 );
 
   // ===========================================================================
@@ -106,7 +109,10 @@ module sl_classifier
         .res_o         (res_o[l]),
         .res_ready_i   (res_ready_i[l]),
         .release_o     (lane_release[l]),
-        .release_port_o(lane_release_port[l])
+        .release_port_o(lane_release_port[l]),
+        .jq_valid_o    (jq_valid_o[l]),
+        .jq_o          (jq_o[l]),
+        .jv_i          (jv_i[l])
     );
   end
 

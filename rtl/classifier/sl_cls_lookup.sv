@@ -42,7 +42,11 @@ module sl_cls_lookup
     output sl_cls_out_t                                   res_o,
     input  logic                                          res_ready_i,
     output logic                                          release_o,
-    output logic           [     PortW-1:0]               release_port_o
+    output logic           [     PortW-1:0]               release_port_o,
+    // watchdog judge request and its verdict
+    output logic                                          jq_valid_o,
+    output sl_wd_judge_t                                  jq_o,
+    input  sl_wd_verdict_t                                jv_i
 );
 
   // Header fields kept past the hash stage
@@ -54,6 +58,7 @@ module sl_cls_lookup
     logic                 rtag_valid;
     logic [HandleW-1:0]   rtag_handle;
     logic [SeqW-1:0]      rtag_seq;
+    sl_tstamp_t           ts;
   } meta_t;
 
   // ===========================================================================
@@ -75,6 +80,7 @@ module sl_cls_lookup
   assign hash_meta.rtag_valid  = in_hdr_i.rtag_valid;
   assign hash_meta.rtag_handle = in_hdr_i.rtag_handle;
   assign hash_meta.rtag_seq    = in_hdr_i.rtag_seq;
+  assign hash_meta.ts          = in_hdr_i.ts;
 
   logic                    read_valid_q;
   meta_t                   read_hdr_q;
@@ -356,6 +362,24 @@ module sl_cls_lookup
       result.result.queue_id    = pcp_map_i[out_port_q][out_hdr_q.pcp*QueueW+:QueueW];
     end
   end
+
+  // ===========================================================================
+  // Watchdog judge request
+  // ===========================================================================
+
+  assign jq_valid_o     = out_valid_q;
+  assign jq_o.port      = out_port_q;
+  assign jq_o.frame_num = out_hdr_q.frame_num;
+  assign jq_o.void_rec  = out_hdr_q.void_rec;
+  assign jq_o.is_stream = is_stream && !out_hdr_q.void_rec;
+  assign jq_o.stream    = out_stream_q;
+  assign jq_o.ts        = out_hdr_q.ts;
+
+  // The verdict joins the result once the watchdog is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  sl_wd_verdict_t jv_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign jv_unused = jv_i;
 
   // ===========================================================================
   // Result FIFO

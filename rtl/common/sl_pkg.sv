@@ -140,6 +140,28 @@ package sl_pkg;
     logic              locked;
   } sl_tstamp_t;
 
+  localparam int unsigned TimeW = TimeNsW + TimeFracW;
+
+  // Offset history kept for stamps of earlier epochs
+  localparam int unsigned EpochHist = 4;
+
+  // Core time control toward the port time replicas, one value for every port
+  typedef struct packed {
+    sl_time_t          sample;
+    logic [31:0]       rate;
+    logic [TimeW-1:0]  offset;
+    logic [EpochW-1:0] epoch;
+    logic              valid;
+  } sl_time_ctl_t;
+
+  // Correction of a stamp of epoch (epoch - age) to the current epoch, in
+  // 2^-16 ns, two's complement, for age 1 to EpochHist
+  typedef struct packed {
+    logic [EpochW-1:0]                  epoch;
+    logic [EpochHist-1:0]               hist_valid;
+    logic [EpochHist-1:0][TimeW-1:0]    corr;
+  } sl_time_epochs_t;
+
   // ===========================================================================
   // Ingress records
   // ===========================================================================
@@ -191,6 +213,21 @@ package sl_pkg;
   } sl_rx_cell_t;
 
   // ===========================================================================
+  // Drop reasons
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    DropNone      = 3'd0,
+    DropFrameErr  = 3'd1,
+    DropOverflow  = 3'd2,
+    DropNoDest    = 3'd3,
+    DropWatchdog  = 3'd4,
+    DropRecovery  = 3'd5,
+    DropQueueFull = 3'd6,
+    DropPortDown  = 3'd7
+  } sl_drop_e;
+
+  // ===========================================================================
   // Classification
   // ===========================================================================
 
@@ -202,6 +239,12 @@ package sl_pkg;
     VerdictMissing = 3'd4,
     VerdictStale   = 3'd5
   } sl_verdict_e;
+
+  // Watchdog window tag carried with an on-time verdict
+  localparam int unsigned WdWinW = 8;
+
+  // Cycles from a judge request to its verdict
+  localparam int unsigned WdJudgeLatency = 4;
 
   typedef struct packed {
     logic [FrameNumW-1:0] frame_num;
@@ -216,6 +259,8 @@ package sl_pkg;
     logic                 drop_on_verdict;
     logic                 rtag_valid;
     logic [SeqW-1:0]      rtag_seq;
+    logic                 wd_pending;
+    logic [WdWinW-1:0]    wd_window;
   } sl_fwd_result_t;
 
   typedef struct packed {
@@ -306,8 +351,40 @@ package sl_pkg;
   } sl_estop_word_t;
 
   // ===========================================================================
-  // Watchdog events
+  // Watchdog
   // ===========================================================================
+
+  // Every header record a lane takes, void and non-stream ones included
+  typedef struct packed {
+    logic [PortW-1:0]     port;
+    logic [FrameNumW-1:0] frame_num;
+    logic                 void_rec;
+    logic                 is_stream;
+    logic [StreamW-1:0]   stream;
+    sl_tstamp_t           ts;
+  } sl_wd_judge_t;
+
+  typedef struct packed {
+    sl_verdict_e       verdict;
+    logic              pending;
+    logic [WdWinW-1:0] window;
+  } sl_wd_verdict_t;
+
+  // Outcome of a stream frame at the enqueue decision, reasons 1 to 5
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               pending;
+    logic [WdWinW-1:0]  window;
+    sl_drop_e           reason;
+  } sl_wd_outcome_t;
+
+  // Request for an injected emergency stop
+  localparam int unsigned InjReasonW = 4;
+
+  typedef struct packed {
+    logic [StreamW-1:0]    stream;
+    logic [InjReasonW-1:0] reason;
+  } sl_estop_inj_t;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
@@ -367,20 +444,5 @@ package sl_pkg;
     logic [47:0]     estop_da;
     logic            estop_enable;
   } sl_port_cfg_t;
-
-  // ===========================================================================
-  // Drop reasons
-  // ===========================================================================
-
-  typedef enum logic [2:0] {
-    DropNone      = 3'd0,
-    DropFrameErr  = 3'd1,
-    DropOverflow  = 3'd2,
-    DropNoDest    = 3'd3,
-    DropWatchdog  = 3'd4,
-    DropRecovery  = 3'd5,
-    DropQueueFull = 3'd6,
-    DropPortDown  = 3'd7
-  } sl_drop_e;
 
 endpackage

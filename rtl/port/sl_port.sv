@@ -26,8 +26,11 @@ module sl_port
     input  logic                            estop_out_valid_i,
     input  sl_estop_word_t                  estop_out_i,
     output logic                            estop_out_ready_o,
+    output logic           [  FifoCntW-1:0] estop_out_free_o,
     input  logic                            hold_i,
-    input  sl_tstamp_t                      time_i,
+    input  sl_time_ctl_t                    time_ctl_i,
+    output logic                            time_locked_o,
+    output logic           [ FrameNumW-1:0] rec_count_o,
     // Port domain
     input  logic                            clk_port_i,
     input  logic                            rst_port_n_i,
@@ -49,6 +52,7 @@ module sl_port
   localparam int unsigned HdrCntW = $clog2(RxHdrFifoDepth) + 1;
   localparam int unsigned RxCellCntW = $clog2(RxCellFifoDepth) + 1;
   localparam int unsigned TxCntW = $clog2(TxCellFifoDepth) + 1;
+  localparam int unsigned EstopCntW = $clog2(EstopFifoDepth) + 1;
 
   // ===========================================================================
   // Signals
@@ -95,6 +99,13 @@ module sl_port
   logic                            tx_estop_valid;
   sl_estop_word_t                  tx_estop;
   logic                            tx_estop_ready;
+  logic           [ EstopCntW-1:0] tx_estop_count;
+  logic           [ EstopCntW-1:0] estop_out_free;
+
+  // Header record count
+  logic           [ FrameNumW-1:0] rx_rec_count;
+  logic           [ FrameNumW-1:0] rec_gray_q;
+  logic           [ FrameNumW-1:0] rec_gray_core;
   logic                            tx_underrun;
 
   // Port up
@@ -145,8 +156,19 @@ module sl_port
       .q_o    (port_hold)
   );
 
-  // Time replica (not built): the ingress MAC sees time zero, not locked
-  assign port_time = '0;
+  // ===========================================================================
+  // Time replica
+  // ===========================================================================
+
+  sl_time_replica u_time_replica (
+      .clk_core_i  (clk_core_i),
+      .rst_core_n_i(rst_core_n_i),
+      .ctl_i       (time_ctl_i),
+      .locked_o    (time_locked_o),
+      .clk_port_i  (clk_port_i),
+      .rst_port_n_i(rst_port_n),
+      .time_o      (port_time)
+  );
 
   // ===========================================================================
   // Ingress MAC
@@ -173,8 +195,41 @@ module sl_port
       .cell_free_i  (FifoCntW'(cell_wr_free)),
       .estop_valid_o(rx_estop_valid),
       .estop_o      (rx_estop),
-      .estop_ready_i(rx_estop_ready)
+      .estop_ready_i(rx_estop_ready),
+      .rec_count_o  (rx_rec_count)
   );
+
+  // ===========================================================================
+  // Header record count into the core
+  // ===========================================================================
+
+  // The count steps by one at most once per frame, so its Gray code changes
+  // one bit at a time and each bit is synchronized alone. A port reset clears
+  // it in one step, which the core never uses because the port is down then
+  // for longer than the synchronizers take to settle.
+  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
+    if (!rst_port_n) begin
+      rec_gray_q <= '0;
+    end else begin
+      rec_gray_q <= rx_rec_count ^ (rx_rec_count >> 1);
+    end
+  end
+
+  for (genvar b = 0; b < FrameNumW; b++) begin : g_rec_sync
+    sl_sync u_rec_sync (
+        .clk_i  (clk_core_i),
+        .rst_n_i(rst_core_n_i),
+        .d_i    (rec_gray_q[b]),
+        .q_o    (rec_gray_core[b])
+    );
+  end
+
+  always_comb begin
+    rec_count_o[FrameNumW-1] = rec_gray_core[FrameNumW-1];
+    for (int gray_bit = FrameNumW - 2; gray_bit >= 0; gray_bit--) begin
+      rec_count_o[gray_bit] = rec_count_o[gray_bit+1] ^ rec_gray_core[gray_bit];
+    end
+  end
 
   // ===========================================================================
   // Ingress crossings
@@ -284,18 +339,20 @@ module sl_port
       .wr_valid_i    (estop_out_valid_i),
       .wr_data_i     (estop_out_i),
       .wr_ready_o    (estop_out_ready_o),
-      .wr_free_o     (),
+      .wr_free_o     (estop_out_free),
       .wr_connected_o(),
       .rd_clk_i      (clk_port_i),
       .rd_rst_n_i    (rst_port_n),
       .rd_valid_o    (tx_estop_valid),
       .rd_data_o     (tx_estop),
       .rd_ready_i    (tx_estop_ready),
-      .rd_count_o    (),
+      .rd_count_o    (tx_estop_count),
       .rd_connected_o()
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign estop_out_free_o = FifoCntW'(estop_out_free);
 
   // ===========================================================================
   // Egress MAC
@@ -313,6 +370,7 @@ module sl_port
       .estop_valid_i   (tx_estop_valid),
       .estop_i         (tx_estop),
       .estop_ready_o   (tx_estop_ready),
+      .estop_count_i   (FifoCntW'(tx_estop_count)),
       .hold_i          (port_hold),
       .xgmii_txd_o     (xgmii_txd_o),
       .xgmii_txc_o     (xgmii_txc_o),
@@ -342,10 +400,10 @@ module sl_port
   // Unused
   // ===========================================================================
 
-  // The time replica and the underrun interrupt are not carried yet
+  // The underrun interrupt is not carried yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{time_i, tx_underrun};
+  assign unused = tx_underrun;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -49,7 +49,10 @@ module sl_qm_enqueue
     output sl_drop_e                        ev_reason_o,
     output logic           [    QueueW-1:0] ev_queue_o,
     output logic           [  NumPorts-1:0] ev_full_o,
-    output logic           [  NumPorts-1:0] ev_down_o
+    output logic           [  NumPorts-1:0] ev_down_o,
+    // stream frame outcomes for the watchdog
+    output logic                            oc_valid_o,
+    output sl_wd_outcome_t                  oc_o
 );
 
   // ===========================================================================
@@ -375,6 +378,12 @@ module sl_qm_enqueue
   // ===========================================================================
   // Counting events
   // ===========================================================================
+
+  assign oc_valid_o       = s1_valid_q && s1_res_q.is_stream;
+  assign oc_o.stream      = s1_res_q.stream;
+  assign oc_o.pending     = s1_res_q.wd_pending;
+  assign oc_o.window      = s1_res_q.wd_window;
+  assign oc_o.reason      = s1_reason;
 
   assign ev_valid_o       = s3_valid_q;
   assign ev_ingress_o     = s3_desc_q.ingress_port;

@@ -35,7 +35,11 @@ module sl_queue_mgr
     output logic           [ NumPorts-1:0] rd_start_valid_o,
     output sl_rd_start_t                   rd_start_o       [NumPorts],
     input  sl_cfg_req_t                    cfg_req_i,
-    output sl_cfg_rsp_t                    cfg_rsp_o
+    output sl_cfg_rsp_t                    cfg_rsp_o,
+    input  sl_cfg_req_t                    seq_cfg_req_i,
+    output sl_cfg_rsp_t                    seq_cfg_rsp_o,
+    output logic                           oc_valid_o,
+    output sl_wd_outcome_t                 oc_o
 );
 
   // ===========================================================================
@@ -137,8 +141,22 @@ module sl_queue_mgr
       .ev_reason_o     (ev_reason),
       .ev_queue_o      (ev_queue),
       .ev_full_o       (ev_full),
-      .ev_down_o       (ev_down)
+      .ev_down_o       (ev_down),
+      .oc_valid_o      (oc_valid_o),
+      .oc_o            (oc_o)
   );
+
+  // ===========================================================================
+  // Sequence unit registers
+  // ===========================================================================
+
+  // The sequence unit is not built, so its registers answer with an error
+  assign seq_cfg_rsp_o = '{done: seq_cfg_req_i.valid, err: 1'b1, rdata: '0};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  sl_cfg_req_t seq_cfg_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign seq_cfg_unused = seq_cfg_req_i;
 
   // ===========================================================================
   // Reader completions

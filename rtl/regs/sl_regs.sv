@@ -32,6 +32,7 @@ module sl_regs
     input  sl_cfg_rsp_t                 cfg_rsp_i       [NumCfgTargets],
     output sl_port_cfg_t                port_cfg_o,
     output logic         [NumPorts-1:0] estop_mask_o,
+    output logic         [        31:0] rearm_thresh_o,
     input  logic         [CellCntW-1:0] free_count_i,
     input  logic         [NumPorts-1:0] port_up_i,
     input  logic         [  NumIrq-1:0] irq_event_i,
@@ -89,9 +90,20 @@ module sl_regs
   localparam logic [PortOffsetW-1:0] PortQueueBase = 10'h080;
   localparam logic [PortOffsetW-1:0] PortSchedHighBase = 10'h100;
 
-  // Stream region: 64 bytes per stream, the upper half belongs to the watchdog
+  // Global pages of the units behind the configuration bus
+  localparam logic [3:0] GlobalPageWatchdog = 4'h1;
+  localparam logic [3:0] GlobalPageEstop = 4'h2;
+  localparam logic [3:0] GlobalPageSeq = 4'h3;
+
+  // Stream region: 64 bytes per stream. The upper half belongs to the
+  // watchdog, except its last two words, which belong to the sequence unit.
   localparam int unsigned StreamOffsetW = 6;
   localparam int unsigned StreamIndexW = 17 - StreamOffsetW;
+  localparam logic [2:0] StreamSeqWords = 3'b111;
+
+  // Stream counters: 64 bytes per stream from 0x60000, the lower half kept
+  // by the watchdog and the upper half by the sequence unit
+  localparam int unsigned CountIndexW = 14 - StreamOffsetW;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -241,6 +253,9 @@ module sl_regs
   logic        [ PortOffsetW-1:0] port_offset;
   logic        [StreamIndexW-1:0] stream_index;
   logic                           stream_upper;
+  logic                           stream_seq;
+  logic        [ CountIndexW-1:0] count_index;
+  logic        [             3:0] global_page;
   logic                           local_hit;
 
   assign region       = op_addr_q[19:16];
@@ -248,6 +263,9 @@ module sl_regs
   assign port_offset  = op_addr_q[PortOffsetW-1:0];
   assign stream_index = op_addr_q[16:StreamOffsetW];
   assign stream_upper = op_addr_q[StreamOffsetW-1];
+  assign stream_seq   = op_addr_q[StreamOffsetW-1:StreamOffsetW-3] == StreamSeqWords;
+  assign count_index  = op_addr_q[13:StreamOffsetW];
+  assign global_page  = op_addr_q[11:8];
 
   always_comb begin
     decode        = DecError;
@@ -257,6 +275,24 @@ module sl_regs
       RegionGlobal: begin
         if (local_hit) begin
           decode = DecLocal;
+        end else if (op_addr_q[15:12] == '0) begin
+          unique case (global_page)
+            GlobalPageWatchdog: begin
+              decode        = DecTarget;
+              decode_target = CfgTgtWatchdog;
+            end
+            GlobalPageEstop: begin
+              decode        = DecTarget;
+              decode_target = CfgTgtEstop;
+            end
+            GlobalPageSeq: begin
+              decode        = DecTarget;
+              decode_target = CfgTgtSeq;
+            end
+            default: begin
+              decode = DecError;
+            end
+          endcase
         end
       end
 
@@ -278,7 +314,13 @@ module sl_regs
       RegionStreamLow, RegionStreamHigh: begin
         if (32'(stream_index) < NumStreams) begin
           decode        = DecTarget;
-          decode_target = stream_upper ? CfgTgtWatchdog : CfgTgtClassifier;
+          if (!stream_upper) begin
+            decode_target = CfgTgtClassifier;
+          end else if (stream_seq) begin
+            decode_target = CfgTgtSeq;
+          end else begin
+            decode_target = CfgTgtWatchdog;
+          end
         end
       end
 
@@ -287,9 +329,16 @@ module sl_regs
         decode_target = CfgTgtSched;
       end
 
-      RegionCountLow, RegionCountHigh: begin
+      RegionCountLow: begin
         decode        = DecTarget;
         decode_target = CfgTgtQueueMgr;
+      end
+
+      RegionCountHigh: begin
+        if (op_addr_q[15:14] == '0 && 32'(count_index) < NumStreams) begin
+          decode        = DecTarget;
+          decode_target = stream_upper ? CfgTgtSeq : CfgTgtWatchdog;
+        end
       end
 
       RegionEventLog: begin
@@ -531,6 +580,8 @@ module sl_regs
   // ===========================================================================
   // Outputs to the datapath
   // ===========================================================================
+
+  assign rearm_thresh_o = rearm_thresh_q;
 
   assign port_cfg_o = '{
           max_frame_len: max_frame_len_q,

@@ -27,7 +27,8 @@ module sl_rx_mac
     input  logic           [  FifoCntW-1:0] cell_free_i,
     output logic                            estop_valid_o,
     output sl_estop_word_t                  estop_o,
-    input  logic                            estop_ready_i
+    input  logic                            estop_ready_i,
+    output logic           [ FrameNumW-1:0] rec_count_o
 );
 
   import sl_rx_pkg::*;
@@ -149,6 +150,24 @@ module sl_rx_mac
       .estop_o      (estop_o),
       .estop_ready_i(estop_ready_i)
   );
+
+  // ===========================================================================
+  // Header record count
+  // ===========================================================================
+
+  // Counts records pushed into the header crossing. The core compares it with
+  // the records it has judged before a watchdog window may retire.
+  logic [FrameNumW-1:0] rec_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rec_count_q <= '0;
+    end else if (hdr_valid_o && hdr_ready_i) begin
+      rec_count_q <= rec_count_q + 1'b1;
+    end
+  end
+
+  assign rec_count_o = rec_count_q;
 
   // ===========================================================================
   // Assertions

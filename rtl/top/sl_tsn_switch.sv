@@ -62,14 +62,34 @@ module sl_tsn_switch
   sl_cfg_req_t                    cfg_req         [NumCfgTargets];
   sl_cfg_rsp_t                    cfg_rsp         [NumCfgTargets];
   sl_port_cfg_t                   port_cfg;
-  // Read by the emergency-stop path, which is not built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [ NumPorts-1:0] estop_mask;
-  logic           [ NumPorts-1:0] estop_out_ready;
-  logic                           time_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [         31:0] rearm_thresh;
   logic           [ NumPorts-1:0] port_up;
-  sl_tstamp_t                     core_time;
+  sl_time_ctl_t                   time_ctl;
+  sl_time_epochs_t                time_epochs;
+  // Replica lock is shown in a status register once the map carries it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [ NumPorts-1:0] time_locked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [FrameNumW-1:0] rec_count       [     NumPorts];
+
+  logic           [ NumPorts-1:0] estop_out_valid;
+  sl_estop_word_t                 estop_out       [     NumPorts];
+  logic           [ NumPorts-1:0] estop_out_ready;
+  logic           [ FifoCntW-1:0] estop_out_free  [     NumPorts];
+  logic                           estop_rx_event;
+  logic                           inj_valid;
+  sl_estop_inj_t                  inj;
+  logic                           inj_ready;
+
+  logic           [          1:0] jq_valid;
+  sl_wd_judge_t                   jq              [            2];
+  sl_wd_verdict_t                 jv              [            2];
+  logic                           oc_valid;
+  sl_wd_outcome_t                 oc;
+  logic                           irq_wd_missing;
+  logic                           irq_wd_alarm;
+  logic                           irq_evlog_ovf;
 
   logic           [ NumPorts-1:0] hdr_valid;
   sl_hdr_rec_t                    hdr             [     NumPorts];
@@ -114,11 +134,19 @@ module sl_tsn_switch
   logic           [ NumPorts-1:0] hold;
 
   logic           [   NumIrq-1:0] irq_event;
-  logic                           estop_discard;
 
-  // Time replicas are not built, so the ports see core time unlocked
-  assign core_time  = '{stamp: ptp_time_i, epoch: '0, locked: 1'b0};
-  assign time_valid = ptp_time_valid_i;
+  // ===========================================================================
+  // Core time
+  // ===========================================================================
+
+  sl_time_core u_time_core (
+      .clk_i           (clk_core_i),
+      .rst_n_i         (rst_n),
+      .ptp_time_i      (ptp_time_i),
+      .ptp_time_valid_i(ptp_time_valid_i),
+      .ctl_o           (time_ctl),
+      .epochs_o        (time_epochs)
+  );
 
   // ===========================================================================
   // Ports
@@ -155,11 +183,14 @@ module sl_tsn_switch
         .eg_cell_i        (port_eg_cell),
         .eg_ready_o       (port_eg_ready),
         .eg_free_o        (port_eg_free),
-        .estop_out_valid_i(1'b0),
-        .estop_out_i      ('0),
+        .estop_out_valid_i(estop_out_valid[p]),
+        .estop_out_i      (estop_out[p]),
         .estop_out_ready_o(estop_out_ready[p]),
+        .estop_out_free_o (estop_out_free[p]),
         .hold_i           (hold[p]),
-        .time_i           (core_time),
+        .time_ctl_i       (time_ctl),
+        .time_locked_o    (time_locked[p]),
+        .rec_count_o      (rec_count[p]),
         .clk_port_i       (port_clk_i[p]),
         .rst_port_n_i     (port_rst_n_i[p]),
         .xgmii_rxd_i      (xgmii_rxd_i[p]),
@@ -185,7 +216,66 @@ module sl_tsn_switch
       .res_ready_i  (res_ready),
       .cfg_req_i    (cfg_req[CfgTgtClassifier]),
       .cfg_rsp_o    (cfg_rsp[CfgTgtClassifier]),
-      .install_err_o(install_err)
+      .install_err_o(install_err),
+      .jq_valid_o   (jq_valid),
+      .jq_o         (jq),
+      .jv_i         (jv)
+  );
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  sl_watchdog u_watchdog (
+      .clk_i           (clk_core_i),
+      .rst_n_i         (rst_n),
+      .ptp_time_i      (ptp_time_i),
+      .ptp_time_valid_i(ptp_time_valid_i),
+      .epochs_i        (time_epochs),
+      .rearm_thresh_i  (rearm_thresh),
+      .port_up_i       (port_up),
+      .rec_count_i     (rec_count),
+      .jq_valid_i      (jq_valid),
+      .jq_i            (jq),
+      .jv_o            (jv),
+      .oc_valid_i      (oc_valid),
+      .oc_i            (oc),
+      .event_valid_o   (wd_event_valid_o),
+      .event_o         (wd_event_o),
+      .alarm_o         (wd_alarm_o),
+      .missing_o       (wd_missing_o),
+      .inj_valid_o     (inj_valid),
+      .inj_o           (inj),
+      .inj_ready_i     (inj_ready),
+      .irq_missing_o   (irq_wd_missing),
+      .irq_alarm_o     (irq_wd_alarm),
+      .irq_evlog_ovf_o (irq_evlog_ovf),
+      .cfg_req_i       (cfg_req[CfgTgtWatchdog]),
+      .cfg_rsp_o       (cfg_rsp[CfgTgtWatchdog])
+  );
+
+  // ===========================================================================
+  // Emergency-stop path
+  // ===========================================================================
+
+  sl_estop u_estop (
+      .clk_i      (clk_core_i),
+      .rst_n_i    (rst_n),
+      .port_up_i  (port_up),
+      .mask_i     (estop_mask),
+      .in_valid_i (estop_in_valid),
+      .in_i       (estop_in),
+      .in_ready_o (estop_in_ready),
+      .out_valid_o(estop_out_valid),
+      .out_o      (estop_out),
+      .out_ready_i(estop_out_ready),
+      .out_free_i (estop_out_free),
+      .inj_valid_i(inj_valid),
+      .inj_i      (inj),
+      .inj_ready_o(inj_ready),
+      .rx_event_o (estop_rx_event),
+      .cfg_req_i  (cfg_req[CfgTgtEstop]),
+      .cfg_rsp_o  (cfg_rsp[CfgTgtEstop])
   );
 
   // ===========================================================================
@@ -250,7 +340,11 @@ module sl_tsn_switch
       .rd_start_valid_o (rd_start_valid),
       .rd_start_o       (rd_start),
       .cfg_req_i        (cfg_req[CfgTgtQueueMgr]),
-      .cfg_rsp_o        (cfg_rsp[CfgTgtQueueMgr])
+      .cfg_rsp_o        (cfg_rsp[CfgTgtQueueMgr]),
+      .seq_cfg_req_i    (cfg_req[CfgTgtSeq]),
+      .seq_cfg_rsp_o    (cfg_rsp[CfgTgtSeq]),
+      .oc_valid_o       (oc_valid),
+      .oc_o             (oc)
   );
 
   // ===========================================================================
@@ -306,50 +400,13 @@ module sl_tsn_switch
       .cfg_rsp_i       (cfg_rsp),
       .port_cfg_o      (port_cfg),
       .estop_mask_o    (estop_mask),
+      .rearm_thresh_o  (rearm_thresh),
       .free_count_i    (free_count),
       .port_up_i       (port_up),
       .irq_event_i     (irq_event),
-      .estop_discard_i (estop_discard),
+      .estop_discard_i (estop_rx_event),
       .irq_o           (irq_o)
   );
-
-  // ===========================================================================
-  // Targets not built
-  // ===========================================================================
-
-  // Watchdog, sequence unit and emergency-stop path answer every access with
-  // an error until they exist.
-  for (genvar t = int'(CfgTgtWatchdog); t < NumCfgTargets; t++) begin : g_cfg_absent
-    assign cfg_rsp[t] = '{done: cfg_req[t].valid, err: 1'b1, rdata: '0};
-  end
-
-  // ===========================================================================
-  // Emergency-stop words
-  // ===========================================================================
-
-  // One port is drained per cycle, lowest first, so every discarded frame is
-  // counted once.
-  logic [NumPorts-1:0] estop_grant;
-
-  always_comb begin
-    estop_grant = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (estop_in_valid[p] && estop_grant == '0) begin
-        estop_grant[p] = 1'b1;
-      end
-    end
-  end
-
-  assign estop_in_ready = estop_grant;
-
-  always_comb begin
-    estop_discard = 1'b0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (estop_grant[p] && estop_in[p].last) begin
-        estop_discard = 1'b1;
-      end
-    end
-  end
 
   // ===========================================================================
   // Interrupt events
@@ -368,24 +425,17 @@ module sl_tsn_switch
   always_comb begin
     irq_event                = '0;
     irq_event[IrqInstallErr] = install_err;
-    irq_event[IrqEstop]      = estop_discard;
+    irq_event[IrqWdMissing]  = irq_wd_missing;
+    irq_event[IrqWdAlarm]    = irq_wd_alarm;
+    irq_event[IrqEvlogOvf]   = irq_evlog_ovf;
+    irq_event[IrqEstop]      = estop_rx_event;
     irq_event[IrqPortDown]   = |(port_up_q & ~port_up);
   end
-
-  // ===========================================================================
-  // Watchdog outputs
-  // ===========================================================================
-
-  assign wd_event_valid_o = 1'b0;
-  assign wd_event_o       = '0;
-  assign wd_alarm_o       = 1'b0;
-  assign wd_missing_o     = '0;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(estop_grant_onehot_a, $onehot0(estop_grant), clk_core_i, rst_n)
   `SL_ASSERT_KNOWN(irq_known_a, irq_o, clk_core_i, rst_n)
 
 endmodule

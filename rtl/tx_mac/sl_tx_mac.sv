@@ -19,6 +19,7 @@ module sl_tx_mac
     input  logic                            estop_valid_i,
     input  sl_estop_word_t                  estop_i,
     output logic                            estop_ready_o,
+    input  logic           [  FifoCntW-1:0] estop_count_i,
     input  logic                            hold_i,
     output logic           [XgmiiDataW-1:0] xgmii_txd_o,
     output logic           [ XgmiiCtlW-1:0] xgmii_txc_o,
@@ -28,12 +29,14 @@ module sl_tx_mac
   // Hold belongs to preemption and the port settings to the emergency-stop
   // path, neither of which is built yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  sl_port_cfg_t cfg_unused;
-  logic         hold_unused;
+  sl_port_cfg_t                cfg_unused;
+  logic                        hold_unused;
+  logic         [FifoCntW-1:0] estop_count_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_unused  = cfg_i;
-  assign hold_unused = hold_i;
+  assign cfg_unused         = cfg_i;
+  assign hold_unused        = hold_i;
+  assign estop_count_unused = estop_count_i;
 
   // ===========================================================================
   // Source and framer

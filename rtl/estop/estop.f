@@ -1,0 +1,5 @@
+// =============================================================================
+// estop.f: files of the emergency-stop path
+// =============================================================================
+
+rtl/estop/sl_estop.sv

@@ -1,0 +1,5 @@
+// =============================================================================
+// watchdog.f: files of the arrival watchdog
+// =============================================================================
+
+rtl/watchdog/sl_watchdog.sv
