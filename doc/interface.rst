@@ -12,15 +12,17 @@ sl_tsn_switch interface specification
 sl_tsn_switch is a shared-buffer, store-and-forward Ethernet switch with eight
 10 Gb/s ports in its large build and four in its small build. Each port has a
 receive and a transmit MAC in its own 156.25 MHz clock domain behind a 64-bit
-XGMII-class interface. Classification, the cell buffer, the queues and the
-egress scheduler run in one 400 MHz core domain. Frames are stored as linked
-lists of 32-byte cells and leave from eight queues per egress port. Software
-reaches the block through an AXI4-Lite slave on the core clock.
+XGMII-class interface. Classification, the arrival watchdog, the cell
+buffer, the queues, the sequence unit and the egress scheduler run in one
+400 MHz core domain. Frames are stored as linked lists of 32-byte cells and
+leave from eight queues per egress port, under time-aware gate lists, with
+preemptable traffic sent as fragments. Emergency stops bypass the buffer and
+every queue. Software reaches the block through an AXI4-Lite slave on the
+core clock.
 
 This document specifies what is seen at the ports and in the registers. It is
-the reference for the transaction-level model of the testbench. Features that
-are not built in this release are specified where their registers or formats
-are already fixed, and are marked as not built.
+the reference for the transaction-level model of the testbench. The features
+of a release that are not built yet are listed with the known issues.
 
 The two builds are selected by the define ``SL_BUILD_SMALL`` and differ only
 in the sizes below.
@@ -148,7 +150,7 @@ package ``sl_pkg``. The ports are listed in the table below.
    * - ``s_axil_*``
      - 
      - core
-     - AXI4-Lite slave, 20-bit byte address, 32-bit data (section 10)
+     - AXI4-Lite slave, 20-bit byte address, 32-bit data (section 13)
    * - ``ptp_time_i``
      - in
      - core
@@ -166,17 +168,17 @@ package ``sl_pkg``. The ports are listed in the table below.
      - out
      - core
      - Watchdog events (``sl_wd_event_t``), at most one per cycle, no
-       backpressure. Not built: held low.
+       backpressure (section 9.5)
    * - ``wd_alarm_o``
      - out
      - core
-     - A critical stream reached its miss threshold, held until cleared.
-       Not built: held low.
+     - A critical stream reached its miss threshold, held until
+       ``WD_ALARM`` is cleared (section 9.6)
    * - ``wd_missing_o[NumStreams]``
      - out
      - core
      - One-cycle pulse per stream in the cycle its window is declared
-       missing. Not built: held low.
+       missing (section 9.3)
 
 4 Frame formats
 ===============
@@ -231,9 +233,8 @@ tag when the frame has one (bytes 16 to 21) and the source address otherwise
 
 The receive MAC removes the tag, so stored frames never contain it. The
 transmit MAC inserts it where the stream's tag mask names the egress port,
-with the stream index as handle and the frame's sequence number. Until the
-sequence unit is built, that number is the one received in the frame's own
-tag, or zero for a frame that arrived without one.
+with the stream index as handle and the frame's sequence number
+(section 11.1).
 
 4.3 Fragment marking
 --------------------
@@ -250,10 +251,6 @@ holds at least 64 bytes counting its mCRC, and the last holds at least 64
 bytes counting its FCS, so a frame shorter than 128 bytes is never split.
 The minimum fragment is fixed at 64 bytes.
 
-Reassembly of preemptable frames and fragmentation on transmit are not built
-in this release. A received start or continuation fragment is dropped under
-reason 1, and preemptable queues are sent as whole express-format frames.
-
 Neither the redundancy tag nor the fragment marking claims conformance to a
 public standard.
 
@@ -261,9 +258,10 @@ public standard.
 -------------------------
 
 A frame whose destination address equals ``ESTOP_DA`` while
-``ESTOP_CTRL.enable`` is set is an emergency stop. It never enters the buffer
-or the queues. The emergency-stop path is not built in this release: such
-frames are discarded and counted in ``ESTOP_DISCARDED``.
+``ESTOP_CTRL.enable`` is set is an emergency stop. Its DA is complete in the
+first or second XGMII data word. It is always an express frame, never enters
+the buffer or the queues, and is forwarded by the emergency-stop path
+(section 10). Each stop received is counted in ``ESTOP_RECEIVED``.
 
 5 Reception
 ===========
@@ -289,7 +287,8 @@ the first error that applies in the order below decides how it is counted.
    * - Oversize
      - Wire length above ``MAX_FRAME_LEN``
    * - Fragment
-     - Start or continuation delimiter (until reassembly is built)
+     - A fragment out of place by the reassembly rules (section 5.2), or an
+       mCRC that matches neither form
    * - Overflow
      - The receive crossing or the buffer could not take the frame
 
@@ -297,13 +296,24 @@ The stored frame runs from the destination address to the byte before the
 FCS with any redundancy tag removed. Its length is the frame's length in every
 counter and in the cell count, ``cells = ceil(length / 32)``.
 
-5.2 Timestamps
+5.2 Reassembly
 --------------
 
-Each frame is stamped with the time of its delimiter byte: the port's time
-for the word holding that byte plus 0.8 ns for each lane before it, at a
-resolution of 2^-16 ns. The per-port time replica is not built in this
-release, so stamps are not yet used.
+The receive MAC keeps one reassembly of a preemptable frame per port, and
+express frames pass between its fragments with their own records. The start
+fragment opens a reassembly, each continuation with the expected frame count
+and fragment count is appended, and the fragment whose trailer matches the FCS
+of the whole frame ends it. A fragment whose trailer matches the running mCRC
+is followed by more fragments. The full rule table, with its outcome for every
+fragment out of place, is in the protocol models (``doc/protocols.rst``,
+section 2.4). A frame that the rules count is dropped under reason 1, and a
+reassembly has no timeout. The length checks of section 5.1 apply to the
+whole frame.
+
+5.3 Timestamps
+--------------
+
+Each frame is stamped with the time of its delimiter byte (section 8.3).
 
 6 Forwarding
 ============
@@ -322,7 +332,7 @@ A frame is a stream frame when either of the following holds:
 Every other frame is a non-stream frame. A redundancy tag with any other
 handle is still removed.
 
-Keys are installed by stream over the register port (section 10.4). The
+Keys are installed by stream over the register port (section 13.5). The
 hardware places each key in one of two four-way tables or in a 16-entry
 overflow table, so every stream of the table can hold a key. A key is unique:
 installing a key that another stream holds fails with ``KEY_STATUS.no_room``.
@@ -368,13 +378,14 @@ because that queue is being flushed.
      - ingress port
      - ``DROP_NO_DEST``
    * - 4
-     - Watchdog drop (not built)
+     - Watchdog drop: an early or late frame of a stream with
+       ``FWD_CTRL[10]`` set
      - stream
-     - not built
+     - ``DROP_WATCHDOG``
    * - 5
-     - Recovery discard (not built)
+     - Recovery discard: duplicate or rogue (section 11.2)
      - stream
-     - not built
+     - ``DROP_RECOVERY``
    * - 6
      - Descriptor ring full, or queue cell limit exceeded
      - egress queue
@@ -412,88 +423,332 @@ arrived.
 7 Transmission
 ==============
 
-Each egress port serves its express class, then its preemptable class. A
-queue belongs to the preemptable class when its ``QUEUE_PREEMPT`` bit is set.
-Until the gate engine is built every gate is open and the port never holds.
+7.1 Selection
+-------------
 
-A class selects its next frame when its previous frame has been read out and
-its transmit crossing holds at most four cells. The preemptable class selects
-only while the express class is also ready to select and has nothing waiting.
-The frame selected is the head of the highest-numbered non-empty queue of the
-class at that moment. A selected preemptable frame is sent after every express
-frame that starts before it, so express traffic that arrives after the
-selection delays it.
+Each egress port has an express class and a preemptable class. A queue
+belongs to the preemptable class when its ``QUEUE_PREEMPT`` bit is set. Each
+class selects its next frame on its own when its previous frame has been read
+out and its transmit crossing holds at most four cells. The frame selected is
+the head of the highest-numbered non-empty queue of the class whose gate is
+open at that moment (section 7.2). While hold is raised the preemptable class
+selects no new frame.
+
+7.2 Gate lists and hold
+-----------------------
+
+Each port has a gate control list of up to 64 entries, each an interval in
+ns, eight gate bits (one per queue) and a hold bit, with a base time and a
+cycle time. Cycles start at base + n x cycle. The entries run in order from
+each cycle start. An entry is cut at the end of the cycle, and when the
+entries end before it, the gates of the last entry stay until the cycle ends.
+A port whose gate engine is disabled (``GATE_CTRL[0]`` clear, the reset state)
+has every gate open and never holds.
+
+An express frame is selected only if it can end before its gate closes,
+judged at the current time plus ``LATENCY_COMP``. Its duration is taken as its
+stored length plus the inserted tag, padding to 60 bytes, the FCS, the
+preamble and a 12-byte gap, at 0.8 ns per byte.
+
+Hold is raised ``HOLD_ADVANCE`` ns before an entry with its hold bit begins and
+dropped when an entry without it begins, so a port with no schedule never
+holds. While hold is raised the transmit MAC preempts a preemptable frame at
+the earliest legal point and starts no new one, so an express frame starts on
+time at its gate opening.
+
+The administrative list and settings replace the operational ones when
+software requests a change in ``GATE_CTRL``. The change takes effect at the
+first cycle start of the administrative schedule at or after the later of
+``ADMIN_BASE`` and the time of the request. Gate changes take effect within
+a few core cycles of their scheduled time.
+
+7.3 Frame form
+--------------
 
 A transmitted frame consists of the stored frame with the redundancy tag
 inserted where the descriptor asks for it, padded with zero bytes to 60 bytes
 when shorter, and followed by a newly computed FCS. It starts in lane 0 or
-lane 4 after the preamble and the express delimiter 0xD5.
+lane 4 after the preamble and the delimiter.
 
 The gap from the Terminate character (inclusive) to the next Start character
 (exclusive) is between 9 and 15 bytes. A deficit idle count keeps the mean
-gap at 12 bytes, so a port carries line rate for every frame length.
+gap at 12 bytes, so a port carries line rate for every frame length, also when
+frames are sent as fragments.
 
 If the transmit crossing runs empty in mid-frame, the frame ends at once with
 the complement of the correct FCS, so that every receiver discards it. This
 never happens at line rate with no egress oversubscribed.
 
-8 Features not built in this release
-====================================
-
-The rules below are fixed for the units that are built later. They are given
-so that the register map and the frame formats need not change.
-
-8.1 Emergency-stop path
------------------------
-
-The core channel forwards one emergency stop at a time, from ingress
-emergency-stop FIFOs in order of arrival (lower port first on a tie) and from
-the injected-frame generator, to the emergency-stop FIFO of every port in
-``ESTOP_MASK`` except the ingress port. A port that is down is skipped. A port
-whose emergency-stop FIFO is full never stalls the channel: each egress FIFO
-holds at least the words of every stop that can arrive during one
-maximum-size express frame, and a stop that still finds no room is truncated
-on that port only and ends with a complemented FCS. The egress MAC starts a
-stop once four words or the whole frame are present, and ends it with a
-complemented FCS when the ingress reports an error, a truncation or a reset
-after forwarding started, or when its FIFO runs dry before the end.
-
-8.2 Arrival watchdog
---------------------
-
-Window k of a stream opens at S + kP and closes W later. A frame whose
-timestamp t lies in [open, close) is on time. A frame in the first half of the
-gap after a close is late for that window, and one in the second half is early
-for the next. A window without an on-time frame is missing, and
-``wd_missing_o`` pulses for its stream in the cycle it is declared missing,
-within 80 ns of the close.
-
-Each window keeps a count of on-time frames that are good or still pending.
-A frame that ends with a frame error or overflow decrements it. The window is
-missing only if the count is zero at the close, or if it falls to zero after
-the close, which raises a late missing event. A window satisfied by one
-replica therefore stays satisfied when the other replica fails.
-
-Every SFD of a port, including those of emergency stops, runts cut before byte
-22 and frames whose header record was lost, produces exactly one header
-record (void when it carries no header), numbered in SFD order. A window close
-waits only for the verdicts of records numbered before the close, and ports
-that are down are excluded, so a port that goes idle never holds a close.
-
-The core compares every step of ``ptp_time_i`` with the increment expected
-from the current rate. Any departure above 0.1 ns is sent to the port time
-replicas as a step with a new epoch, so a stamp is never off by a step that
-was too small to count.
-
-8.3 Preemption
+7.4 Preemption
 --------------
 
-The minimum fragment is 64 bytes. The longest wait of an express frame or an
-emergency stop behind a preemptable frame is therefore the tail that cannot
-be split, at most 127 bytes plus the mCRC and one gap.
+The transmit MAC serves emergency stops first, then express frames, then
+preemptable frames. A preemptable frame is sent as fragments (section 4.3).
+When an express frame or an emergency stop is ready, or while hold is raised,
+the current fragment ends with its mCRC at the earliest point where the
+fragment and the rest of the frame both hold at least 64 bytes. A remaining
+tail of up to 127 bytes is therefore never split. The frame resumes with a
+continuation fragment once no express frame or stop is waiting and hold is
+low.
 
-9 Concurrent requests
+An express frame never waits on a preemptable one for longer than the
+unsplittable tail of 127 bytes, its mCRC and one gap.
+
+8 Time and timestamps
 =====================
+
+8.1 Core time
+-------------
+
+The time-sync block presents its time on ``ptp_time_i`` in every core cycle.
+The core uses it as it is for watchdog windows, gate lists and event
+timestamps. Each port has a time replica in its own clock domain, which is
+used only to stamp frames.
+
+The core measures the rate of ``ptp_time_i`` and sends it to every replica as
+a feed-forward term, and it keeps a copy of the time that the replicas run.
+In every core cycle it compares ``ptp_time_i`` with that copy. A departure of
+more than 0.1 ns is sent to the replicas as an exact offset, which they apply
+at once. A rate change, a slew or a step of any size therefore reaches the
+stamps without waiting for the replicas' phase loop.
+
+Each offset starts a new epoch, numbered modulo 16. Every stamp carries the
+epoch of its replica. The core keeps the offsets of the last four epochs, so
+the watchdog can move a stamp of an earlier epoch into the current time base.
+A stamp older than four epochs gets no verdict.
+
+8.2 Replicas
+------------
+
+A replica adds its rate word to its time in every port cycle. A phase loop
+compares the replica with samples of core time taken at instants dithered by
+a pseudo-random sequence, and trims only the ratio of the port clock to the
+core clock. The error of a locked replica is at most 0.25 ns with both clocks
+anywhere within 100 ppm of nominal, and it does not depend on how any single
+crossing between the clocks resolved.
+
+A replica locks within 20 us after its port or the core leaves reset and
+after ``ptp_time_valid_i`` rises. It unlocks while ``ptp_time_valid_i`` is low
+and when its port is reset. Lock is shown per port in ``TIME_STATUS``.
+
+8.3 Timestamps
+--------------
+
+The stamp of a frame is the time at the rising port-clock edge at which the
+receive MAC samples the XGMII word that holds the delimiter byte, plus 0.8 ns
+for each lane before the delimiter's lane. The delimiter is in lane 7 for a
+start in lane 0 and in lane 3 of the next word for a start in lane 4. A
+preemptable frame is stamped at the delimiter of its start fragment. Stamps
+have a resolution of 2^-16 ns.
+
+No crossing between asynchronous clocks can give a stamp identical to the
+time-sync block's own time at the delimiter. A stamp agrees with that time at
+0.8 ns resolution when the two differ by less than 0.8 ns, which the locked
+error of 0.25 ns meets. A stamp taken while its replica is unlocked carries
+lock 0 and gets no verdict.
+
+9 Arrival watchdog
+==================
+
+9.1 Windows and verdicts
+------------------------
+
+Each stream has a start time S, a period P, a window length W, an enable, a
+critical flag and a miss threshold (section 13.5). Window k of the stream
+opens at S + kP and closes at S + kP + W. A stream frame whose stamp t lies in
+[open, close) of a window is on time for that window. A frame in the first
+half of the gap after a close is late for that window, and a frame in the
+second half is early for the next window. The midpoint is close + (P - W) / 2,
+taken in whole 2^-16 ns, and a stamp exactly on it is early. A window that
+closes without a good or pending on-time frame is missing.
+
+The first window that a stream considers after its configuration is committed
+is the first window whose close lies after the commit. Replicas are judged one
+by one, so both replicas of a frame can be on time for the same window.
+
+A stream frame gets no verdict, and is never dropped by the watchdog, when
+any of the following holds:
+
+* Its stream is not enabled in the watchdog.
+* Its stamp was taken while the replica was unlocked, or in an epoch older
+  than the offset history.
+* Its stamp lies below engine time (section 9.4).
+* Its stamp falls in a window that was open across a re-arming step.
+
+Such frames are counted in ``WD_NO_VERDICT``.
+
+9.2 Pending frames and outcomes
+-------------------------------
+
+An on-time frame satisfies its window only provisionally, because its FCS
+and its storage are checked after its header. Each window keeps a count of
+good frames and a count of pending frames. An on-time verdict adds a pending
+frame. When the frame's outcome is known at enqueue, a frame dropped under
+reason 1 or 2 is removed, and any other frame becomes good. A window that
+closes with pending frames stays open for outcomes until every pending frame
+has resolved or 2 us have passed after the close. Frames still pending at
+that bound are taken as failed. The window is then missing if it has no good
+frame, which raises a late missing event.
+
+A window satisfied by one replica therefore stays satisfied when the other
+replica fails.
+
+9.3 Missing flags
+-----------------
+
+Closing windows are found by a timing wheel, never by a scan of the stream
+table. A close is declared only when every frame whose delimiter came before
+it has its verdict. For this each port publishes the count of header records
+it has sent to the core, and a close waits until the records counted by every
+port that is up have been judged. A port that is down or goes down never holds
+a close.
+
+When a window is declared missing, ``wd_missing_o`` pulses for its stream in
+that core cycle, and interrupt bit 1 is set. The flag rises within 80 ns of
+the close, also when 32 windows close in the same microsecond or at one
+instant and eight header records arrive together. A late missing event pulses
+``wd_missing_o`` as well.
+
+9.4 Time steps
+--------------
+
+Engine time is the largest core time seen. After a small backward step engine
+time holds until core time passes it again, and a stamp below engine time gets
+no verdict. A step larger than ``REARM_THRESH`` in either direction re-arms
+every enabled stream at the first window whose close lies after the new time,
+and the windows that were open across the step get no verdict.
+
+9.5 Events and the log
+----------------------
+
+Every verdict (early, on time, late) and every missing window, late ones
+included, is an event on ``wd_event_o``. An event carries the stream, the
+verdict, the ingress port, the stamp (the window close for a missing window)
+and the lock flag. At most one event leaves in each core cycle. Events are
+queued when several arise together.
+
+The event log holds 512 entries. It takes early, late and missing events,
+and on-time events as well while ``WD_CTRL[0]`` is set. Software reads entries
+between ``EVLOG_RPTR`` and ``EVLOG_WPTR`` and then advances ``EVLOG_RPTR``. An
+event that finds 512 unread entries is lost, counted in ``EVLOG_OVERFLOW`` and
+raises interrupt bit 3.
+
+9.6 Alarm
+---------
+
+Every missing window of a critical stream increments its count of consecutive
+misses, and every satisfied window clears it. When the count reaches the
+stream's miss threshold, ``wd_alarm_o`` is raised and held until software
+clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
+the stream handle is injected (section 10.3). A threshold of zero never
+alarms. Requests for injected stops are queued and never lost.
+
+10 Emergency-stop path
+======================
+
+10.1 Forwarding
+---------------
+
+An emergency stop (section 4.4) is taken into a stop buffer of its ingress
+port in the core as it arrives and is copied to every port of ``ESTOP_MASK``
+except its ingress port and ports that are down. It bypasses the buffer and
+every queue. Each egress takes the stops bound to it in order of arrival,
+lower port first on a tie and an injected stop after the ports, and copies
+each stop with its own read pointer. A stop therefore waits only for stops
+bound to the same egress, and no stop is dropped because another is in flight.
+
+The egress MAC starts a stop once four words or the whole frame are in its
+crossing, ahead of any frame that has not started. It waits for an express
+frame already on the wire and preempts a preemptable frame at the earliest
+legal point. The FCS is regenerated.
+
+The first byte of a stop leaves within 100 ns of its first byte arriving when
+the egress is idle, and within 250 ns with maximum-size preemptable frames on
+every egress.
+
+10.2 Errors
+-----------
+
+A stop copy ends with the complement of the correct FCS, so that every
+receiver discards it, in the cases below:
+
+* The ingress FCS was bad, or the ingress port went down during the stop. All
+  copies end this way.
+* The stop is longer than 256 bytes. It is cut on every egress and counted in
+  ``ESTOP_TOO_LONG``.
+* One egress fell a whole stop buffer behind. That copy alone is cut and
+  counted in ``ESTOP_TRUNCATED``.
+* The egress crossing ran empty before the last word.
+
+Every copy ended this way is counted in ``ESTOP_BAD_END``. An egress port
+that goes down during a stop abandons its copy, and the other ports continue.
+No stop is forwarded while the core is in reset.
+
+10.3 Injected stops
+-------------------
+
+The watchdog's requests are served by an injected-stop generator while
+``INJ_CTRL[0]`` is set. An injected stop is the 60 bytes of ``INJ_TEMPLATE``
+with bytes 14 and 15 replaced by the stream handle (big-endian) and byte 16 by
+the reason code, followed by the FCS. The template is copied when the request
+is taken. The egresses select an injected stop like an ingress stop, and it is
+sent to every port of ``ESTOP_MASK`` that is up.
+
+11 Sequence generation and recovery
+===================================
+
+11.1 Generation
+---------------
+
+A stream with ``FWD_CTRL[8]`` set numbers its frames. Every frame of the
+stream that passes drop reasons 1 to 5 takes the next 16-bit number, which
+wraps. The transmit MAC inserts a redundancy tag with that number on every
+egress port named in the stream's tag mask, so all replicas of a frame carry
+the same number. Other streams keep the number of their received tag, or 0.
+
+11.2 Recovery
+-------------
+
+A stream with ``FWD_CTRL[9]`` set eliminates duplicate frames. Its state is
+the latest accepted sequence number and a history bit for each of the last L
+numbers, where L is the history length of ``SEQ_CTRL`` (1 to 32). A frame
+with signed distance d from the latest accepted number, modulo 2^16, is
+judged as in the table below.
+
+.. list-table:: Recovery decisions
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Condition
+     - Decision
+     - Counter
+   * - The stream has timed out or was reset
+     - Accept and start a new history at this number
+     - ``SEQ_PASSED``, ``SEQ_RESETS`` for a timeout
+   * - \|d\| >= L
+     - Discard under reason 5 (rogue)
+     - ``SEQ_ROGUE``
+   * - d <= 0, history bit set
+     - Discard under reason 5 (duplicate)
+     - ``SEQ_DUPLICATE``
+   * - d <= 0, history bit clear
+     - Accept and set the bit
+     - ``SEQ_PASSED``, ``SEQ_OUT_OF_ORDER``
+   * - d >= 1
+     - Accept and shift the history by d
+     - ``SEQ_PASSED``, and ``SEQ_LOST`` by d - 1
+
+A stream times out when it has accepted no frame for the number of ticks in
+``SEQ_CTRL[31:16]``. A frame dropped under reasons 1 to 4 passes without
+changing the state, so a corrupted replica never makes the good one a
+duplicate. Frames are judged in enqueue order, one per core cycle, including
+both replicas of a frame that complete in one cycle.
+
+The rules were checked in the recovery model (``doc/protocols.rst``,
+section 3).
+
+12 Concurrent requests
+======================
 
 The outcome wherever two requests meet on one address or resource is listed
 in the table below.
@@ -543,16 +798,28 @@ in the table below.
      - Counted under reason 7 for that port
    * - Interrupt event in the cycle its status bit is cleared
      - The bit stays set
-   * - Two emergency stops at once
-     - Served in order of arrival, lower port first on a tie. Until the path
-       is built both are discarded and counted.
-   * - A stream frame arrives as its window retires (not built)
+   * - Two emergency stops at once, or a stop and an injected stop
+     - Each egress takes them in order of arrival, lower port first on a
+       tie, the injected stop after the ports. Neither waits for an egress
+       that the other does not use.
+   * - A stream frame is judged in the cycle its window retires
      - The verdict is applied first, then the retirement
+   * - A frame outcome arrives in the cycle its window's bound expires
+     - The outcome is applied first
+   * - Both replicas of a frame complete in one cycle
+     - Judged by recovery in enqueue order, one after the other
+   * - ``WD_CTRL_S`` or ``SEQ_CTRL`` written while frames of the stream are
+       judged
+     - Frames judged after the write's response use the new entry
+   * - Gate change request while a change is pending
+     - The later request replaces the earlier one
+   * - Template written while an injected stop is requested
+     - A stop uses the template as it stood when its request was taken
 
-10 Registers
+13 Registers
 ============
 
-10.1 Access
+13.1 Access
 -----------
 
 Registers are 32 bits wide at byte addresses aligned to four. The AXI4-Lite
@@ -577,7 +844,7 @@ The settings that the port domains use (``MAX_FRAME_LEN``, ``ESTOP_DA_LO``,
 write response. A frame in progress at that moment may be judged by either
 value.
 
-10.2 Map
+13.2 Map
 --------
 
 The address map is divided into the regions below.
@@ -599,17 +866,19 @@ The address map is divided into the regions below.
      - Stream table
    * - 0x40000
      - 2 KiB per port
-     - Gate lists (not built)
+     - Gate lists
    * - 0x50000
      - 
      - Counters
    * - 0x70000
      - 8 KiB
-     - Event log (not built)
+     - Event log
 
-Addresses in a region that is not built answer SLVERR.
+Within the global region, the pages 0x100, 0x200 and 0x300 belong to the
+watchdog, the emergency-stop path and the sequence unit. Every address not
+listed answers SLVERR.
 
-10.3 Global registers
+13.3 Global registers
 ---------------------
 
 The global registers are listed below.
@@ -695,20 +964,21 @@ The global registers are listed below.
      -
      - [P-1:0] port up
    * - 0x04C
-     - ``ESTOP_DISCARDED``
+     - ``ESTOP_RECEIVED``
      - RO
      - 0
-     - Emergency-stop frames discarded
+     - Emergency-stop frames received on any port
    * - 0x050
      - ``TIME_STEP_THRESH``
      - RW
      - 8
-     - Step threshold of the time replicas in ns (not built)
+     - Kept for software of earlier releases. The core sends every step
+       above 0.1 ns to the replicas whatever its value.
    * - 0x054
      - ``REARM_THRESH``
      - RW
      - 1024
-     - Re-arm threshold of the watchdog in ns (not built)
+     - Re-arm threshold of the watchdog in ns (section 9.4)
 
 The interrupt sources are listed below. A status bit is set by its event and
 cleared by writing one to it.
@@ -721,11 +991,11 @@ cleared by writing one to it.
    * - 0
      - A stream key could not be installed
    * - 1
-     - A window was declared missing (not built)
+     - A window was declared missing
    * - 2
-     - Watchdog alarm (not built)
+     - Watchdog alarm
    * - 3
-     - Event log overflow (not built)
+     - Event log overflow
    * - 4
      - An emergency-stop frame was received
    * - 5
@@ -733,11 +1003,11 @@ cleared by writing one to it.
    * - 6
      - A transmit crossing ran empty in mid-frame (not built)
 
-10.4 Port registers
+13.4 Port registers
 -------------------
 
-Port p has the registers below at 0x10000 + p x 0x400. Offsets 0x100 to
-0x3FF are reserved for the gate engine and answer SLVERR.
+Port p has the registers below at 0x10000 + p x 0x400. The gate engine's
+registers are listed in section 13.10.
 
 .. list-table:: Port registers
    :header-rows: 1
@@ -767,12 +1037,12 @@ Port p has the registers below at 0x10000 + p x 0x400. Offsets 0x100 to
      - ``LATENCY_COMP``
      - RW
      - 0
-     - ns added to the time when judging a gate close (not built)
+     - ns added to the time when judging a gate close
    * - 0x048
      - ``HOLD_ADVANCE``
      - RW
      - 0
-     - ns of hold ahead of a gate-list entry with its hold bit (not built)
+     - ns of hold ahead of a gate-list entry with its hold bit
    * - 0x080 + 4q
      - ``QUEUE_LIMIT[q]``
      - RW
@@ -789,11 +1059,12 @@ Port p has the registers below at 0x10000 + p x 0x400. Offsets 0x100 to
      - 0
      - Descriptors held by queue q
 
-10.5 Stream table
+13.5 Stream table
 -----------------
 
-Stream s has the registers below at 0x20000 + s x 0x40. Offsets 0x20 to 0x3F
-belong to the watchdog and the sequence unit and answer SLVERR until built.
+Stream s has the registers below at 0x20000 + s x 0x40. Offsets 0x20 to 0x37
+belong to the watchdog (section 13.7) and 0x38 to 0x3F to the sequence unit
+(section 13.9).
 
 .. list-table:: Stream registers
    :header-rows: 1
@@ -841,7 +1112,7 @@ belong to the watchdog and the sequence unit and answer SLVERR until built.
 The key and forwarding registers reset to zero, so no stream is valid after
 reset.
 
-10.6 Counters
+13.6 Counters
 -------------
 
 Port p has the counters below at 0x50000 + p x 0x100.
@@ -880,4 +1151,289 @@ Port p has the counters below at 0x50000 + p x 0x100.
      - Reason 7, egress port p, once per frame copy
 
 Queue q of port p has ``DROP_QUEUE_FULL`` (reason 6) at 0x58000 + p x 0x100 +
-q x 4. The per-stream counters at 0x60000 are not built.
+q x 4. The per-stream counters are listed in section 13.11.
+
+13.7 Watchdog registers
+-----------------------
+
+The watchdog's global registers are listed below.
+
+.. list-table:: Watchdog global registers (base 0x00000)
+   :header-rows: 1
+   :widths: 10 22 8 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``WD_CTRL``
+     - RW
+     - 0
+     - [0] the event log takes on-time events too
+   * - 0x104
+     - ``WD_ALARM``
+     - RW1C
+     - 0
+     - [0] alarm raised, cleared by writing 1, which also drops
+       ``wd_alarm_o``. [31:16] stream that raised it first (RO, kept until
+       cleared)
+   * - 0x110
+     - ``EVLOG_WPTR``
+     - RO
+     - 0
+     - [8:0] index of the next entry written, [16] log full
+   * - 0x114
+     - ``EVLOG_RPTR``
+     - RW
+     - 0
+     - [8:0] index of the oldest unread entry
+   * - 0x118
+     - ``EVLOG_OVERFLOW``
+     - RO
+     - 0
+     - Events lost because the log held 512 unread entries
+
+Stream s has the watchdog registers below at 0x20000 + s x 0x40. A write of
+``WD_CTRL_S`` commits the four words before it together with it and arms the
+stream. An enable with P or W out of range stores enable 0.
+
+.. list-table:: Watchdog stream registers
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x20
+     - ``WD_START_LO``
+     - RW
+     - S[31:0] in ns
+   * - 0x24
+     - ``WD_START_HI``
+     - RW
+     - S[63:32] in ns
+   * - 0x28
+     - ``WD_PERIOD``
+     - RW
+     - P in ns, from 1,024 to 2^31
+   * - 0x2C
+     - ``WD_WINDOW``
+     - RW
+     - W in ns, from 1 to P - 1
+   * - 0x30
+     - ``WD_CTRL_S``
+     - RW
+     - [0] enable, [1] critical, [15:8] miss threshold (0 never alarms)
+   * - 0x34
+     - ``WD_STATUS``
+     - RO
+     - [0] armed, [15:8] consecutive misses
+
+Each entry of the event log takes 16 bytes at 0x70000 + i x 0x10, laid out as
+in the table below.
+
+.. list-table:: Event log entry
+   :header-rows: 1
+
+   * - Offset
+     - Fields
+   * - 0x0
+     - [15:0] stream, [18:16] verdict (1 early, 2 on time, 3 late, 4 missing),
+       [22:20] ingress port, [24] lock, [31] valid
+   * - 0x4
+     - Stamp ns [31:0]
+   * - 0x8
+     - Stamp ns [63:32]
+   * - 0xC
+     - [15:0] stamp fraction in 2^-16 ns
+
+13.8 Emergency-stop registers
+-----------------------------
+
+The emergency-stop registers are listed below. The template bytes are numbered
+from the first byte of the DA, and byte 4i is in bits [7:0] of word i.
+
+.. list-table:: Emergency-stop registers (base 0x00000)
+   :header-rows: 1
+   :widths: 14 22 8 8 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``ESTOP_FORWARDED``
+     - RO
+     - 0
+     - Stops from ingress ports that were forwarded
+   * - 0x204
+     - ``ESTOP_INJECTED``
+     - RO
+     - 0
+     - Injected stops sent
+   * - 0x208
+     - ``ESTOP_TRUNCATED``
+     - RO
+     - 0
+     - Copies cut on an egress that fell a whole buffer behind
+   * - 0x20C
+     - ``ESTOP_TOO_LONG``
+     - RO
+     - 0
+     - Stops cut because they exceeded 256 bytes
+   * - 0x210
+     - ``ESTOP_BAD_END``
+     - RO
+     - 0
+     - Copies ended with a complemented FCS
+   * - 0x220
+     - ``INJ_CTRL``
+     - RW
+     - 0
+     - [0] enable injected stops. Requests taken while clear are dropped.
+   * - 0x240 + 4i
+     - ``INJ_TEMPLATE[i]``
+     - RW
+     - 0
+     - Bytes 4i to 4i + 3 of the injected frame, i from 0 to 14
+
+13.9 Sequence registers
+-----------------------
+
+The sequence unit has one global register, ``SEQ_TICK`` at 0x300 (RW, reset
+1000). It holds the tick period of the recovery timers in ns, counted in whole
+core cycles, and 0 stops the timers. Stream s has the registers below at
+0x20000 + s x 0x40. A write of ``SEQ_CTRL`` resets the stream's recovery
+state, so its next frame is accepted, and leaves its generator as it is.
+
+.. list-table:: Sequence stream registers
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x38
+     - ``SEQ_CTRL``
+     - RW
+     - [5:0] history length from 1 to 32 (0 acts as 1, larger values as 32),
+       [31:16] reset timeout in ticks (0 never times out)
+   * - 0x3C
+     - ``SEQ_STATUS``
+     - RO
+     - [15:0] next generated number, [31:16] latest accepted number
+
+13.10 Gate registers
+--------------------
+
+Port p has the gate registers below at 0x10000 + p x 0x400. A change request
+with ``ADMIN_CYCLE`` or ``ADMIN_LEN`` out of range answers SLVERR and changes
+nothing.
+
+.. list-table:: Gate registers
+   :header-rows: 1
+   :widths: 10 20 8 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``GATE_CTRL``
+     - RW
+     - 0
+     - [0] enable the gate engine. [1] change request, written 1 to request
+       and read 1 while pending
+   * - 0x104
+     - ``GATE_STATUS``
+     - RO
+     - 0
+     - [0] operational list active, [1] change pending, [13:8] current entry,
+       [23:16] current gates, [24] hold
+   * - 0x108
+     - ``ADMIN_BASE_LO``
+     - RW
+     - 0
+     - Base time ns [31:0]
+   * - 0x10C
+     - ``ADMIN_BASE_HI``
+     - RW
+     - 0
+     - Base time ns [63:32]
+   * - 0x110
+     - ``ADMIN_CYCLE``
+     - RW
+     - 0
+     - Cycle time in ns, from 1,024 to 2^31
+   * - 0x114
+     - ``ADMIN_LEN``
+     - RW
+     - 0
+     - [6:0] entries, from 1 to 64
+   * - 0x120 to 0x12C
+     - ``OPER_BASE_LO``, ``OPER_BASE_HI``, ``OPER_CYCLE``, ``OPER_LEN``
+     - RO
+     - 0
+     - The operational settings
+
+The gate lists of port p are at 0x40000 + p x 0x800. Administrative entry e
+is at offset 8e (interval in ns) and 8e + 4 ([7:0] gate bits, [8] hold). The
+operational list is readable at offset 0x400 + 8e in the same layout.
+
+13.11 Stream counters
+---------------------
+
+Stream s has the counters below at 0x60000 + s x 0x40.
+
+.. list-table:: Stream counters
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - ``WD_EARLY``
+     - Early verdicts
+   * - 0x04
+     - ``WD_ON_TIME``
+     - On-time verdicts
+   * - 0x08
+     - ``WD_LATE``
+     - Late verdicts
+   * - 0x0C
+     - ``WD_MISSING``
+     - Missing windows, late ones included
+   * - 0x10
+     - ``DROP_WATCHDOG``
+     - Reason 4
+   * - 0x14
+     - ``WD_NO_VERDICT``
+     - Frames of an enabled stream that got no verdict
+   * - 0x20
+     - ``SEQ_PASSED``
+     - Frames accepted by recovery
+   * - 0x24
+     - ``SEQ_DUPLICATE``
+     - Duplicates discarded
+   * - 0x28
+     - ``SEQ_OUT_OF_ORDER``
+     - Frames accepted out of order
+   * - 0x2C
+     - ``SEQ_ROGUE``
+     - Rogue frames discarded
+   * - 0x30
+     - ``SEQ_LOST``
+     - Numbers skipped by a jump ahead
+   * - 0x34
+     - ``SEQ_RESETS``
+     - History resets by timeout
+   * - 0x38
+     - ``DROP_RECOVERY``
+     - Reason 5
