@@ -99,7 +99,6 @@ module sl_buf_walker
   logic [      ChainW-1:0] req_load_chain [NumWalkPorts];
   logic [       CellW-1:0] req_next_cell  [NumWalkPorts];
   logic [NumWalkPorts-1:0] req_next_valid;
-  logic [   NumChains-1:0] taken;
   logic                    direct;
   logic [      ChainW-1:0] direct_chain;
   logic [     RetCntW-1:0] ret_cnt_q;
@@ -112,20 +111,20 @@ module sl_buf_walker
     for (int c = 0; c < NumChains; c++) begin
       reserved = reserved + RetCntW'(issued_q[c]);
     end
-    taken = '0;
     for (int p = 0; p < NumWalkPorts; p++) begin
       req_next_valid[p] = req_valid_q[p] && !walk_grant_i[p];
       req_next_cell[p]  = req_cell_q[p];
     end
 
     // The two ports never hold requests for one bank, so a new request keeps
-    // clear of the bank that the other port holds or has just loaded.
+    // clear of the bank that the other port holds or has just loaded. A chain
+    // that port 0 loads lies in that bank, so port 1 never loads it too.
     for (int p = 0; p < NumWalkPorts; p++) begin
       req_load[p]       = 1'b0;
       req_load_chain[p] = '0;
       if (!req_next_valid[p] && reserved < RetCntW'(RetDepth)) begin
         for (int c = NumChains - 1; c >= 0; c--) begin
-          if (want[c] && !taken[c] && !(req_next_valid[1-p] && bank_of(
+          if (want[c] && !(req_next_valid[1-p] && bank_of(
                   cell_q[c]
               ) == bank_of(
                   req_next_cell[1-p]
@@ -135,10 +134,9 @@ module sl_buf_walker
           end
         end
         if (req_load[p]) begin
-          taken[req_load_chain[p]] = 1'b1;
-          req_next_valid[p]        = 1'b1;
-          req_next_cell[p]         = cell_q[req_load_chain[p]];
-          reserved                 = reserved + 1'b1;
+          req_next_valid[p] = 1'b1;
+          req_next_cell[p]  = cell_q[req_load_chain[p]];
+          reserved          = reserved + 1'b1;
         end
       end
     end
@@ -297,6 +295,9 @@ module sl_buf_walker
     `SL_ASSERT(a_walk_issued, walk_resp_i[p].valid |-> issued_q[walk_resp_i[p].chain], clk_i,
                rst_n_i)
   end
+  `SL_ASSERT_NEVER(a_load_distinct,
+                   req_load[0] && req_load[1] && req_load_chain[0] == req_load_chain[1], clk_i,
+                   rst_n_i)
   `SL_ASSERT(a_ret_bound, ret_cnt_q <= RetCntW'(RetDepth), clk_i, rst_n_i)
   `SL_ASSERT(a_rel_bound, rel_cnt_q <= RelCntW'(RelDepth), clk_i, rst_n_i)
   `SL_ASSERT(a_room_range, ret_room_i <= 2'(NumRetLanes), clk_i, rst_n_i)
