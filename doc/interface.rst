@@ -830,6 +830,11 @@ whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Every
 other access answers OKAY. Reserved bits read as zero and ignore writes.
 ``awprot`` and ``arprot`` are ignored. An access to a unit's registers is
 answered within 64 core cycles, or with SLVERR if the unit does not answer.
+The unit keeps such a request until it answers, and that late answer is
+dropped. A write answered with SLVERR this way can still take effect. A later
+access to the same unit waits until the late answer has arrived, and answers
+SLVERR without reaching the unit if it has not arrived within 64 cycles.
+Accesses to other units are not delayed.
 
 Counters are 32 bits and wrap, except the byte counters, which are 64 bits.
 Reading the low word of a 64-bit counter latches its high word, which the

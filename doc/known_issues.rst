@@ -49,9 +49,6 @@ regions answer SLVERR.
 * A frame that finds the receive cell crossing without a free slot at its
   first word is not taken and is not counted. This can only happen while
   the core does not drain the crossing.
-* An access that a unit answers after the 64-cycle time-out could be taken
-  as the answer to the next access of that unit. Units never answer late in
-  simulation, where an assertion checks it.
 * Timing has been checked by synthesis only, at the slow corner with ideal
   clocks and wire loads estimated by fan-out. The core clock is met with
   159 ps to spare in the whole switch. Placement and routing

@@ -186,7 +186,11 @@ module tb_regs;
   // ===========================================================================
 
   // Settings of the stubs
+  // The slow target answers late_cycles after the time-out, or only once
+  // late_cycles is no longer negative
   int                 silent_target = int'(CfgTgtWatchdog);
+  int                 late_cycles = 7;
+  bit                 late_active                          [NumCfgTargets];
   int                 stub_max_delay = 8;
   int                 stub_fixed_delay = -1;
   bit                 stub_errors = 1'b0;
@@ -203,6 +207,11 @@ module tb_regs;
     return {target[3:0], 8'h5A, addr} ^ 32'h0F0F_0000;
   endfunction
 
+  // Data of a late answer, which must never reach the master
+  function automatic logic [31:0] stub_late(int target, addr_t addr);
+    return stub_default(target, addr) ^ 32'hDEAD_0000;
+  endfunction
+
   for (genvar target = 0; target < NumCfgTargets; target++) begin : g_stub
     initial begin
       int                 delay;
@@ -211,6 +220,7 @@ module tb_regs;
       logic        [31:0] data;
       logic        [23:0] key;
       sl_cfg_req_t        request;
+      bit                 late;
 
       req_count[target] = 0;
       last_req[target] = '0;
@@ -227,15 +237,26 @@ module tb_regs;
           last_req[target] = request;
           key = {4'(target), request.addr};
 
-          if (target == silent_target) begin
-            // Never answers: count the cycles in which the request stays up
+          late = (target == silent_target);
+          late_active[target] = late;
+          if (late) begin
+            // Answers only after the time-out: the request must stay up and
+            // unchanged until then, and drop after the late answer
             cycles = 0;
-            while (rst_n && cfg_req[target].valid) begin
+            while (rst_n && (late_cycles < 0 || cycles < int'(TimeoutCycles) + late_cycles)) begin
               cycles++;
               check(cfg_req[target] == request, "request changed while waiting");
               @(negedge clk);
             end
             last_valid_cycles[target] = cycles;
+            if (rst_n) begin
+              cfg_rsp[target] = '{done: 1'b1, err: 1'b0, rdata: stub_late(target, request.addr)};
+              @(negedge clk);
+              cfg_rsp[target] = '0;
+              check(!cfg_req[target].valid, $sformatf(
+                    "target %0d request still up after its late answer", target));
+            end
+            late_active[target] = 1'b0;
           end else begin
             // done is seen at the rising edge that ends cycle number delay
             delay  = (stub_fixed_delay >= 0) ? stub_fixed_delay : $urandom_range(stub_max_delay, 0);
@@ -270,13 +291,14 @@ module tb_regs;
     end
   end
 
-  // At most one target is addressed at a time
+  // At most one target is addressed at a time, besides requests held for a
+  // late answer
   always @(negedge clk) begin
     if (rst_n) begin
       int active;
       active = 0;
       for (int target = 0; target < NumCfgTargets; target++) begin
-        active += int'(cfg_req[target].valid);
+        active += int'(cfg_req[target].valid && !late_active[target]);
       end
       if (active > 1) begin
         errors++;
@@ -524,12 +546,13 @@ module tb_regs;
               "%s: target saw data 0x%08h", what, last_req[target].wdata));
       end
       if (target == silent_target) begin
-        check(resp == SlvErr, $sformatf("%s: silent target gave response %0d", what, resp));
-        check(last_valid_cycles[target] == TimeoutCycles, $sformatf(
-              "%s: request held %0d cycles before the time-out, expected %0d",
+        check(resp == SlvErr, $sformatf("%s: slow target gave response %0d", what, resp));
+        while (cfg_req[target].valid) @(negedge clk);
+        check(last_valid_cycles[target] == int'(TimeoutCycles) + late_cycles, $sformatf(
+              "%s: request held %0d cycles until the late answer, expected %0d",
               what,
               last_valid_cycles[target],
-              TimeoutCycles
+              int'(TimeoutCycles) + late_cycles
               ));
       end else begin
         check(resp == (last_err[target] ? SlvErr : Okay), $sformatf(
@@ -897,6 +920,52 @@ module tb_regs;
     access (0, 20'h50000, '0);
   endtask
 
+  // A late answer is dropped and never completes the next access to its unit
+  task automatic test_late_answer();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    addr_t       first;
+    addr_t       second;
+    int          issued;
+
+    first  = 20'h10040;
+    second = 20'h10044;
+
+    // The next access waits for the late answer, then gets its own
+    silent_target = int'(CfgTgtSched);
+    late_cycles   = 30;
+    issued        = req_count[CfgTgtSched];
+    axi_read(first, data, resp);
+    check(resp == SlvErr, "late answer: first access not refused");
+    silent_target = -1;
+    axi_read(second, data, resp);
+    check(resp == Okay, "late answer: second access refused");
+    check(data == last_rdata[CfgTgtSched] && last_req[CfgTgtSched].addr == second, $sformatf(
+          "late answer: second access read 0x%08h, its own answer 0x%08h", data,
+          last_rdata[CfgTgtSched]));
+    check(data != stub_late(int'(CfgTgtSched), first), "late answer taken by the next access");
+    check(req_count[CfgTgtSched] == issued + 2, "late answer: requests not issued once each");
+
+    // A unit that stays silent refuses the next access without a request,
+    // and serves again once its answer has come
+    silent_target = int'(CfgTgtSched);
+    late_cycles   = -1;
+    issued        = req_count[CfgTgtSched];
+    axi_read(first, data, resp);
+    check(resp == SlvErr, "silent unit: first access not refused");
+    silent_target = -1;
+    axi_read(second, data, resp);
+    check(resp == SlvErr, "silent unit: access served while the unit holds a request");
+    check(req_count[CfgTgtSched] == issued + 1, "silent unit: request issued while blocked");
+    access (0, 20'h50000, '0);
+    late_cycles = 0;
+    while (cfg_req[CfgTgtSched].valid) @(negedge clk);
+    access (0, second, '0);
+
+    silent_target = int'(CfgTgtWatchdog);
+    late_cycles   = 7;
+  endtask
+
   // Writes then reads with every valid and ready held high throughout
   task automatic test_back_to_back();
     localparam int Count = 12;
@@ -1116,6 +1185,7 @@ module tb_regs;
     test_decode();
     stub_errors = 1'b0;
     test_timeout_boundary();
+    test_late_answer();
 
     max_delay = 0;
     max_stall = 0;

@@ -111,9 +111,10 @@ module sl_regs
   localparam int unsigned WaitW = $clog2(CfgTimeoutCycles);
   localparam int unsigned TargetW = $clog2(NumCfgTargets);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
     StDecode,
+    StDrainWait,
     StCfg,
     StResp
   } state_e;
@@ -313,7 +314,7 @@ module sl_regs
 
       RegionStreamLow, RegionStreamHigh: begin
         if (32'(stream_index) < NumStreams) begin
-          decode        = DecTarget;
+          decode = DecTarget;
           if (!stream_upper) begin
             decode_target = CfgTgtClassifier;
           end else if (stream_seq) begin
@@ -392,6 +393,44 @@ module sl_regs
   assign cfg_timeout = (state_q == StCfg) && !cfg_done &&
                        (cfg_wait_q == WaitW'(CfgTimeoutCycles - 1));
 
+  // A request that times out stays with its unit until the unit answers, and
+  // that late answer is dropped. Without this a late answer could complete
+  // the next access to the same unit. An access to a unit waits while a late
+  // answer of that unit is outstanding, and gives up after the same time-out.
+  logic [NumCfgTargets-1:0]               drain_q;
+  logic [NumCfgTargets-1:0]               drain_write_q;
+  logic [NumCfgTargets-1:0][AxiAddrW-1:0] drain_addr_q;
+  logic [NumCfgTargets-1:0][        31:0] drain_wdata_q;
+  logic [NumCfgTargets-1:0]               drain_done;
+  logic                                   drain_target;
+  logic                                   drain_timeout;
+
+  for (genvar target = 0; target < NumCfgTargets; target++) begin : g_drain
+    assign drain_done[target] = drain_q[target] && cfg_rsp_i[target].done;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        drain_q[target] <= 1'b0;
+      end else if (cfg_timeout && cfg_target_q == TargetW'(target)) begin
+        drain_q[target] <= 1'b1;
+      end else if (drain_done[target]) begin
+        drain_q[target] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (cfg_timeout && cfg_target_q == TargetW'(target)) begin
+        drain_write_q[target] <= op_write_q;
+        drain_addr_q[target]  <= op_addr_q;
+        drain_wdata_q[target] <= op_wdata_q;
+      end
+    end
+  end
+
+  assign drain_target = drain_q[cfg_target_q];
+  assign drain_timeout = (state_q == StDrainWait) && drain_target &&
+                         (cfg_wait_q == WaitW'(CfgTimeoutCycles - 1));
+
   assign local_write = (state_q == StDecode) && (decode == DecLocal) && op_write_q;
 
   always_comb begin
@@ -404,7 +443,21 @@ module sl_regs
       end
 
       StDecode: begin
-        state_d = (decode == DecTarget) ? StCfg : StResp;
+        if (decode != DecTarget) begin
+          state_d = StResp;
+        end else if (drain_q[decode_target]) begin
+          state_d = StDrainWait;
+        end else begin
+          state_d = StCfg;
+        end
+      end
+
+      StDrainWait: begin
+        if (!drain_target) begin
+          state_d = StCfg;
+        end else if (drain_timeout) begin
+          state_d = StResp;
+        end
       end
 
       StCfg: begin
@@ -443,12 +496,25 @@ module sl_regs
           cfg_wait_q <= '0;
           if (decode == DecTarget) begin
             cfg_target_q               <= TargetW'(decode_target);
-            cfg_valid_q[decode_target] <= 1'b1;
+            cfg_valid_q[decode_target] <= !drain_q[decode_target];
           end else begin
             bvalid_q <= op_write_q;
             rvalid_q <= !op_write_q;
             resp_q   <= (decode == DecLocal) ? RespOkay : RespSlvErr;
             rdata_q  <= (decode == DecLocal && !op_write_q) ? local_rdata : '0;
+          end
+        end
+
+        StDrainWait: begin
+          cfg_wait_q <= cfg_wait_q + WaitW'(1);
+          if (!drain_target) begin
+            cfg_wait_q                <= '0;
+            cfg_valid_q[cfg_target_q] <= 1'b1;
+          end else if (drain_timeout) begin
+            bvalid_q <= op_write_q;
+            rvalid_q <= !op_write_q;
+            resp_q   <= RespSlvErr;
+            rdata_q  <= '0;
           end
         end
 
@@ -486,10 +552,10 @@ module sl_regs
 
   for (genvar target = 0; target < NumCfgTargets; target++) begin : g_cfg_req
     assign cfg_req_o[target] = '{
-            valid: cfg_valid_q[target],
-            write: op_write_q,
-            addr: op_addr_q,
-            wdata: op_wdata_q
+            valid: cfg_valid_q[target] || drain_q[target],
+            write: drain_q[target] ? drain_write_q[target] : op_write_q,
+            addr: drain_q[target] ? drain_addr_q[target] : op_addr_q,
+            wdata: drain_q[target] ? drain_wdata_q[target] : op_wdata_q
         };
   end
 
@@ -614,15 +680,16 @@ module sl_regs
              rst_n_i)
   `SL_ASSERT(a_cfg_one_target, $onehot0(cfg_valid_q), clk_i, rst_n_i)
 
+  `SL_ASSERT_NEVER(a_drain_alone, (drain_q & cfg_valid_q) != '0, clk_i, rst_n_i)
+
   for (genvar target = 0; target < NumCfgTargets; target++) begin : g_cfg_assert
+    sl_cfg_req_t request;
+    assign request = cfg_req_o[target];
     `SL_ASSERT(a_cfg_hold,
-               cfg_valid_q[target] && !cfg_rsp_i[target].done && !cfg_timeout |=>
-               cfg_valid_q[target] && $stable(
-                   {op_write_q, op_addr_q, op_wdata_q}
-               ),
+               request.valid && !cfg_rsp_i[target].done |=> request.valid && $stable(request),
                clk_i, rst_n_i)
-    `SL_ASSERT(a_cfg_release, cfg_rsp_i[target].done |=> !cfg_valid_q[target], clk_i, rst_n_i)
-    `SL_ASSERT(a_cfg_done_requested, cfg_rsp_i[target].done |-> cfg_valid_q[target], clk_i, rst_n_i)
+    `SL_ASSERT(a_cfg_release, cfg_rsp_i[target].done |=> !request.valid, clk_i, rst_n_i)
+    `SL_ASSERT(a_cfg_done_requested, cfg_rsp_i[target].done |-> request.valid, clk_i, rst_n_i)
   end
 
 endmodule
