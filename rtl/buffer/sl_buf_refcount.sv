@@ -26,6 +26,16 @@ module sl_buf_refcount
   localparam int unsigned ZeroDepth = 8;
   localparam int unsigned ZeroCntW = $clog2(ZeroDepth) + 1;
 
+  // Sixteen counts share one RAM word, so the array fills its macros. Every
+  // update rewrites the whole word, and forwarding works on words.
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned WordW = Lanes * RefW;
+  localparam int unsigned Words = NumCells / Lanes;
+  localparam int unsigned WordAddrW = CellW - LaneW;
+
+  typedef logic [Lanes-1:0][RefW-1:0] word_t;
+
   typedef struct packed {
     logic                  valid;
     logic                  set;
@@ -35,9 +45,9 @@ module sl_buf_refcount
   } op_t;
 
   typedef struct packed {
-    logic             valid;
-    logic [CellW-1:0] head;
-    logic [RefW-1:0]  count;
+    logic                 valid;
+    logic [WordAddrW-1:0] addr;
+    word_t                word;
   } wr_t;
 
   // ===========================================================================
@@ -78,13 +88,16 @@ module sl_buf_refcount
   op_t                          s0_q;
   op_t                          s1_q;
   wr_t                          s2_q;
+  logic        [     CellW-1:0] s2_head_q;
   logic                         s2_zero_q;
   logic        [FrameCellW-1:0] s2_ncells_q;
   wr_t                          s3_q;
   op_t                          s0_d;
-  logic        [      RefW-1:0] ram_rdata;
+  word_t                        ram_rdata;
+  word_t                        s1_word;
   logic        [      RefW-1:0] s1_value;
   logic        [      RefW-1:0] s1_next;
+  word_t                        s1_new_word;
   logic                         credit;
 
   sl_buf_rel_t                  zero_q      [ZeroDepth];
@@ -110,26 +123,31 @@ module sl_buf_refcount
   end
 
   sl_ram_1r1w #(
-      .Width(RefW),
-      .Depth(NumCells)
+      .Width(WordW),
+      .Depth(Words)
   ) u_counts (
       .clk_i  (clk_i),
       .we_i   (s2_q.valid),
-      .waddr_i(s2_q.head),
-      .wdata_i(s2_q.count),
+      .waddr_i(s2_q.addr),
+      .wdata_i(s2_q.word),
       .re_i   (s0_q.valid),
-      .raddr_i(s0_q.head),
+      .raddr_i(s0_q.head[CellW-1:LaneW]),
       .rdata_o(ram_rdata)
   );
 
+  // Lanes of a word that no frame uses may hold any value, and are written
+  // back as read
   always_comb begin
-    s1_value = ram_rdata;
-    if (s2_q.valid && s2_q.head == s1_q.head) begin
-      s1_value = s2_q.count;
-    end else if (s3_q.valid && s3_q.head == s1_q.head) begin
-      s1_value = s3_q.count;
+    s1_word = ram_rdata;
+    if (s2_q.valid && s2_q.addr == s1_q.head[CellW-1:LaneW]) begin
+      s1_word = s2_q.word;
+    end else if (s3_q.valid && s3_q.addr == s1_q.head[CellW-1:LaneW]) begin
+      s1_word = s3_q.word;
     end
-    s1_next = s1_q.set ? s1_q.count : s1_value - 1'b1;
+    s1_value                          = s1_word[s1_q.head[LaneW-1:0]];
+    s1_next                           = s1_q.set ? s1_q.count : s1_value - 1'b1;
+    s1_new_word                       = s1_word;
+    s1_new_word[s1_q.head[LaneW-1:0]] = s1_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -146,8 +164,8 @@ module sl_buf_refcount
       s0_q <= s0_d;
       s1_q <= s0_q;
       s2_q.valid <= s1_q.valid;
-      s2_q.head <= s1_q.head;
-      s2_q.count <= s1_next;
+      s2_q.addr <= s1_q.head[CellW-1:LaneW];
+      s2_q.word <= s1_new_word;
       s2_zero_q <= s1_q.valid && !s1_q.set && s1_next == '0;
       s3_q <= s2_q;
     end
@@ -156,6 +174,7 @@ module sl_buf_refcount
   always_ff @(posedge clk_i) begin
     dec_q       <= dec_d;
     s2_ncells_q <= s1_q.ncells;
+    s2_head_q   <= s1_q.head;
   end
 
   // ===========================================================================
@@ -179,7 +198,7 @@ module sl_buf_refcount
       end
     end
     if (s2_q.valid && s2_zero_q) begin
-      zero_d[zero_base[ZeroCntW-2:0]].head   = s2_q.head;
+      zero_d[zero_base[ZeroCntW-2:0]].head   = s2_head_q;
       zero_d[zero_base[ZeroCntW-2:0]].ncells = s2_ncells_q;
     end
   end
