@@ -1006,7 +1006,7 @@ cleared by writing one to it.
    * - 5
      - A port went down
    * - 6
-     - A transmit crossing ran empty in mid-frame (not built)
+     - A transmit crossing ran empty in mid-frame
 
 13.4 Port registers
 -------------------

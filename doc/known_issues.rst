@@ -37,8 +37,6 @@ regions answer SLVERR.
 * Sequence generation and recovery (a tag inserted on transmit carries the
   received sequence number, or zero).
 * Per-stream counters (reasons 4 and 5, recovery counts).
-* The transmit underrun interrupt (bit 6 of ``IRQ_STATUS``), because the
-  underrun pulse of the transmit MAC has no crossing into the core yet.
 
 3. Limits and open issues
 =========================

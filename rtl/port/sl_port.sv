@@ -31,6 +31,7 @@ module sl_port
     input  sl_time_ctl_t                    time_ctl_i,
     output logic                            time_locked_o,
     output logic           [ FrameNumW-1:0] rec_count_o,
+    output logic                            underrun_o,
     // Port domain
     input  logic                            clk_port_i,
     input  logic                            rst_port_n_i,
@@ -400,11 +401,43 @@ module sl_port
   // Unused
   // ===========================================================================
 
-  // The underrun interrupt is not carried yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = tx_underrun;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ===========================================================================
+  // Underrun event into the core
+  // ===========================================================================
+
+  // Each underrun flips a level that the core watches for changes. Two
+  // underruns closer than the synchronizer delay raise one event, which is
+  // enough for an interrupt status bit.
+  logic underrun_toggle_q;
+  logic underrun_core;
+  logic underrun_core_q;
+
+  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
+    if (!rst_port_n) begin
+      underrun_toggle_q <= 1'b0;
+    end else if (tx_underrun) begin
+      underrun_toggle_q <= !underrun_toggle_q;
+    end
+  end
+
+  sl_sync u_underrun_sync (
+      .clk_i  (clk_core_i),
+      .rst_n_i(rst_core_n_i),
+      .d_i    (underrun_toggle_q),
+      .q_o    (underrun_core)
+  );
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      underrun_core_q <= 1'b0;
+    end else begin
+      underrun_core_q <= underrun_core;
+    end
+  end
+
+  // A port reset clears the level, which is taken as an event only while the
+  // port is up
+  assign underrun_o = port_up_o && (underrun_core != underrun_core_q);
 
   // ===========================================================================
   // Assertions

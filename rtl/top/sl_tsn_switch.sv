@@ -59,81 +59,82 @@ module sl_tsn_switch
   // Interconnect
   // ===========================================================================
 
-  sl_cfg_req_t                    cfg_req         [NumCfgTargets];
-  sl_cfg_rsp_t                    cfg_rsp         [NumCfgTargets];
-  sl_port_cfg_t                   port_cfg;
-  logic           [ NumPorts-1:0] estop_mask;
-  logic           [         31:0] rearm_thresh;
-  logic           [ NumPorts-1:0] port_up;
-  sl_time_ctl_t                   time_ctl;
-  sl_time_epochs_t                time_epochs;
+  sl_cfg_req_t                     cfg_req         [NumCfgTargets];
+  sl_cfg_rsp_t                     cfg_rsp         [NumCfgTargets];
+  sl_port_cfg_t                    port_cfg;
+  logic            [ NumPorts-1:0] estop_mask;
+  logic            [         31:0] rearm_thresh;
+  logic            [ NumPorts-1:0] port_up;
+  sl_time_ctl_t                    time_ctl;
+  sl_time_epochs_t                 time_epochs;
   // Replica lock is shown in a status register once the map carries it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [ NumPorts-1:0] time_locked;
+  logic            [ NumPorts-1:0] time_locked;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [FrameNumW-1:0] rec_count       [     NumPorts];
+  logic            [FrameNumW-1:0] rec_count       [     NumPorts];
+  logic            [ NumPorts-1:0] underrun;
 
-  logic           [ NumPorts-1:0] estop_out_valid;
-  sl_estop_word_t                 estop_out       [     NumPorts];
-  logic           [ NumPorts-1:0] estop_out_ready;
-  logic           [ FifoCntW-1:0] estop_out_free  [     NumPorts];
-  logic                           estop_rx_event;
-  logic                           inj_valid;
-  sl_estop_inj_t                  inj;
-  logic                           inj_ready;
+  logic            [ NumPorts-1:0] estop_out_valid;
+  sl_estop_word_t                  estop_out       [     NumPorts];
+  logic            [ NumPorts-1:0] estop_out_ready;
+  logic            [ FifoCntW-1:0] estop_out_free  [     NumPorts];
+  logic                            estop_rx_event;
+  logic                            inj_valid;
+  sl_estop_inj_t                   inj;
+  logic                            inj_ready;
 
-  logic           [          1:0] jq_valid;
-  sl_wd_judge_t                   jq              [            2];
-  sl_wd_verdict_t                 jv              [            2];
-  logic                           oc_valid;
-  sl_wd_outcome_t                 oc;
-  logic                           irq_wd_missing;
-  logic                           irq_wd_alarm;
-  logic                           irq_evlog_ovf;
+  logic            [          1:0] jq_valid;
+  sl_wd_judge_t                    jq              [            2];
+  sl_wd_verdict_t                  jv              [            2];
+  logic                            oc_valid;
+  sl_wd_outcome_t                  oc;
+  logic                            irq_wd_missing;
+  logic                            irq_wd_alarm;
+  logic                            irq_evlog_ovf;
 
-  logic           [ NumPorts-1:0] hdr_valid;
-  sl_hdr_rec_t                    hdr             [     NumPorts];
-  logic           [ NumPorts-1:0] hdr_ready;
-  logic           [ NumPorts-1:0] cell_valid;
-  sl_rx_cell_t                    rx_cell         [     NumPorts];
-  logic           [ NumPorts-1:0] cell_ready;
-  logic           [ NumPorts-1:0] estop_in_valid;
-  sl_estop_word_t                 estop_in        [     NumPorts];
-  logic           [ NumPorts-1:0] estop_in_ready;
+  logic            [ NumPorts-1:0] hdr_valid;
+  sl_hdr_rec_t                     hdr             [     NumPorts];
+  logic            [ NumPorts-1:0] hdr_ready;
+  logic            [ NumPorts-1:0] cell_valid;
+  sl_rx_cell_t                     rx_cell         [     NumPorts];
+  logic            [ NumPorts-1:0] cell_ready;
+  logic            [ NumPorts-1:0] estop_in_valid;
+  sl_estop_word_t                  estop_in        [     NumPorts];
+  logic            [ NumPorts-1:0] estop_in_ready;
 
-  logic           [          1:0] res_valid;
-  sl_cls_out_t                    res             [            2];
-  logic           [          1:0] res_ready;
-  logic                           install_err;
+  logic            [          1:0] res_valid;
+  sl_cls_out_t                     res             [            2];
+  logic            [          1:0] res_ready;
+  logic                            install_err;
 
-  logic                           done_valid;
-  sl_frame_done_t                 done;
-  logic                           done_ready;
-  logic                           refset_valid;
-  logic           [    CellW-1:0] refset_head;
-  logic           [      PortW:0] refset_count;
-  logic                           free_valid;
-  sl_free_req_t                   free_req;
-  logic                           free_ready;
-  logic           [ NumPorts-1:0] rd_start_valid;
-  sl_rd_start_t                   rd_start        [     NumPorts];
-  logic           [   NumCtx-1:0] rd_idle;
-  logic                           rd_done_valid;
-  sl_rd_done_t                    rd_done;
-  logic           [   NumCtx-1:0] eg_valid;
-  sl_tx_cell_t                    eg_cell         [       NumCtx];
-  logic           [   NumCtx-1:0] eg_ready;
-  logic           [ FifoCntW-1:0] eg_free         [       NumCtx];
-  logic           [ CellCntW-1:0] free_count;
+  logic                            done_valid;
+  sl_frame_done_t                  done;
+  logic                            done_ready;
+  logic                            refset_valid;
+  logic            [    CellW-1:0] refset_head;
+  logic            [      PortW:0] refset_count;
+  logic                            free_valid;
+  sl_free_req_t                    free_req;
+  logic                            free_ready;
+  logic            [ NumPorts-1:0] rd_start_valid;
+  sl_rd_start_t                    rd_start        [     NumPorts];
+  logic            [   NumCtx-1:0] rd_idle;
+  logic                            rd_done_valid;
+  sl_rd_done_t                     rd_done;
+  logic            [   NumCtx-1:0] eg_valid;
+  sl_tx_cell_t                     eg_cell         [       NumCtx];
+  logic            [   NumCtx-1:0] eg_ready;
+  logic            [ FifoCntW-1:0] eg_free         [       NumCtx];
+  logic            [ CellCntW-1:0] free_count;
 
-  logic           [NumQueues-1:0] q_nonempty      [     NumPorts];
-  logic           [     LenW-1:0] q_head_len      [     NumPorts] [NumQueues];
-  logic           [ NumPorts-1:0] deq_valid;
-  logic           [   QueueW-1:0] deq_queue       [     NumPorts];
-  logic           [ NumPorts-1:0] deq_preemptable;
-  logic           [ NumPorts-1:0] hold;
+  logic            [NumQueues-1:0] q_nonempty      [     NumPorts];
+  logic            [     LenW-1:0] q_head_len      [     NumPorts] [NumQueues];
+  logic            [ NumPorts-1:0] deq_valid;
+  logic            [   QueueW-1:0] deq_queue       [     NumPorts];
+  logic            [ NumPorts-1:0] deq_preemptable;
+  logic            [ NumPorts-1:0] hold;
 
-  logic           [   NumIrq-1:0] irq_event;
+  logic            [   NumIrq-1:0] irq_event;
 
   // ===========================================================================
   // Core time
@@ -191,6 +192,7 @@ module sl_tsn_switch
         .time_ctl_i       (time_ctl),
         .time_locked_o    (time_locked[p]),
         .rec_count_o      (rec_count[p]),
+        .underrun_o       (underrun[p]),
         .clk_port_i       (port_clk_i[p]),
         .rst_port_n_i     (port_rst_n_i[p]),
         .xgmii_rxd_i      (xgmii_rxd_i[p]),
@@ -430,6 +432,7 @@ module sl_tsn_switch
     irq_event[IrqEvlogOvf]   = irq_evlog_ovf;
     irq_event[IrqEstop]      = estop_rx_event;
     irq_event[IrqPortDown]   = |(port_up_q & ~port_up);
+    irq_event[IrqUnderrun]   = |underrun;
   end
 
   // ===========================================================================
