@@ -984,6 +984,11 @@ The global registers are listed below.
      - RW
      - 1024
      - Re-arm threshold of the watchdog in ns (section 9.4)
+   * - 0x058
+     - ``TIME_STATUS``
+     - RO
+     - 0
+     - [P-1:0] time replica locked, per port. [19:16] current time epoch
 
 The interrupt sources are listed below. A status bit is set by its event and
 cleared by writing one to it.

@@ -48,6 +48,7 @@ module tb_regs;
   localparam addr_t EstopDiscarded = 20'h0004C;
   localparam addr_t TimeStepThresh = 20'h00050;
   localparam addr_t RearmThresh = 20'h00054;
+  localparam addr_t TimeStatus = 20'h00058;
 
   typedef enum int {
     KindConst,
@@ -64,7 +65,7 @@ module tb_regs;
     logic [31:0] mask;
   } reg_info_t;
 
-  localparam int unsigned NumGlobals = 17;
+  localparam int unsigned NumGlobals = 18;
   reg_info_t globals[NumGlobals];
 
   initial begin
@@ -85,6 +86,7 @@ module tb_regs;
     globals[14] = '{EstopDiscarded, "ESTOP_DISCARDED", KindLive, 32'd0, 32'hFFFF_FFFF};
     globals[15] = '{TimeStepThresh, "TIME_STEP_THRESH", KindRw, 32'd8, 32'hFFFF_FFFF};
     globals[16] = '{RearmThresh, "REARM_THRESH", KindRw, 32'd1024, 32'hFFFF_FFFF};
+    globals[17] = '{TimeStatus, "TIME_STATUS", KindLive, 32'd0, 32'h000F_00FF};
   end
 
   // ===========================================================================
@@ -116,6 +118,8 @@ module tb_regs;
   logic         [NumPorts-1:0] estop_mask;
   logic         [CellCntW-1:0] free_count;
   logic         [NumPorts-1:0] port_up;
+  logic         [NumPorts-1:0] time_locked;
+  logic         [  EpochW-1:0] time_epoch;
   logic         [  NumIrq-1:0] irq_event;
   logic                        estop_discard;
   logic                        irq;
@@ -149,6 +153,8 @@ module tb_regs;
       .rearm_thresh_o  (),
       .free_count_i    (free_count),
       .port_up_i       (port_up),
+      .time_locked_i   (time_locked),
+      .time_epoch_i    (time_epoch),
       .irq_event_i     (irq_event),
       .estop_discard_i (estop_discard),
       .irq_o           (irq)
@@ -528,6 +534,7 @@ module tb_regs;
         expected = model[addr];
         if (addr == FreeCells) expected = 32'(free_count);
         if (addr == PortStatus) expected = 32'(port_up);
+        if (addr == TimeStatus) expected = {12'h000, 4'(time_epoch), 8'h00, 8'(time_locked)};
         check(
             read_data == expected, $sformatf(
             "%s (%s): read 0x%08h, expected 0x%08h", what, globals[index].name, read_data, expected
@@ -677,6 +684,12 @@ module tb_regs;
       axi_read(PortStatus, data, resp);
       check(resp == Okay && data == 32'(port_up), $sformatf(
             "PORT_STATUS read 0x%08h, input 0x%0h", data, port_up));
+      time_locked = NumPorts'($urandom());
+      time_epoch  = EpochW'($urandom());
+      @(negedge clk);
+      axi_read(TimeStatus, data, resp);
+      check(resp == Okay && data == {12'h000, 4'(time_epoch), 8'h00, 8'(time_locked)}, $sformatf(
+            "TIME_STATUS read 0x%08h", data));
     end
 
     // Writes to read-only registers change nothing
@@ -801,7 +814,7 @@ module tb_regs;
       20'h0001C,
       20'h00028,
       20'h0002C,
-      20'h00058,
+      20'h0005C,
       20'h000FC,
       20'h00400,
       20'h01000,
@@ -1165,6 +1178,8 @@ module tb_regs;
     estop_discard = 1'b0;
     free_count    = '0;
     port_up       = '0;
+    time_locked   = '0;
+    time_epoch    = '0;
 
     apply_reset();
     test_first_cycle();

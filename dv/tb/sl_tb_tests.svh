@@ -200,7 +200,7 @@ class sl_tb_test_smoke extends sl_tb_test;
     end
   endtask
 
-  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_0058, 20'h0_0FFC, 20'h4_0000, 20'h7_0000,
+  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_005C, 20'h0_0FFC, 20'h4_0000, 20'h7_0000,
                             20'h6_0000, reg_stream(0, 'h20), reg_port(0, 'h0A0),
                             reg_port(NumPorts - 1, 'h100), reg_port(0, 'h3FC)};
 

@@ -35,6 +35,8 @@ module sl_regs
     output logic         [        31:0] rearm_thresh_o,
     input  logic         [CellCntW-1:0] free_count_i,
     input  logic         [NumPorts-1:0] port_up_i,
+    input  logic         [NumPorts-1:0] time_locked_i,
+    input  logic         [  EpochW-1:0] time_epoch_i,
     input  logic         [  NumIrq-1:0] irq_event_i,
     input  logic                        estop_discard_i,
     output logic                        irq_o
@@ -64,6 +66,7 @@ module sl_regs
   localparam addr_t AddrEstopDiscarded = 20'h0_004C;
   localparam addr_t AddrTimeStepThresh = 20'h0_0050;
   localparam addr_t AddrRearmThresh = 20'h0_0054;
+  localparam addr_t AddrTimeStatus = 20'h0_0058;
 
   localparam logic [31:0] IdValue = 32'h534C_5453;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -639,6 +642,7 @@ module sl_regs
       AddrEstopDiscarded: local_rdata = estop_discarded_q;
       AddrTimeStepThresh: local_rdata = time_step_thresh_q;
       AddrRearmThresh:    local_rdata = rearm_thresh_q;
+      AddrTimeStatus:     local_rdata = {12'h000, 4'(time_epoch_i), 8'h00, 8'(time_locked_i)};
       default:            local_hit = 1'b0;
     endcase
   end

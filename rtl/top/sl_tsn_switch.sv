@@ -67,10 +67,7 @@ module sl_tsn_switch
   logic            [ NumPorts-1:0] port_up;
   sl_time_ctl_t                    time_ctl;
   sl_time_epochs_t                 time_epochs;
-  // Replica lock is shown in a status register once the map carries it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [ NumPorts-1:0] time_locked;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [FrameNumW-1:0] rec_count       [     NumPorts];
   logic            [ NumPorts-1:0] underrun;
 
@@ -405,6 +402,8 @@ module sl_tsn_switch
       .rearm_thresh_o  (rearm_thresh),
       .free_count_i    (free_count),
       .port_up_i       (port_up),
+      .time_locked_i   (time_locked),
+      .time_epoch_i    (time_epochs.epoch),
       .irq_event_i     (irq_event),
       .estop_discard_i (estop_rx_event),
       .irq_o           (irq_o)
