@@ -245,11 +245,20 @@ and each later fragment carries a continuation delimiter with the same frame
 count and a fragment count (1 for the first continuation, then incrementing
 modulo 4). Every fragment but the last ends with an mCRC instead of the FCS.
 The mCRC is the CRC-32 register over all frame bytes sent so far in the frame,
-complemented as for an FCS and then XORed with 0x0000FFFF. The last fragment
-ends with the normal FCS of the whole frame. Every fragment except the last
-holds at least 64 bytes counting its mCRC, and the last holds at least 64
-bytes counting its FCS, so a frame shorter than 128 bytes is never split.
-The minimum fragment is fixed at 64 bytes.
+complemented as for an FCS and then XORed with 0x0000FFFF. It is sent in the
+byte order of the FCS, so its first two bytes on the wire are those of the FCS
+inverted and its last two are those of the FCS. The last fragment ends with
+the normal FCS of the whole frame. Every fragment except the last holds at
+least 64 bytes counting its mCRC, and the last holds at least 64 bytes
+counting its FCS, so a frame shorter than 128 bytes is never split. The
+minimum fragment is fixed at 64 bytes.
+
+The transmit MAC sends every preemptable frame with a start delimiter, split
+or not. It cuts a fragment only after a whole 8-byte word of the frame
+(counted after tag insertion and padding) and only where at least 60 frame
+bytes remain, so every fragment but the last carries a multiple of 8 frame
+bytes, at least 64, and the last at least 60. The frame count is 0 after a
+reset of the port and advances with every preemptable frame.
 
 Neither the redundancy tag nor the fragment marking claims conformance to a
 public standard.
@@ -492,7 +501,17 @@ continuation fragment once no express frame or stop is waiting and hold is
 low.
 
 An express frame never waits on a preemptable one for longer than the
-unsplittable tail of 127 bytes, its mCRC and one gap.
+unsplittable tail of 127 bytes, its mCRC and one gap of at most 15 bytes, 146
+bytes or 116.8 ns in all. The wait is measured from the port cycle in which
+the express frame is ready (whole, or two cells in its crossing) to its Start
+character, less the 16 bytes that a frame takes from ready to Start on an idle
+line. A frame is committed one port cycle before its Start character, and
+anything that becomes ready after that waits for it.
+
+A reset of the port truncates the fragment on the wire, which ends in Idle
+rather than Terminate, abandons the frame for good and restarts the frame
+count at 0. If the crossing runs empty inside a fragment, the fragment ends at
+once with the complemented FCS, which matches neither the mCRC nor the FCS.
 
 8 Time and timestamps
 =====================
@@ -657,8 +676,10 @@ lower port first on a tie and an injected stop after the ports, and copies
 each stop with its own read pointer. A stop therefore waits only for stops
 bound to the same egress, and no stop is dropped because another is in flight.
 
-The egress MAC starts a stop once four words or the whole frame are in its
-crossing, ahead of any frame that has not started. It waits for an express
+The egress MAC starts a stop once four words, or the whole frame, are in its
+crossing, ahead of any frame that has not started. A stop word that carries
+the ingress error ends the stop at once with the complemented FCS and without
+padding. It waits for an express
 frame already on the wire and preempts a preemptable frame at the earliest
 legal point. The FCS is regenerated.
 
