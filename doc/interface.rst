@@ -438,10 +438,17 @@ arrived.
 Each egress port has an express class and a preemptable class. A queue
 belongs to the preemptable class when its ``QUEUE_PREEMPT`` bit is set. Each
 class selects its next frame on its own when its previous frame has been read
-out and its transmit crossing holds at most four cells. The frame selected is
-the head of the highest-numbered non-empty queue of the class whose gate is
-open at that moment (section 7.2). While hold is raised the preemptable class
-selects no new frame.
+out, its transmit crossing holds at most four cells and it has no selection
+still waiting for its read to start. The frame selected is the head of the
+highest-numbered eligible queue of the class at that moment (section 7.2).
+While hold is raised the preemptable class selects no new frame. When both
+classes select in one cycle, the express class goes first and the
+preemptable class in the next cycle.
+
+Both classes can therefore be in flight on one port, and the transmit MAC
+decides which is on the wire (section 7.4). A preemptable frame selected early
+can wait behind express traffic while a higher preemptable queue fills, at
+most one such frame per port.
 
 7.2 Gate lists and hold
 -----------------------
@@ -454,22 +461,41 @@ entries end before it, the gates of the last entry stay until the cycle ends.
 A port whose gate engine is disabled (``GATE_CTRL[0]`` clear, the reset state)
 has every gate open and never holds.
 
-An express frame is selected only if it can end before its gate closes,
-judged at the current time plus ``LATENCY_COMP``. Its duration is taken as its
-stored length plus the inserted tag, padding to 60 bytes, the FCS, the
-preamble and a 12-byte gap, at 0.8 ns per byte.
+A queue is eligible when it is non-empty, its gate is open and, for an
+express queue, its head frame can end before the gate closes. The frame's
+wire bytes are taken as max(length, 54) + 30, which counts a redundancy tag
+whether or not one is inserted, padding to 60 bytes, the FCS, the preamble
+with its delimiter and a 12-byte gap. It fits when 4 x bytes <= 5 x (close -
+T - ``LATENCY_COMP``), with T the core time in whole ns. The close is found
+in the current entry and the next two, and a gate open in all three counts as
+closing at the end of the third unless it is open in every entry of the list.
 
-Hold is raised ``HOLD_ADVANCE`` ns before an entry with its hold bit begins and
-dropped when an entry without it begins, so a port with no schedule never
-holds. While hold is raised the transmit MAC preempts a preemptable frame at
+Hold is high during an entry with its hold bit, and from ``HOLD_ADVANCE`` ns
+before the start of the next entry when that entry has its hold bit. It drops
+when an entry without the hold bit begins, so a port with no schedule never
+holds. An enabled port with no operational list has every gate open and never
+holds either. While hold is raised the transmit MAC preempts a preemptable frame at
 the earliest legal point and starts no new one, so an express frame starts on
 time at its gate opening.
 
 The administrative list and settings replace the operational ones when
 software requests a change in ``GATE_CTRL``. The change takes effect at the
 first cycle start of the administrative schedule at or after the later of
-``ADMIN_BASE`` and the time of the request. Gate changes take effect within
-a few core cycles of their scheduled time.
+``ADMIN_BASE`` and the time of the request plus 512 ns, and cuts the entry
+running at that moment. The change stays pending until the new list has also
+been copied back into the administrative half, about 70 core cycles after it
+took effect.
+
+A gate or hold change never comes early and comes at most 12.5 ns late, when
+every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
+of a cycle or by a change, can delay the entries after it by up to 25 ns more.
+Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
+
+When core time jumps so that the current entry ended more than one cycle ago
+or ends more than one cycle ahead, the engine holds its gates and hold and
+restarts the list at the first cycle start at or after the time of detection
+plus 512 ns. Smaller forward steps are caught up entry by entry. A step is not
+detected while a change is pending.
 
 7.3 Frame form
 --------------
@@ -1364,7 +1390,8 @@ state, so its next frame is accepted, and leaves its generator as it is.
 
 Port p has the gate registers below at 0x10000 + p x 0x400. A change request
 with ``ADMIN_CYCLE`` or ``ADMIN_LEN`` out of range answers SLVERR and changes
-nothing.
+nothing. While a change is pending, writes to the administrative settings and
+list answer SLVERR. Writes to the read-only registers are ignored.
 
 .. list-table:: Gate registers
    :header-rows: 1
@@ -1379,12 +1406,15 @@ nothing.
      - ``GATE_CTRL``
      - RW
      - 0
-     - [0] enable the gate engine. [1] change request, written 1 to request
-       and read 1 while pending
+     - [0] enable the gate engine. Clearing it opens every gate, drops hold,
+       cancels a pending change and leaves no active list. [1] change
+       request, written 1 to request and read 1 while pending. A request
+       while the engine is disabled answers SLVERR, and one while a change
+       is pending has no effect.
    * - 0x104
      - ``GATE_STATUS``
      - RO
-     - 0
+     - 0x00FF0000
      - [0] operational list active, [1] change pending, [13:8] current entry,
        [23:16] current gates, [24] hold
    * - 0x108
@@ -1415,7 +1445,9 @@ nothing.
 
 The gate lists of port p are at 0x40000 + p x 0x800. Administrative entry e
 is at offset 8e (interval in ns) and 8e + 4 ([7:0] gate bits, [8] hold). The
-operational list is readable at offset 0x400 + 8e in the same layout.
+operational list is readable at offset 0x400 + 8e in the same layout. Entries
+have no reset value and must be written before a change request uses them.
+Offsets 0x200 to 0x3FF and 0x600 to 0x7FF answer SLVERR.
 
 13.11 Stream counters
 ---------------------
