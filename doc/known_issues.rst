@@ -31,7 +31,7 @@ regions answer SLVERR.
 * The arrival watchdog, its event port, event log, alarm and
   ``wd_missing_o`` (held low).
 * The emergency-stop path (emergency-stop frames are discarded and counted
-  in ``ESTOP_DISCARDED``).
+  in ``ESTOP_RECEIVED``).
 * Frame preemption, fragment reassembly and the mCRC (received fragments are
   dropped under reason 1, and preemptable queues are sent as whole frames).
 * Sequence generation and recovery (a tag inserted on transmit carries the

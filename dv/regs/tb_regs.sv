@@ -45,7 +45,7 @@ module tb_regs;
   localparam addr_t EstopMask = 20'h00040;
   localparam addr_t FreeCells = 20'h00044;
   localparam addr_t PortStatus = 20'h00048;
-  localparam addr_t EstopDiscarded = 20'h0004C;
+  localparam addr_t EstopReceived = 20'h0004C;
   localparam addr_t TimeStepThresh = 20'h00050;
   localparam addr_t RearmThresh = 20'h00054;
   localparam addr_t TimeStatus = 20'h00058;
@@ -83,7 +83,7 @@ module tb_regs;
     globals[11] = '{EstopMask, "ESTOP_MASK", KindRw, 32'd0, PortMask};
     globals[12] = '{FreeCells, "FREE_CELLS", KindLive, 32'd0, 32'hFFFF_FFFF};
     globals[13] = '{PortStatus, "PORT_STATUS", KindLive, 32'd0, PortMask};
-    globals[14] = '{EstopDiscarded, "ESTOP_DISCARDED", KindLive, 32'd0, 32'hFFFF_FFFF};
+    globals[14] = '{EstopReceived, "ESTOP_RECEIVED", KindLive, 32'd0, 32'hFFFF_FFFF};
     globals[15] = '{TimeStepThresh, "TIME_STEP_THRESH", KindRw, 32'd8, 32'hFFFF_FFFF};
     globals[16] = '{RearmThresh, "REARM_THRESH", KindRw, 32'd1024, 32'hFFFF_FFFF};
     globals[17] = '{TimeStatus, "TIME_STATUS", KindLive, 32'd0, 32'h000F_00FF};
@@ -121,7 +121,7 @@ module tb_regs;
   logic         [NumPorts-1:0] time_locked;
   logic         [  EpochW-1:0] time_epoch;
   logic         [  NumIrq-1:0] irq_event;
-  logic                        estop_discard;
+  logic                        estop_received;
   logic                        irq;
 
   sl_regs dut (
@@ -156,7 +156,7 @@ module tb_regs;
       .time_locked_i   (time_locked),
       .time_epoch_i    (time_epoch),
       .irq_event_i     (irq_event),
-      .estop_discard_i (estop_discard),
+      .estop_received_i(estop_received),
       .irq_o           (irq)
   );
 
@@ -601,7 +601,7 @@ module tb_regs;
     bready        = 1'b0;
     rready        = 1'b0;
     irq_event     = '0;
-    estop_discard = 1'b0;
+    estop_received = 1'b0;
     repeat (4) @(negedge clk);
     model_reset();
   endtask
@@ -785,25 +785,25 @@ module tb_regs;
     access (1, IrqEnable, 32'h0000_0000);
   endtask
 
-  task automatic test_discard_counter();
+  task automatic test_received_counter();
     int pulses;
     pulses = 0;
     for (int cycle = 0; cycle < 200; cycle++) begin
-      estop_discard = ($urandom_range(2, 0) == 0);
+      estop_received = ($urandom_range(2, 0) == 0);
       @(negedge clk);
-      pulses += int'(estop_discard);
+      pulses += int'(estop_received);
     end
     for (int cycle = 0; cycle < 5; cycle++) begin
-      estop_discard = 1'b1;
+      estop_received = 1'b1;
       @(negedge clk);
       pulses++;
     end
-    estop_discard = 1'b0;
+    estop_received = 1'b0;
     @(negedge clk);
-    model[EstopDiscarded] = pulses;
-    access (0, EstopDiscarded, '0);
-    access (1, EstopDiscarded, 32'h0);
-    access (0, EstopDiscarded, '0);
+    model[EstopReceived] = pulses;
+    access (0, EstopReceived, '0);
+    access (1, EstopReceived, 32'h0);
+    access (0, EstopReceived, '0);
   endtask
 
   task automatic test_errors();
@@ -1175,7 +1175,7 @@ module tb_regs;
     bready        = 1'b0;
     rready        = 1'b0;
     irq_event     = '0;
-    estop_discard = 1'b0;
+    estop_received = 1'b0;
     free_count    = '0;
     port_up       = '0;
     time_locked   = '0;
@@ -1193,7 +1193,7 @@ module tb_regs;
     test_frame_len_clamp();
     test_estop_outputs();
     test_interrupts();
-    test_discard_counter();
+    test_received_counter();
 
     stub_errors = 1'b1;
     test_errors();

@@ -38,7 +38,7 @@ module sl_regs
     input  logic         [NumPorts-1:0] time_locked_i,
     input  logic         [  EpochW-1:0] time_epoch_i,
     input  logic         [  NumIrq-1:0] irq_event_i,
-    input  logic                        estop_discard_i,
+    input  logic                        estop_received_i,
     output logic                        irq_o
 );
 
@@ -63,7 +63,7 @@ module sl_regs
   localparam addr_t AddrEstopMask = 20'h0_0040;
   localparam addr_t AddrFreeCells = 20'h0_0044;
   localparam addr_t AddrPortStatus = 20'h0_0048;
-  localparam addr_t AddrEstopDiscarded = 20'h0_004C;
+  localparam addr_t AddrEstopReceived = 20'h0_004C;
   localparam addr_t AddrTimeStepThresh = 20'h0_0050;
   localparam addr_t AddrRearmThresh = 20'h0_0054;
   localparam addr_t AddrTimeStatus = 20'h0_0058;
@@ -574,7 +574,7 @@ module sl_regs
   logic [        15:0] estop_da_hi_q;
   logic                estop_enable_q;
   logic [NumPorts-1:0] estop_mask_q;
-  logic [        31:0] estop_discarded_q;
+  logic [        31:0] estop_received_q;
   logic [        31:0] time_step_thresh_q;
   logic [        31:0] rearm_thresh_q;
   logic [  NumIrq-1:0] irq_clear;
@@ -591,15 +591,15 @@ module sl_regs
       estop_da_hi_q      <= '0;
       estop_enable_q     <= 1'b0;
       estop_mask_q       <= '0;
-      estop_discarded_q  <= '0;
+      estop_received_q   <= '0;
       time_step_thresh_q <= TimeStepThreshReset;
       rearm_thresh_q     <= RearmThreshReset;
     end else begin
       // An event in the cycle of its clear leaves the bit set
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_event_i;
 
-      if (estop_discard_i) begin
-        estop_discarded_q <= estop_discarded_q + 32'd1;
+      if (estop_received_i) begin
+        estop_received_q <= estop_received_q + 32'd1;
       end
 
       if (local_write) begin
@@ -639,7 +639,7 @@ module sl_regs
       AddrEstopMask:      local_rdata = 32'(estop_mask_q);
       AddrFreeCells:      local_rdata = 32'(free_count_i);
       AddrPortStatus:     local_rdata = 32'(port_up_i);
-      AddrEstopDiscarded: local_rdata = estop_discarded_q;
+      AddrEstopReceived:  local_rdata = estop_received_q;
       AddrTimeStepThresh: local_rdata = time_step_thresh_q;
       AddrRearmThresh:    local_rdata = rearm_thresh_q;
       AddrTimeStatus:     local_rdata = {12'h000, 4'(time_epoch_i), 8'h00, 8'(time_locked_i)};

@@ -405,7 +405,7 @@ module sl_tsn_switch
       .time_locked_i   (time_locked),
       .time_epoch_i    (time_epochs.epoch),
       .irq_event_i     (irq_event),
-      .estop_discard_i (estop_rx_event),
+      .estop_received_i(estop_rx_event),
       .irq_o           (irq_o)
   );
 
