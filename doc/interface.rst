@@ -545,36 +545,50 @@ once with the complemented FCS, which matches neither the mCRC nor the FCS.
 8.1 Core time
 -------------
 
-The time-sync block presents its time on ``ptp_time_i`` in every core cycle.
-The core uses it as it is for watchdog windows, gate lists and event
-timestamps. Each port has a time replica in its own clock domain, which is
+The time-sync block presents its time on ``ptp_time_i`` in every core cycle,
+and the value presented after core clock edge n is the time of edge n. The
+core uses it as it is for watchdog windows, gate lists and event timestamps. Each port has a time replica in its own clock domain, which is
 used only to stamp frames.
 
 The core measures the rate of ``ptp_time_i`` and sends it to every replica as
 a feed-forward term, and it keeps a copy of the time that the replicas run.
 In every core cycle it compares ``ptp_time_i`` with that copy. A departure of
-more than 0.1 ns is sent to the replicas as an exact offset, which they apply
-at once. A rate change, a slew or a step of any size therefore reaches the
-stamps without waiting for the replicas' phase loop.
+more than 0.1 ns is sent to the replicas as an offset, exact to 2^-16 ns,
+which they apply at once, at most one offset every three core cycles. A rate
+change, a slew or a step of any size therefore reaches the stamps without
+waiting for the replicas' phase loop. The rate is measured over 8 core cycles
+when it changes by more than 2^-12 ns per cycle, and over 1,024 cycles
+otherwise, and offsets carry the departure while a new rate takes effect.
 
-Each offset starts a new epoch, numbered modulo 16. Every stamp carries the
+Each offset starts a new epoch, numbered modulo 256. Every stamp carries the
 epoch of its replica. The core keeps the offsets of the last four epochs, so
 the watchdog can move a stamp of an earlier epoch into the current time base.
-A stamp older than four epochs gets no verdict.
+A stamp older than four epochs gets no verdict. During a fast slew, which
+starts an epoch every few cycles until the new rate is measured, stamps can
+fall behind that history and then get no verdict. When ``ptp_time_valid_i``
+rises, and when the core reset ends, the copy is loaded from ``ptp_time_i``,
+a new epoch starts and the history is cleared.
 
 8.2 Replicas
 ------------
 
 A replica adds its rate word to its time in every port cycle. A phase loop
-compares the replica with samples of core time taken at instants dithered by
-a pseudo-random sequence, and trims only the ratio of the port clock to the
+compares the replica with samples of the core's copy taken every 17 core
+cycles, with a gap of 1 to 63 extra cycles drawn by a pseudo-random sequence
+after every 64 samples, so the sample instants sweep the phase between the
+two clocks. The phase error is taken as the midpoint of the highest and lowest
+errors of 64 samples, which removes the uncertainty of one port period that a
+single crossing has. The loop trims only the ratio of the port clock to the
 core clock. The error of a locked replica is at most 0.25 ns with both clocks
 anywhere within 100 ppm of nominal, and it does not depend on how any single
 crossing between the clocks resolved.
 
 A replica locks within 20 us after its port or the core leaves reset and
-after ``ptp_time_valid_i`` rises. It unlocks while ``ptp_time_valid_i`` is low
-and when its port is reset. Lock is shown per port in ``TIME_STATUS``.
+after ``ptp_time_valid_i`` rises. It unlocks while ``ptp_time_valid_i`` is low,
+when its port or the core is reset, when no sample arrives for 64 port cycles,
+and when its error exceeds 1 ns over a window of samples or 8 ns in a single
+sample. Lock is shown per port in ``TIME_STATUS``. While unlocked, a replica
+runs free, and a stamp carries the epoch of its last sample and lock 0.
 
 8.3 Timestamps
 --------------
@@ -695,12 +709,17 @@ alarms. Requests for injected stops are queued and never lost.
 ---------------
 
 An emergency stop (section 4.4) is taken into a stop buffer of its ingress
-port in the core as it arrives and is copied to every port of ``ESTOP_MASK``
-except its ingress port and ports that are down. It bypasses the buffer and
-every queue. Each egress takes the stops bound to it in order of arrival,
-lower port first on a tie and an injected stop after the ports, and copies
-each stop with its own read pointer. A stop therefore waits only for stops
-bound to the same egress, and no stop is dropped because another is in flight.
+port in the core as it arrives and is copied to the ports bound to it: those
+of ``ESTOP_MASK`` that are up when its first word reaches the core, except
+its ingress port. A later change of the mask or of a port's state does not
+change that set. The stop bypasses the buffer and every queue. Each egress
+takes the stops bound to it in order of arrival, lower port first on a tie
+and an injected stop after the ports, and copies each stop cut-through with
+its own read pointer. A stop therefore waits only for stops bound to the same
+egress, and no stop is dropped because another is in flight. Each source
+keeps up to four stops. A fifth stop on a source whose four stops are all
+still being copied takes the place of the oldest, whose remaining copies are
+cut as for a slow egress.
 
 The egress MAC starts a stop once four words, or the whole frame, are in its
 crossing, ahead of any frame that has not started. A stop word that carries
@@ -721,15 +740,19 @@ receiver discards it, in the cases below:
 
 * The ingress FCS was bad, or the ingress port went down during the stop. All
   copies end this way.
-* The stop is longer than 256 bytes. It is cut on every egress and counted in
+* The stop is longer than 256 bytes from the DA to the end of its payload
+  (260 bytes on the wire). Its first 256 bytes are sent, and it is counted in
   ``ESTOP_TOO_LONG``.
-* One egress fell a whole stop buffer behind. That copy alone is cut and
-  counted in ``ESTOP_TRUNCATED``.
+* One egress fell a whole stop buffer (256 bytes) behind. That copy alone is
+  cut and counted in ``ESTOP_TRUNCATED``. A copy cut before its first word
+  was sent is not sent at all.
 * The egress crossing ran empty before the last word.
 
 Every copy ended this way is counted in ``ESTOP_BAD_END``. An egress port
-that goes down during a stop abandons its copy, and the other ports continue.
-No stop is forwarded while the core is in reset.
+that goes down during a stop abandons its copy without a count, and the other
+ports continue. No stop is forwarded while the core is in reset.
+``ESTOP_FORWARDED`` and ``ESTOP_INJECTED`` count a stop once, when the first
+word of its first copy leaves the core.
 
 10.3 Injected stops
 -------------------
@@ -738,8 +761,12 @@ The watchdog's requests are served by an injected-stop generator while
 ``INJ_CTRL[0]`` is set. An injected stop is the 60 bytes of ``INJ_TEMPLATE``
 with bytes 14 and 15 replaced by the stream handle (big-endian) and byte 16 by
 the reason code, followed by the FCS. The template is copied when the request
-is taken. The egresses select an injected stop like an ingress stop, and it is
-sent to every port of ``ESTOP_MASK`` that is up.
+is taken, so a template write in that cycle is not seen by the stop. The
+egresses select an injected stop like an ingress stop, and it is sent to every
+port of ``ESTOP_MASK`` that is up. The generator keeps four requests. A
+request that finds all four still being copied waits, and after 5.12 us
+(2,048 core cycles) takes the place of the oldest, whose remaining copies are
+cut.
 
 11 Sequence generation and recovery
 ===================================
@@ -1035,7 +1062,7 @@ The global registers are listed below.
      - ``TIME_STATUS``
      - RO
      - 0
-     - [P-1:0] time replica locked, per port. [19:16] current time epoch
+     - [P-1:0] time replica locked, per port. [23:16] current time epoch
 
 The interrupt sources are listed below. A status bit is set by its event and
 cleared by writing one to it.
