@@ -109,7 +109,7 @@ GLOBAL = [
     None,
     "TIME_STATUS",
     ("SL_TIME_STATUS_EPOCH_SHIFT", "16u"),
-    ("SL_TIME_STATUS_EPOCH_MASK", "0x000F0000u"),
+    ("SL_TIME_STATUS_EPOCH_MASK", "0x00FF0000u"),
     None,
     "Thresholds in ns",
     ("SL_TIME_STEP_THRESH_RESET", "8u"),

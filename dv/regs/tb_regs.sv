@@ -86,7 +86,7 @@ module tb_regs;
     globals[14] = '{EstopReceived, "ESTOP_RECEIVED", KindLive, 32'd0, 32'hFFFF_FFFF};
     globals[15] = '{TimeStepThresh, "TIME_STEP_THRESH", KindRw, 32'd8, 32'hFFFF_FFFF};
     globals[16] = '{RearmThresh, "REARM_THRESH", KindRw, 32'd1024, 32'hFFFF_FFFF};
-    globals[17] = '{TimeStatus, "TIME_STATUS", KindLive, 32'd0, 32'h000F_00FF};
+    globals[17] = '{TimeStatus, "TIME_STATUS", KindLive, 32'd0, 32'h00FF_00FF};
   end
 
   // ===========================================================================
@@ -534,7 +534,7 @@ module tb_regs;
         expected = model[addr];
         if (addr == FreeCells) expected = 32'(free_count);
         if (addr == PortStatus) expected = 32'(port_up);
-        if (addr == TimeStatus) expected = {12'h000, 4'(time_epoch), 8'h00, 8'(time_locked)};
+        if (addr == TimeStatus) expected = {8'h00, 8'(time_epoch), 8'h00, 8'(time_locked)};
         check(
             read_data == expected, $sformatf(
             "%s (%s): read 0x%08h, expected 0x%08h", what, globals[index].name, read_data, expected
@@ -688,7 +688,7 @@ module tb_regs;
       time_epoch  = EpochW'($urandom());
       @(negedge clk);
       axi_read(TimeStatus, data, resp);
-      check(resp == Okay && data == {12'h000, 4'(time_epoch), 8'h00, 8'(time_locked)}, $sformatf(
+      check(resp == Okay && data == {8'h00, 8'(time_epoch), 8'h00, 8'(time_locked)}, $sformatf(
             "TIME_STATUS read 0x%08h", data));
     end
 

@@ -127,7 +127,7 @@ package sl_pkg;
 
   localparam int unsigned TimeNsW = 64;
   localparam int unsigned TimeFracW = 16;
-  localparam int unsigned EpochW = 4;
+  localparam int unsigned EpochW = 8;
 
   typedef struct packed {
     logic [TimeNsW-1:0]   ns;

@@ -642,7 +642,7 @@ module sl_regs
       AddrEstopReceived:  local_rdata = estop_received_q;
       AddrTimeStepThresh: local_rdata = time_step_thresh_q;
       AddrRearmThresh:    local_rdata = rearm_thresh_q;
-      AddrTimeStatus:     local_rdata = {12'h000, 4'(time_epoch_i), 8'h00, 8'(time_locked_i)};
+      AddrTimeStatus:     local_rdata = {8'h00, 8'(time_epoch_i), 8'h00, 8'(time_locked_i)};
       default:            local_hit = 1'b0;
     endcase
   end
