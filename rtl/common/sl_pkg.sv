@@ -145,13 +145,23 @@ package sl_pkg;
   // Offset history kept for stamps of earlier epochs
   localparam int unsigned EpochHist = 4;
 
-  // Core time control toward the port time replicas, one value for every port
+  // Rate word of the time replicas: ns per nominal port period (6.4 ns of core
+  // clock time), 8 integer and 32 fraction bits
+  localparam int unsigned TimeFineW = 32;
+  localparam int unsigned RateW = 8 + TimeFineW;
+
+  // Core time control toward the port time replicas, one value for every port.
+  // The sample is the core copy of ptp time at the edge after the one that
+  // shows it, in the time base of the epoch beside it. The offset is the sum
+  // of all offsets sent since reset.
   typedef struct packed {
+    logic              strobe;
+    logic              valid;
     sl_time_t          sample;
-    logic [31:0]       rate;
+    logic [RateW-1:0]  rate;
+    logic              rate_step;
     logic [TimeW-1:0]  offset;
     logic [EpochW-1:0] epoch;
-    logic              valid;
   } sl_time_ctl_t;
 
   // Correction of a stamp of epoch (epoch - age) to the current epoch, in

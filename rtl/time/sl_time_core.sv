@@ -1,11 +1,12 @@
 // =============================================================================
-// sl_time_core.sv: core time tracking for the port replicas
+// sl_time_core.sv: core copy of replica time, offsets and epochs
 // =============================================================================
 
 `include "sl_assert.svh"
 
 module sl_time_core
   import sl_pkg::*;
+  import sl_time_pkg::*;
 (
     input  logic            clk_i,
     input  logic            rst_n_i,
@@ -15,12 +16,476 @@ module sl_time_core
     output sl_time_epochs_t epochs_o
 );
 
-  assign ctl_o    = '{sample: ptp_time_i, rate: '0, offset: '0, epoch: '0, valid: ptp_time_valid_i};
-  assign epochs_o = '0;
+  localparam int unsigned HalfW = AccHalfW;
+  localparam int unsigned TotHalfW = TimeW / 2;
+  localparam int unsigned LeadW = RateW + 3;
+  localparam int unsigned ConvW = 64;
+  localparam int unsigned ConvFracW = 21;
+  localparam logic [2:0] PendReady = 3'd5;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{clk_i, rst_n_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
+  // first measurement
+  localparam logic [RateW-1:0] RateNominal = RateW'(64'd10737418240);
+  localparam logic [RateW-1:0] RatePortNominal = RateW'(64'd27487790694);
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic [AccW-1:0] ptp_q;
+  logic            ptp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ptp_q       <= '0;
+      ptp_valid_q <= 1'b0;
+    end else begin
+      ptp_q       <= {ptp_time_i, 16'h0000};
+      ptp_valid_q <= ptp_time_valid_i;
+    end
+  end
+
+  // ===========================================================================
+  // Rate
+  // ===========================================================================
+
+  logic [RateW-1:0] rate_q;
+  logic             meas_update;
+  logic [RateW-1:0] meas_rate;
+
+  sl_time_rate u_rate (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .time_lo_i   (ptp_q[TimeFineW-16+:IncW]),
+      .time_valid_i(ptp_valid_q),
+      .rate_i      (rate_q),
+      .update_o    (meas_update),
+      .rate_o      (meas_rate)
+  );
+
+  // Pending rate and its value per nominal port period, times 2.56 as
+  // 2 + 2^-1 + 2^-4 - 2^-9 - 2^-11 - 2^-14 + 2^-19 + 2^-21 (0.02 ppm low)
+  logic                        pend_q;
+  logic [RateW-1:0]            pend_rate_q;
+  logic [      2:0]            pend_age_q;
+  logic                        pend_ready;
+  logic [      3:0][ConvW-1:0] conv1_q;
+  logic [      1:0][ConvW-1:0] conv2_q;
+  logic [ConvW-1:0]            conv3;
+  logic [RateW-1:0]            port_next_q;
+  logic [ConvW-1:0]            pend_wide;
+  logic [RateW-1:0]            rate_above_q;
+  logic [RateW-1:0]            rate_below_q;
+  logic [RateW-1:0]            next_rate_q;
+  logic                        next_final_q;
+
+  // The next rate moves toward the pending one by at most the change limit
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rate_above_q <= RateNominal + RateChangeMax;
+      rate_below_q <= RateNominal - RateChangeMax;
+      next_rate_q  <= RateNominal;
+      next_final_q <= 1'b1;
+    end else begin
+      rate_above_q <= rate_q + RateChangeMax;
+      rate_below_q <= rate_q - RateChangeMax;
+      if (pend_rate_q > rate_above_q) begin
+        next_rate_q  <= rate_above_q;
+        next_final_q <= 1'b0;
+      end else if (pend_rate_q < rate_below_q) begin
+        next_rate_q  <= rate_below_q;
+        next_final_q <= 1'b0;
+      end else begin
+        next_rate_q  <= pend_rate_q;
+        next_final_q <= 1'b1;
+      end
+    end
+  end
+
+  assign pend_wide = ConvW'(next_rate_q);
+  assign conv3     = conv2_q[0] + conv2_q[1];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      conv1_q     <= '0;
+      conv2_q     <= '0;
+      port_next_q <= RatePortNominal;
+    end else begin
+      conv1_q[0]  <= (pend_wide << 22) + (pend_wide << 20);
+      conv1_q[1]  <= (pend_wide << 17) - (pend_wide << 12);
+      conv1_q[2]  <= (pend_wide << 2) - (pend_wide << 10);
+      conv1_q[3]  <= pend_wide - (pend_wide << 7);
+      conv2_q[0]  <= conv1_q[0] + conv1_q[1];
+      conv2_q[1]  <= conv1_q[2] + conv1_q[3];
+      port_next_q <= RateW'((conv3 + ConvW'(1 << (ConvFracW - 1))) >> ConvFracW);
+    end
+  end
+
+  // Rate switch at a strobe: the strobe word carries the new port rate, and
+  // the copy takes the new core rate two edges later, at the increment that
+  // starts at the sampled edge
+  logic               strobe_next;
+  logic [StrideW-1:0] stride_cnt_q;
+  logic               take_rate;
+  logic [  RateW-1:0] switch_rate_q;
+  logic [        1:0] switch_q;
+  logic [  RateW-1:0] rate_port_q;
+
+  // Strobe interval and the sweep restart
+  logic [ SweepW-1:0] sweep_cnt_q;
+  logic [ SweepW-1:0] lfsr_q;
+  logic [StrideW-1:0] gap_q;
+
+  assign strobe_next = (stride_cnt_q == gap_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sweep_cnt_q <= '0;
+      lfsr_q      <= '1;
+      gap_q       <= StrideW'(Stride - 1);
+    end else if (strobe_next) begin
+      sweep_cnt_q <= sweep_cnt_q + 1'b1;
+      if (sweep_cnt_q == '1) begin
+        // x^6 + x^5 + 1
+        lfsr_q <= {lfsr_q[SweepW-2:0], lfsr_q[SweepW-1] ^ lfsr_q[SweepW-2]};
+        gap_q  <= StrideW'(Stride - 1) + StrideW'(lfsr_q);
+      end else begin
+        gap_q <= StrideW'(Stride - 1);
+      end
+    end
+  end
+  assign pend_ready = pend_q && (pend_age_q == PendReady) && !switch_q[0] && !switch_q[1];
+  assign take_rate  = strobe_next && pend_ready;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stride_cnt_q  <= '0;
+      pend_q        <= 1'b0;
+      pend_rate_q   <= RateNominal;
+      pend_age_q    <= '0;
+      switch_rate_q <= RateNominal;
+      switch_q      <= '0;
+      rate_q        <= RateNominal;
+      rate_port_q   <= RatePortNominal;
+    end else begin
+      stride_cnt_q <= strobe_next ? '0 : stride_cnt_q + 1'b1;
+
+      // The age counts the edges since the pending rate or the rate in use
+      // last changed; the clamp and the three conversion stages take four
+      if (meas_update) begin
+        pend_q      <= 1'b1;
+        pend_rate_q <= meas_rate;
+        pend_age_q  <= '0;
+      end else if (switch_q[1]) begin
+        pend_age_q <= '0;
+      end else begin
+        if (take_rate && next_final_q) begin
+          pend_q <= 1'b0;
+        end
+        if (pend_age_q != PendReady) begin
+          pend_age_q <= pend_age_q + 1'b1;
+        end
+      end
+
+      switch_q <= {switch_q[0], take_rate};
+      if (take_rate) begin
+        switch_rate_q <= next_rate_q;
+        rate_port_q   <= port_next_q;
+      end
+      if (switch_q[1]) begin
+        rate_q <= switch_rate_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Copy of replica time
+  // ===========================================================================
+
+  // The copy is {hi, lo} plus a carry of lo that hi takes at the next edge.
+  // After edge k it stands for ptp time at edge k-1, as the input register.
+  logic [HalfW-1:0] copy_lo_q;
+  logic [      1:0] copy_cy_q;
+  logic [HalfW-1:0] copy_hi_q;
+  logic             seeded_q;
+  logic             seed;
+  logic             land_q;
+  logic [ AccW-1:0] off_q;
+  logic [HalfW+1:0] lo_sum;
+
+  assign seed = ptp_valid_q && !seeded_q;
+  assign lo_sum = (HalfW + 2)'(copy_lo_q) + (HalfW + 2)'(rate_q) +
+      (HalfW + 2)'(land_q ? off_q[HalfW-1:0] : '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      copy_lo_q <= '0;
+      copy_cy_q <= '0;
+      copy_hi_q <= '0;
+      seeded_q  <= 1'b0;
+    end else if (seed) begin
+      copy_lo_q <= ptp_q[HalfW-1:0];
+      copy_cy_q <= '0;
+      copy_hi_q <= ptp_q[AccW-1:HalfW];
+      seeded_q  <= 1'b1;
+    end else begin
+      copy_lo_q <= lo_sum[HalfW-1:0];
+      copy_cy_q <= lo_sum[HalfW+1:HalfW];
+      copy_hi_q <= copy_hi_q + HalfW'(copy_cy_q) + (land_q ? off_q[AccW-1:HalfW] : '0);
+      seeded_q  <= ptp_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Departure and offsets
+  // ===========================================================================
+
+  // Lower half and the high half of the copy with its carry
+  logic [  HalfW:0] dep_lo;
+  logic [HalfW-1:0] dep_lo_q;
+  logic             dep_borrow_q;
+  logic [HalfW-1:0] copy_al_hi_q;
+  logic [HalfW-1:0] ptp_hi_q;
+  logic             dep_ok_q;
+
+  assign dep_lo = {1'b0, ptp_q[HalfW-1:0]} - {1'b0, copy_lo_q};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      dep_lo_q     <= '0;
+      dep_borrow_q <= 1'b0;
+      copy_al_hi_q <= '0;
+      ptp_hi_q     <= '0;
+      dep_ok_q     <= 1'b0;
+    end else begin
+      dep_lo_q     <= dep_lo[HalfW-1:0];
+      dep_borrow_q <= dep_lo[HalfW];
+      copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
+      ptp_hi_q     <= ptp_q[AccW-1:HalfW];
+      dep_ok_q     <= ptp_valid_q && seeded_q;
+    end
+  end
+
+  // Decision on the full departure. An offset lands in the copy at the next
+  // edge, and the two decisions after it still see the copy without it, so
+  // they are skipped.
+  logic [HalfW-1:0] dep_hi;
+  logic             dep_small;
+  logic             issue;
+  logic [      1:0] hold_q;
+
+  assign dep_hi = ptp_hi_q - copy_al_hi_q - HalfW'(dep_borrow_q);
+  assign dep_small = ((dep_hi == '0) && (dep_lo_q <= DepartLimit)) ||
+      ((dep_hi == '1) && (dep_lo_q >= -DepartLimit));
+  assign issue = dep_ok_q && !dep_small && (hold_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      land_q <= 1'b0;
+      off_q  <= '0;
+      hold_q <= '0;
+    end else begin
+      land_q <= issue;
+      if (issue) begin
+        // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact
+        off_q  <= {dep_hi, dep_lo_q[HalfW-1:16], 16'h0000};
+        hold_q <= 2'd2;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Epoch and offset sum
+  // ===========================================================================
+
+  // The epoch counts after edge k the offsets in the copy after edge k. The
+  // offset sum takes its high half one edge after its low half.
+  logic [  EpochW-1:0] epoch_q;
+  logic [TotHalfW-1:0] tot_lo_q;
+  logic                tot_cy_q;
+  logic [TotHalfW-1:0] tot_hi_q;
+  logic [TotHalfW-1:0] off_hi_q;
+  logic                tot_hi_add_q;
+  logic [  TotHalfW:0] tot_lo_sum;
+  logic [   TimeW-1:0] off_time;
+
+  assign off_time   = off_q[AccW-1:16];
+  assign tot_lo_sum = {1'b0, tot_lo_q} + {1'b0, off_time[TotHalfW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      epoch_q      <= '0;
+      tot_lo_q     <= '0;
+      tot_cy_q     <= 1'b0;
+      tot_hi_q     <= '0;
+      off_hi_q     <= '0;
+      tot_hi_add_q <= 1'b0;
+    end else begin
+      if (land_q || seed) begin
+        epoch_q <= epoch_q + 1'b1;
+      end
+      tot_hi_add_q <= land_q;
+      if (land_q) begin
+        tot_lo_q <= tot_lo_sum[TotHalfW-1:0];
+        tot_cy_q <= tot_lo_sum[TotHalfW];
+        off_hi_q <= off_time[TimeW-1:TotHalfW];
+      end
+      if (tot_hi_add_q) begin
+        tot_hi_q <= tot_hi_q + off_hi_q + TotHalfW'(tot_cy_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Control word
+  // ===========================================================================
+
+  // The copy is held invalid for a while after it is seeded, which covers the
+  // first offset: a seed takes ptp time of the edge before
+  logic [SettleW-1:0] settle_q;
+  logic               copy_valid;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      settle_q <= '0;
+    end else if (seed || !seeded_q) begin
+      settle_q <= '0;
+    end else if (settle_q != SettleW'(SettleCycles)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign copy_valid = seeded_q && ptp_valid_q && (settle_q == SettleW'(SettleCycles));
+
+  // Sample: the copy after edge k plus SampleLead rates, shown after edge k+3.
+  // The copy after edge k stands for edge k-1, so the sample is ptp time of
+  // edge k+4, the edge at which a replica takes the word.
+  logic [           LeadW-1:0] lead_q;
+  logic [             HalfW:0] smp_lo;
+  logic [HalfW-1:TimeFineW-16] smp_lo_q;
+  logic                        smp_cy_q;
+  logic [HalfW-1:TimeFineW-16] smp_lo_d_q;
+  logic [           HalfW-1:0] smp_hi_q;
+  logic [          EpochW-1:0] epoch_d1_q;
+  logic [          EpochW-1:0] epoch_d2_q;
+  logic [        TotHalfW-1:0] tot_lo_d1_q;
+  logic [           TimeW-1:0] tot_al_q;
+  logic                        valid_d1_q;
+  logic                        valid_d2_q;
+  logic [           TimeW-1:0] smp_full;
+
+  assign smp_lo   = {1'b0, copy_lo_q} + (HalfW + 1)'(lead_q);
+  assign smp_full = {smp_hi_q, smp_lo_d_q};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      lead_q      <= '0;
+      smp_lo_q    <= '0;
+      smp_cy_q    <= 1'b0;
+      smp_lo_d_q  <= '0;
+      smp_hi_q    <= '0;
+      epoch_d1_q  <= '0;
+      epoch_d2_q  <= '0;
+      tot_lo_d1_q <= '0;
+      tot_al_q    <= '0;
+      valid_d1_q  <= 1'b0;
+      valid_d2_q  <= 1'b0;
+      ctl_o       <= '0;
+    end else begin
+      lead_q          <= LeadW'(rate_q) * LeadW'(SampleLead);
+      smp_lo_q        <= smp_lo[HalfW-1:TimeFineW-16];
+      smp_cy_q        <= smp_lo[HalfW];
+      smp_lo_d_q      <= smp_lo_q;
+      smp_hi_q        <= copy_al_hi_q + HalfW'(smp_cy_q);
+      epoch_d1_q      <= epoch_q;
+      epoch_d2_q      <= epoch_d1_q;
+      tot_lo_d1_q     <= tot_lo_q;
+      tot_al_q        <= {tot_hi_q, tot_lo_d1_q};
+      valid_d1_q      <= copy_valid;
+      valid_d2_q      <= valid_d1_q;
+
+      ctl_o.strobe    <= strobe_next;
+      ctl_o.valid     <= valid_d2_q;
+      ctl_o.sample    <= smp_full;
+      ctl_o.rate      <= take_rate ? port_next_q : rate_port_q;
+      ctl_o.rate_step <= take_rate;
+      ctl_o.offset    <= tot_al_q;
+      ctl_o.epoch     <= epoch_d2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Epoch history
+  // ===========================================================================
+
+  // Correction of age a is the sum of the a newest offsets; the sums take two
+  // edges, and offsets are at least three edges apart
+  logic [EpochHist-1:0][TotHalfW-1:0] hist_lo_q;
+  logic [EpochHist-1:0]               hist_cy_q;
+  logic                               hist_add_q;
+  logic [    TimeW-1:0]               hist_off_q;
+  logic [EpochHist-1:0][   TimeW-1:0] corr_q;
+  logic [EpochHist-1:0]               hist_valid_q;
+  logic [   EpochW-1:0]               hist_epoch_q;
+  logic                               hist_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hist_lo_q    <= '0;
+      hist_cy_q    <= '0;
+      hist_add_q   <= 1'b0;
+      hist_off_q   <= '0;
+      corr_q       <= '0;
+      hist_valid_q <= '0;
+      hist_epoch_q <= '0;
+      hist_clear_q <= 1'b0;
+    end else begin
+      hist_add_q   <= land_q;
+      hist_clear_q <= seed;
+      if (land_q) begin
+        hist_off_q <= off_time;
+        for (int age = 1; age < EpochHist; age++) begin
+          {hist_cy_q[age], hist_lo_q[age]} <=
+              {1'b0, corr_q[age-1][TotHalfW-1:0]} + {1'b0, off_time[TotHalfW-1:0]};
+        end
+      end
+      if (hist_add_q) begin
+        corr_q[0] <= hist_off_q;
+        for (int age = 1; age < EpochHist; age++) begin
+          corr_q[age] <= {
+            corr_q[age-1][TimeW-1:TotHalfW] + hist_off_q[TimeW-1:TotHalfW] +
+                          TotHalfW'(hist_cy_q[age]),
+            hist_lo_q[age]
+          };
+        end
+        hist_valid_q <= {hist_valid_q[EpochHist-2:0], 1'b1};
+        hist_epoch_q <= epoch_q;
+      end
+      // A seed starts a time base that no earlier one relates to
+      if (hist_clear_q) begin
+        hist_valid_q <= '0;
+        hist_epoch_q <= epoch_q;
+      end
+    end
+  end
+
+  assign epochs_o.epoch      = hist_epoch_q;
+  assign epochs_o.hist_valid = hist_valid_q;
+  assign epochs_o.corr       = corr_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(OffsetSpacing, land_q |=> !land_q ##1 !land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(SeedWithOffset, seed && land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
+  `SL_ASSERT(CtlKnown, ctl_o.strobe |-> !$isunknown(ctl_o), clk_i, rst_n_i)
+  `SL_ASSERT(RateSwitchAtStrobe, switch_q[1] |-> $past(ctl_o.strobe), clk_i, rst_n_i)
+  `SL_COVER(OffsetCover, land_q, clk_i, rst_n_i)
+  `SL_COVER(RateSwitchCover, take_rate, clk_i, rst_n_i)
 
 endmodule
