@@ -1,0 +1,11 @@
+// =============================================================================
+// tb_time.f: files of the time replica testbench
+// =============================================================================
+
+dv/time/tb_time_timescale.sv
++incdir+rtl/common
+rtl/common/sl_pkg.sv
+rtl/common/sl_sync.sv
+rtl/common/sl_reset_sync.sv
+-f rtl/time/time.f
+dv/time/tb_time.sv
