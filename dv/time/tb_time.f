@@ -8,4 +8,6 @@ rtl/common/sl_pkg.sv
 rtl/common/sl_sync.sv
 rtl/common/sl_reset_sync.sv
 -f rtl/time/time.f
+rtl/rx_mac/sl_rx_pkg.sv
+rtl/rx_mac/sl_rx_decode.sv
 dv/time/tb_time.sv

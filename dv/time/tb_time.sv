@@ -4,6 +4,7 @@
 
 module tb_time;
   import sl_pkg::*;
+  import sl_rx_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -34,7 +35,7 @@ module tb_time;
   endfunction
 
   function automatic real fx_to_ns(fx_t value);
-    return $itor(longint'(value >>> 16)) / 4294967296.0;
+    return real'(longint'(value >>> 16)) / 4294967296.0;
   endfunction
 
   // A time value of the design, 2^-16 ns in 80 bits, two's complement
@@ -99,6 +100,24 @@ module tb_time;
         .time_o      (stamp[p])
     );
   end
+
+  // The receive decoder of port 0 takes the stamps as the MAC does
+  logic         [XgmiiDataW-1:0] xgmii_rxd = {XgmiiLanes{XgmiiIdle}};
+  logic         [ XgmiiCtlW-1:0] xgmii_rxc = '1;
+  logic                          mac_word_valid;
+  sl_rx_word_t                   mac_word;
+  sl_rx_start_t                  mac_start;
+
+  sl_rx_decode u_decode (
+      .clk_i       (port_clk[0]),
+      .rst_n_i     (port_rst_n[0]),
+      .xgmii_rxd_i (xgmii_rxd),
+      .xgmii_rxc_i (xgmii_rxc),
+      .time_i      (stamp[0]),
+      .word_valid_o(mac_word_valid),
+      .word_o      (mac_word),
+      .start_o     (mac_start)
+  );
 
   // ===========================================================================
   // Reporting
@@ -169,7 +188,7 @@ module tb_time;
   function automatic fx_t true_time(realtime t);
     real frac;
     frac = (t - edge_t) / core_period;
-    return ptp_fx + fx_t'(longint'($floor($itor(longint'(inc_now)) * frac)));
+    return ptp_fx + fx_t'(longint'($floor(real'(longint'(inc_now)) * frac)));
   endfunction
 
   // ===========================================================================
@@ -292,7 +311,6 @@ module tb_time;
     end
     epoch_list.push_back(rec);
     if (epoch_list.size() > 256) void'(epoch_list.pop_front());
-    sum = '0;
   endtask
 
   // ===========================================================================
@@ -307,8 +325,11 @@ module tb_time;
     logic [EpochW-1:0] epoch;
   } check_t;
 
-  check_t checks          [$];
+  check_t checks          [       $];
   real    worst_err = 0.0;
+  real    worst_by        [NumRep+1];
+  real    sum_by          [NumRep+1];
+  longint count_by        [NumRep+1];
   int     worst_port = -1;
   real    worst_at = 0.0;
   longint checked = 0;
@@ -316,6 +337,7 @@ module tb_time;
   task automatic run_check(check_t chk);
     longint j_idx;
     int     j_pos;
+    int     n_later = 0;
     fx_t    ref_fx;
     real    err;
     j_pos = -1;
@@ -339,17 +361,24 @@ module tb_time;
           return;
         end
         ref_fx -= epoch_list[i].value;
+        n_later++;
       end
     end
     err = fx_to_ns(chk.value - ref_fx);
     checked++;
+    sum_by[chk.port] += err;
+    count_by[chk.port]++;
+    if ((err > worst_by[chk.port]) || (-err > worst_by[chk.port])) begin
+      worst_by[chk.port] = (err < 0.0) ? -err : err;
+    end
     if ((err > worst_err) || (-err > worst_err)) begin
       worst_err  = (err < 0.0) ? -err : err;
       worst_port = chk.port;
       worst_at   = chk.t;
     end
     if (verbose && ((err > 0.1) || (err < -0.1))) begin
-      $display("%t: port %0d stamp at %.3f ns off by %.4f ns", $realtime, chk.port, chk.t, err);
+      $display("%t: port %0d stamp at %.3f ns off by %.4f ns (epoch %0d, %0d later offsets)",
+               $realtime, chk.port, chk.t, err, j_idx, n_later);
     end
     if ((err > ErrLimitNs) || (err < -ErrLimitNs)) begin
       fail($sformatf(
@@ -467,25 +496,133 @@ module tb_time;
     end
   end
 
-  function automatic bit g_rep_locked(int port);
-    return (port == 0) ? stamp[0].locked : stamp[1].locked;
-  endfunction
-
-  // Lock seen in the core domain follows the port
+  // Lock seen in the core domain follows the port within a few core cycles
   for (genvar p = 0; p < NumRep; p++) begin : g_core_lock
+    int unsigned apart = 0;
     always @(posedge core_clk) begin
-      if (core_rst_n === 1'b1 && port_rst_n[p] === 1'b1 && locked_core[p] === 1'b1 &&
-          !g_rep[p].u_replica.u_loop.locked_q && $past(
-              !g_rep[p].u_replica.u_loop.locked_q, 3
-          )) begin
-        fail($sformatf("port %0d lock in the core domain outlives the port", p));
+      if (core_rst_n === 1'b1 && port_rst_n[p] === 1'b1 && locked_core[p] !== stamp[p].locked) begin
+        apart++;
+        if (apart == 8) fail($sformatf("port %0d lock in the core domain does not follow", p));
+      end else begin
+        apart = 0;
       end
     end
   end
 
   // ===========================================================================
+  // Frame stamps through the receive decoder
+  // ===========================================================================
+
+  // The stamp of a frame is ptp time at the port edge that samples the word
+  // with the delimiter, plus 0.8 ns for each lane before the delimiter's lane
+  typedef struct {
+    realtime t;
+    fx_t     truth;
+  } sfd_t;
+
+  sfd_t        sfd_queue       [$];
+  int          sfd_lane = -1;
+  int unsigned mac_frames = 0;
+  int unsigned mac_checked = 0;
+
+  task automatic send_word(logic [XgmiiDataW-1:0] data, logic [XgmiiCtlW-1:0] ctl, int lane);
+    @(negedge port_clk[0]);
+    xgmii_rxd = data;
+    xgmii_rxc = ctl;
+    sfd_lane  = lane;
+  endtask
+
+  task automatic send_frame(bit lane4, int words);
+    logic [XgmiiDataW-1:0] data;
+    if (!lane4) begin
+      send_word({SfdExpress, {6{PreambleByte}}, XgmiiStart}, 8'h01, 7);
+    end else begin
+      send_word({{3{PreambleByte}}, XgmiiStart, {4{XgmiiIdle}}}, 8'h1F, -1);
+      data = {$urandom(), $urandom()};
+      send_word({data[63:32], SfdExpress, {3{PreambleByte}}}, 8'h00, 3);
+    end
+    for (int i = 0; i < words; i++) begin
+      send_word({$urandom(), $urandom()}, 8'h00, -1);
+    end
+    send_word({{7{XgmiiIdle}}, XgmiiTerminate}, 8'hFF, -1);
+    send_word({XgmiiLanes{XgmiiIdle}}, 8'hFF, -1);
+    mac_frames++;
+  endtask
+
+  always @(posedge port_clk[0]) begin
+    int      lane;
+    realtime t;
+    lane = sfd_lane;
+    t    = $realtime;
+    #0.000001;
+    if (lane >= 0) begin
+      sfd_queue.push_back('{t: t, truth: true_time(t) + ns_to_fx(0.8 * lane)});
+    end
+  end
+
+  always @(posedge port_clk[0]) begin
+    check_t chk;
+    sfd_t   sfd;
+    if (port_rst_n[0] === 1'b1 && mac_word_valid === 1'b1 && mac_word.first) begin
+      if (sfd_queue.size() == 0) begin
+        fail("the decoder started a frame that was not sent");
+      end else begin
+        sfd = sfd_queue.pop_front();
+        if (mac_start.pre_err || (mac_start.kind != FrameExpress)) begin
+          fail("the decoder took a sent frame for a bad one");
+        end
+        if (mac_start.ts.locked && !core_gap) begin
+          chk.port  = NumRep;
+          chk.t     = sfd.t;
+          chk.truth = sfd.truth;
+          chk.value = time_to_fx(mac_start.ts.stamp);
+          chk.epoch = mac_start.ts.epoch;
+          checks.push_back(chk);
+          mac_checked++;
+        end
+      end
+    end
+  end
+
+  // Frames alternate at random between a start in lane 0 and in lane 4
+  initial begin
+    @(posedge port_rst_n[0]);
+    forever begin
+      repeat ($urandom_range(10, 40)) @(negedge port_clk[0]);
+      if (port_rst_n[0] === 1'b1) send_frame($urandom_range(0, 1), $urandom_range(1, 6));
+    end
+  end
+
+  // Sent frames lost to a port reset
+  always @(negedge port_rst_n[0]) sfd_queue.delete();
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
+
+  // Event control on one port clock of a variable index, for two replicas
+  if (NumRep != 2) begin : g_rep_check
+    $error("port_negedge covers two replicas");
+  end
+
+  task automatic port_negedge(int port);
+    case (port)
+      0: @(negedge port_clk[0]);
+      default: @(negedge port_clk[1]);
+    endcase
+  endtask
+
+  // Port resets release at their own times after the first core reset
+  bit release_ports = 1'b0;
+
+  for (genvar p = 0; p < NumRep; p++) begin : g_release
+    initial begin
+      wait (release_ports);
+      #($urandom_range(0, 200));
+      @(negedge port_clk[p]);
+      port_rst_in_n[p] = 1'b1;
+    end
+  end
 
   task automatic wait_ns(real ns);
     #(ns);
@@ -546,13 +683,13 @@ module tb_time;
   endtask
 
   task automatic port_reset(int port, real ns);
-    @(negedge port_clk[port]);
+    port_negedge(port);
     port_rst_in_n[port] = 1'b0;
     expect_locked[port] = 1'b0;
     lock_wait[port]     = 1'b0;
     $display("%t: port %0d reset for %.0f ns", $realtime, port, ns);
     #(ns);
-    @(negedge port_clk[port]);
+    port_negedge(port);
     port_rst_in_n[port] = 1'b1;
     await_lock(port);
   endtask
@@ -579,7 +716,7 @@ module tb_time;
     reset_epochs();
     valid_rise_edge = cyc;
     for (int p = 0; p < NumRep; p++) begin
-      if (g_rep_locked(p)) fail($sformatf("port %0d still locked after a core reset", p));
+      if (stamp[p].locked) fail($sformatf("port %0d still locked after a core reset", p));
       await_lock(p);
     end
     core_gap = 1'b0;
@@ -693,6 +830,11 @@ module tb_time;
       lock_wait[p]     = 1'b0;
       locks[p]         = 0;
     end
+    foreach (worst_by[i]) begin
+      worst_by[i] = 0.0;
+      sum_by[i]   = 0.0;
+      count_by[i] = 0;
+    end
 
     // Every reset asserts at once and releases at its own time
     #0.5;
@@ -701,16 +843,7 @@ module tb_time;
     #($urandom_range(20, 60));
     core_rst_in_n   = 1'b1;
     valid_rise_edge = cyc;
-    for (int p = 0; p < NumRep; p++) begin
-      fork
-        automatic int port = p;
-        begin
-          #($urandom_range(0, 200));
-          @(negedge port_clk[port]);
-          port_rst_in_n[port] = 1'b1;
-        end
-      join_none
-    end
+    release_ports   = 1'b1;
     #(260.0);
     for (int p = 0; p < NumRep; p++) await_lock(p);
 
@@ -731,11 +864,19 @@ module tb_time;
 
     $display("tb_time %s: %0d locked stamps checked, %0d offsets, %0d steps answered", test,
              checked, offsets_seen, steps_matched);
+    $display("tb_time %s: %0d frames sent to the decoder, %0d locked frame stamps checked", test,
+             mac_frames, mac_checked);
     $display("tb_time %s: worst locked error %.4f ns (port %0d at %.1f ns)", test, worst_err,
              worst_port, worst_at);
+    $display("tb_time %s: worst error by port %.4f, %.4f ns, of frame stamps %.4f ns", test,
+             worst_by[0], worst_by[1], worst_by[NumRep]);
+    $display("tb_time %s: mean error by port %.4f, %.4f ns, of frame stamps %.4f ns", test,
+             sum_by[0] / (count_by[0] + 1), sum_by[1] / (count_by[1] + 1),
+             sum_by[NumRep] / (count_by[NumRep] + 1));
     $display("tb_time %s: worst lock time %.3f us (port %0d)", test, worst_lock / 1000.0,
              worst_lock_port);
     if (checked < 1000) fail($sformatf("only %0d locked stamps checked", checked));
+    if (mac_checked < 20) fail($sformatf("only %0d frame stamps checked", mac_checked));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -21,7 +21,8 @@ module sl_time_core
   localparam int unsigned LeadW = RateW + 3;
   localparam int unsigned ConvW = 64;
   localparam int unsigned ConvFracW = 21;
-  localparam logic [2:0] PendReady = 3'd5;
+  localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
+  localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
   // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
   // first measurement
@@ -63,32 +64,54 @@ module sl_time_core
       .rate_o      (meas_rate)
   );
 
-  // Pending rate and its value per nominal port period, times 2.56 as
-  // 2 + 2^-1 + 2^-4 - 2^-9 - 2^-11 - 2^-14 + 2^-19 + 2^-21 (0.02 ppm low)
-  logic                        pend_q;
-  logic [RateW-1:0]            pend_rate_q;
-  logic [      2:0]            pend_age_q;
-  logic                        pend_ready;
-  logic [      3:0][ConvW-1:0] conv1_q;
-  logic [      1:0][ConvW-1:0] conv2_q;
-  logic [ConvW-1:0]            conv3;
-  logic [RateW-1:0]            port_next_q;
-  logic [ConvW-1:0]            pend_wide;
-  logic [RateW-1:0]            rate_above_q;
-  logic [RateW-1:0]            rate_below_q;
-  logic [RateW-1:0]            next_rate_q;
-  logic                        next_final_q;
+  // Pending rate, the next step toward it and that step's value per nominal
+  // port period. The port value is 2.56 times the core value, as
+  // 2 + 2^-1 + 2^-4 - 2^-9 - 2^-11 - 2^-14 + 2^-19 + 2^-21 (0.02 ppm low),
+  // and the core value travels beside it, so that a strobe takes a matching
+  // pair. A step is usable only if it was made from the rate in use, so the
+  // stages are marked stale from a take until the new rate has gone through.
+  logic                          pend_q;
+  logic [  RateW-1:0]            pend_rate_q;
+  logic [  RateW-1:0]            rate_above_q;
+  logic [  RateW-1:0]            rate_below_q;
+  logic [        2:0]            fresh_q;
+  logic [  RateW-1:0]            next_rate_q;
+  logic                          next_final_q;
+  logic                          next_ok_q;
+  logic [  ConvW-1:0]            next_wide;
+  logic [        3:0][ConvW-1:0] conv1_q;
+  logic [        1:0][ConvW-1:0] conv2_q;
+  logic [  ConvW-1:0]            conv3;
+  logic [        2:0][RateW-1:0] conv_src_q;
+  logic [        2:0]            conv_final_q;
+  logic [        2:0]            conv_ok_q;
+  logic [  RateW-1:0]            port_next_q;
 
-  // The next rate moves toward the pending one by at most the change limit
+  logic                          strobe_next;
+  logic                          take_rate;
+  logic                          stale;
+  logic [  RateW-1:0]            switch_rate_q;
+  logic [SwitchW-1:0]            switch_q;
+  logic                          switch_now;
+  logic [  RateW-1:0]            rate_port_q;
+
+  assign switch_now = (switch_q == SwitchW'(1));
+  assign stale      = take_rate || (switch_q != '0) || (fresh_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       rate_above_q <= RateNominal + RateChangeMax;
       rate_below_q <= RateNominal - RateChangeMax;
+      fresh_q      <= '0;
       next_rate_q  <= RateNominal;
       next_final_q <= 1'b1;
+      next_ok_q    <= 1'b0;
     end else begin
       rate_above_q <= rate_q + RateChangeMax;
       rate_below_q <= rate_q - RateChangeMax;
+      // The bounds follow a new rate one edge after it
+      fresh_q      <= {fresh_q[1:0], switch_now};
+      next_ok_q    <= pend_q && !stale;
       if (pend_rate_q > rate_above_q) begin
         next_rate_q  <= rate_above_q;
         next_final_q <= 1'b0;
@@ -102,36 +125,33 @@ module sl_time_core
     end
   end
 
-  assign pend_wide = ConvW'(next_rate_q);
+  assign next_wide = ConvW'(next_rate_q);
   assign conv3     = conv2_q[0] + conv2_q[1];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      conv1_q     <= '0;
-      conv2_q     <= '0;
-      port_next_q <= RatePortNominal;
+      conv1_q      <= '0;
+      conv2_q      <= '0;
+      conv_src_q   <= '0;
+      conv_final_q <= '0;
+      conv_ok_q    <= '0;
+      port_next_q  <= RatePortNominal;
     end else begin
-      conv1_q[0]  <= (pend_wide << 22) + (pend_wide << 20);
-      conv1_q[1]  <= (pend_wide << 17) - (pend_wide << 12);
-      conv1_q[2]  <= (pend_wide << 2) - (pend_wide << 10);
-      conv1_q[3]  <= pend_wide - (pend_wide << 7);
-      conv2_q[0]  <= conv1_q[0] + conv1_q[1];
-      conv2_q[1]  <= conv1_q[2] + conv1_q[3];
-      port_next_q <= RateW'((conv3 + ConvW'(1 << (ConvFracW - 1))) >> ConvFracW);
+      conv1_q[0]   <= (next_wide << 22) + (next_wide << 20);
+      conv1_q[1]   <= (next_wide << 17) - (next_wide << 12);
+      conv1_q[2]   <= (next_wide << 2) - (next_wide << 10);
+      conv1_q[3]   <= next_wide - (next_wide << 7);
+      conv2_q[0]   <= conv1_q[0] + conv1_q[1];
+      conv2_q[1]   <= conv1_q[2] + conv1_q[3];
+      port_next_q  <= RateW'((conv3 + ConvW'(1 << (ConvFracW - 1))) >> ConvFracW);
+      conv_src_q   <= {conv_src_q[1:0], next_rate_q};
+      conv_final_q <= {conv_final_q[1:0], next_final_q};
+      conv_ok_q    <= {conv_ok_q[1:0] & {2{!stale}}, next_ok_q && !stale};
     end
   end
 
-  // Rate switch at a strobe: the strobe word carries the new port rate, and
-  // the copy takes the new core rate two edges later, at the increment that
-  // starts at the sampled edge
-  logic               strobe_next;
-  logic [StrideW-1:0] stride_cnt_q;
-  logic               take_rate;
-  logic [  RateW-1:0] switch_rate_q;
-  logic [        1:0] switch_q;
-  logic [  RateW-1:0] rate_port_q;
-
   // Strobe interval and the sweep restart
+  logic [StrideW-1:0] stride_cnt_q;
   logic [ SweepW-1:0] sweep_cnt_q;
   logic [ SweepW-1:0] lfsr_q;
   logic [StrideW-1:0] gap_q;
@@ -140,59 +160,56 @@ module sl_time_core
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      sweep_cnt_q <= '0;
-      lfsr_q      <= '1;
-      gap_q       <= StrideW'(Stride - 1);
-    end else if (strobe_next) begin
-      sweep_cnt_q <= sweep_cnt_q + 1'b1;
-      if (sweep_cnt_q == '1) begin
-        // x^6 + x^5 + 1
-        lfsr_q <= {lfsr_q[SweepW-2:0], lfsr_q[SweepW-1] ^ lfsr_q[SweepW-2]};
-        gap_q  <= StrideW'(Stride - 1) + StrideW'(lfsr_q);
-      end else begin
-        gap_q <= StrideW'(Stride - 1);
+      stride_cnt_q <= '0;
+      sweep_cnt_q  <= '0;
+      lfsr_q       <= '1;
+      gap_q        <= StrideW'(Stride - 1);
+    end else begin
+      stride_cnt_q <= strobe_next ? '0 : stride_cnt_q + 1'b1;
+      if (strobe_next) begin
+        sweep_cnt_q <= sweep_cnt_q + 1'b1;
+        if (sweep_cnt_q == '1) begin
+          // x^6 + x^5 + 1
+          lfsr_q <= {lfsr_q[SweepW-2:0], lfsr_q[SweepW-1] ^ lfsr_q[SweepW-2]};
+          gap_q  <= StrideW'(Stride - 1) + StrideW'(lfsr_q);
+        end else begin
+          gap_q <= StrideW'(Stride - 1);
+        end
       end
     end
   end
-  assign pend_ready = pend_q && (pend_age_q == PendReady) && !switch_q[0] && !switch_q[1];
-  assign take_rate  = strobe_next && pend_ready;
+
+  // Rate switch at a strobe: the strobe word carries the new port rate, and
+  // the copy takes the new core rate SwitchLag increments after the sampled
+  // edge. No switch is announced at a strobe before a longer gap, so the next
+  // strobe comes before the switch and the one after it well behind, and no
+  // sample extends the copy across a switch.
+  assign take_rate = strobe_next && conv_ok_q[2] && (sweep_cnt_q != '1);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      stride_cnt_q  <= '0;
       pend_q        <= 1'b0;
       pend_rate_q   <= RateNominal;
-      pend_age_q    <= '0;
       switch_rate_q <= RateNominal;
       switch_q      <= '0;
       rate_q        <= RateNominal;
       rate_port_q   <= RatePortNominal;
     end else begin
-      stride_cnt_q <= strobe_next ? '0 : stride_cnt_q + 1'b1;
-
-      // The age counts the edges since the pending rate or the rate in use
-      // last changed; the clamp and the three conversion stages take four
       if (meas_update) begin
         pend_q      <= 1'b1;
         pend_rate_q <= meas_rate;
-        pend_age_q  <= '0;
-      end else if (switch_q[1]) begin
-        pend_age_q <= '0;
-      end else begin
-        if (take_rate && next_final_q) begin
-          pend_q <= 1'b0;
-        end
-        if (pend_age_q != PendReady) begin
-          pend_age_q <= pend_age_q + 1'b1;
-        end
+      end else if (take_rate && conv_final_q[2]) begin
+        pend_q <= 1'b0;
       end
 
-      switch_q <= {switch_q[0], take_rate};
       if (take_rate) begin
-        switch_rate_q <= next_rate_q;
+        switch_q      <= SwitchW'(SwitchLag + 2);
+        switch_rate_q <= conv_src_q[2];
         rate_port_q   <= port_next_q;
+      end else if (switch_q != '0) begin
+        switch_q <= switch_q - 1'b1;
       end
-      if (switch_q[1]) begin
+      if (switch_now) begin
         rate_q <= switch_rate_q;
       end
     end
@@ -240,26 +257,58 @@ module sl_time_core
   // Departure and offsets
   // ===========================================================================
 
-  // Lower half and the high half of the copy with its carry
-  logic [  HalfW:0] dep_lo;
+  // Slope of the departure, the change of ptp time in one cycle less the
+  // rate, taken only while it is below a quarter of a ns, which leaves out
+  // steps. Half a slope more than the edges the departure takes to land is
+  // the prediction added to it: while ptp time runs away from the copy, the
+  // offsets then leave it in a band around zero instead of on one side.
+  logic [HalfW-1:0] ptp_prev_q;
+  logic             ptp_prev_valid_q;
+  logic [HalfW-1:0] slope_q;
+  logic             slope_ok_q;
+  logic [HalfW-1:0] pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ptp_prev_q       <= '0;
+      ptp_prev_valid_q <= 1'b0;
+      slope_q          <= '0;
+      slope_ok_q       <= 1'b0;
+      pred_q           <= '0;
+    end else begin
+      ptp_prev_q       <= ptp_q[HalfW-1:0];
+      ptp_prev_valid_q <= ptp_valid_q;
+      slope_q          <= ptp_q[HalfW-1:0] - ptp_prev_q - HalfW'(rate_q);
+      slope_ok_q       <= ptp_valid_q && ptp_prev_valid_q;
+      if (slope_ok_q && ((slope_q + SlopeLimit) < (SlopeLimit << 1))) begin
+        pred_q <= slope_q + HalfW'(signed'(slope_q) >>> 1);
+      end else begin
+        pred_q <= '0;
+      end
+    end
+  end
+
+  // Lower half with the prediction, whose carry into the high half lies in
+  // -2 to 1, and the high half of the copy with its own carry
+  logic [HalfW+1:0] dep_lo;
   logic [HalfW-1:0] dep_lo_q;
-  logic             dep_borrow_q;
+  logic [      2:0] dep_cy_q;
   logic [HalfW-1:0] copy_al_hi_q;
   logic [HalfW-1:0] ptp_hi_q;
   logic             dep_ok_q;
 
-  assign dep_lo = {1'b0, ptp_q[HalfW-1:0]} - {1'b0, copy_lo_q};
+  assign dep_lo = {2'b00, ptp_q[HalfW-1:0]} - {2'b00, copy_lo_q} + {2'b00, pred_q};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       dep_lo_q     <= '0;
-      dep_borrow_q <= 1'b0;
+      dep_cy_q     <= '0;
       copy_al_hi_q <= '0;
       ptp_hi_q     <= '0;
       dep_ok_q     <= 1'b0;
     end else begin
       dep_lo_q     <= dep_lo[HalfW-1:0];
-      dep_borrow_q <= dep_lo[HalfW];
+      dep_cy_q     <= {dep_lo[HalfW+1], dep_lo[HalfW+1:HalfW]} - {2'b00, pred_q[HalfW-1]};
       copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
       ptp_hi_q     <= ptp_q[AccW-1:HalfW];
       dep_ok_q     <= ptp_valid_q && seeded_q;
@@ -274,7 +323,7 @@ module sl_time_core
   logic             issue;
   logic [      1:0] hold_q;
 
-  assign dep_hi = ptp_hi_q - copy_al_hi_q - HalfW'(dep_borrow_q);
+  assign dep_hi = ptp_hi_q - copy_al_hi_q + HalfW'(signed'(dep_cy_q));
   assign dep_small = ((dep_hi == '0) && (dep_lo_q <= DepartLimit)) ||
       ((dep_hi == '1) && (dep_lo_q >= -DepartLimit));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
@@ -484,7 +533,7 @@ module sl_time_core
   `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
   `SL_ASSERT(CtlKnown, ctl_o.strobe |-> !$isunknown(ctl_o), clk_i, rst_n_i)
-  `SL_ASSERT(RateSwitchAtStrobe, switch_q[1] |-> $past(ctl_o.strobe), clk_i, rst_n_i)
+  `SL_ASSERT(OneSwitchAtATime, take_rate |-> (switch_q == '0), clk_i, rst_n_i)
   `SL_COVER(OffsetCover, land_q, clk_i, rst_n_i)
   `SL_COVER(RateSwitchCover, take_rate, clk_i, rst_n_i)
 

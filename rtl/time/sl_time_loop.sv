@@ -26,10 +26,12 @@ module sl_time_loop
   // 6.4 ns per port period, the rate until the first sample
   localparam logic [RateW-1:0] RatePortNominal = RateW'(64'd27487790694);
 
-  // Catch-up of a rate step: the replica runs the old rate for 7 port periods
-  // and the part u/Tp of one more past the sampled edge, where u is the launch
-  // phase; u/Tp is 0.5 + e/6.4 ns for a sample error e.
-  localparam logic [FactorW-1:0] CatchBase = FactorW'(30720);
+  // Catch-up of a rate step. The replica takes the new rate 7 port periods
+  // and the part u/Tp of one more past the sampled edge, where u is the
+  // launch phase, and u/Tp is 0.5 + e/6.4 ns for a sample error e. The copy
+  // takes it SwitchLag core cycles, SwitchLag/2.56 port periods, past that
+  // edge. The factor is in 2^-12 and signed.
+  localparam logic signed [FactorW-1:0] CatchBase = FactorW'(30720 - 1600 * SwitchLag);
 
   typedef logic signed [ErrW-1:0] err_t;
 
@@ -199,7 +201,7 @@ module sl_time_loop
   logic                        half_done;
   logic                        half_done_q;
   err_t                        win_err_q;
-  logic        [  FactorW-1:0] factor_q;
+  logic signed [  FactorW-1:0] factor_q;
   logic                        catch_q;
   logic        [RateStepW-1:0] catch_step_q;
 
@@ -235,7 +237,7 @@ module sl_time_loop
     end
   end
 
-  // Factor of the catch-up, 7.5 + e * 5/32 in 2^-12
+  // Factor of the catch-up, 7.5 - SwitchLag/2.56 + e * 5/32 in 2^-12
   always_ff @(posedge clk_i) begin
     if (catch_up) begin
       factor_q     <= CatchBase + FactorW'(((ErrW + 3)'(err_small) <<< 2) + (ErrW + 3)'(err_small) >>>
@@ -276,7 +278,7 @@ module sl_time_loop
 
   assign phase_prod = PhaseProdW'(win_err_q) * signed'(PhaseProdW'({1'b0, phase_gain}));
   assign freq_prod = FreqProdW'(win_err_q) * signed'(FreqProdW'({1'b0, freq_gain}));
-  assign catch_prod = CatchProdW'(signed'(catch_step_q)) * signed'(CatchProdW'(factor_q));
+  assign catch_prod = CatchProdW'(signed'(catch_step_q)) * CatchProdW'(factor_q);
 
   // Phase correction in 2^-32 ns and in window units of 2^-16 ns
   assign phase_adj = AccW'(signed'(phase_prod)) << (TimeFineW - 16 - 6);

@@ -60,11 +60,13 @@ package sl_time_pkg;
   // once, 2^-12 ns per core cycle in 2^-(16+FastWinW) ns
   localparam int unsigned FastLimit = 1 << (16 + FastWinW - 12);
 
-  // Largest rate change at one strobe, 2^-9 ns per core cycle. A replica
-  // takes a new rate some 7 port cycles after the copy and makes up the
-  // difference only then, so a larger change is spread over several strobes
-  // and the offsets carry the departure meanwhile.
-  localparam logic [RateW-1:0] RateChangeMax = RateW'(1) << (TimeFineW - 9);
+  // The copy takes a new rate SwitchLag core cycles after the strobe that
+  // announces it, about when the replicas can take it (7.5 port cycles after
+  // the strobe), and the replicas make up the part of a port cycle between
+  // the two. A rate moves by at most 2^-6 ns per core cycle at one strobe,
+  // and the offsets carry the departure until it has followed.
+  localparam int unsigned SwitchLag = 19;
+  localparam logic [RateW-1:0] RateChangeMax = RateW'(1) << (TimeFineW - 6);
 
   // A sample extends the copy by this many core cycles of rate
   localparam int unsigned SampleLead = 5;
