@@ -19,9 +19,14 @@ module sl_time_core
   localparam int unsigned HalfW = AccHalfW;
   localparam int unsigned TotHalfW = TimeW / 2;
   localparam int unsigned LeadW = RateW + 3;
-  localparam int unsigned ConvW = 64;
-  localparam int unsigned ConvFracW = 21;
+  localparam int unsigned ConvW = RateW + 2 + 8;
+  localparam int unsigned ConvFracW = 8;
+  localparam int unsigned ConvHalfW = ConvW / 2;
+  localparam int unsigned ConvStages = 4;
   localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
+  localparam int unsigned FineLoW = TimeFineW - 16;
+  localparam int unsigned DepLoW = HalfW - FineLoW;
+  localparam int unsigned QuarterW = HalfW / 2;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
   // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
@@ -68,32 +73,33 @@ module sl_time_core
   // port period. The port value is 2.56 times the core value, as
   // 2 + 2^-1 + 2^-4 - 2^-9 - 2^-11 - 2^-14 + 2^-19 + 2^-21 (0.02 ppm low),
   // and the core value travels beside it, so that a strobe takes a matching
-  // pair. A step is usable only if it was made from the rate in use, so the
+  // pair. Eight fraction bits below the rate's own keep the truncation of the
+  // small terms under 2^-37 ns. A step is usable only if it was made from the
+  // rate in use, so the
   // stages are marked stale from a take until the new rate has gone through.
-  logic                          pend_q;
-  logic [  RateW-1:0]            pend_rate_q;
-  logic [  RateW-1:0]            rate_above_q;
-  logic [  RateW-1:0]            rate_below_q;
-  logic [        2:0]            fresh_q;
-  logic [  RateW-1:0]            next_rate_q;
-  logic                          next_final_q;
-  logic                          next_ok_q;
-  logic [  ConvW-1:0]            next_wide;
-  logic [        3:0][ConvW-1:0] conv1_q;
-  logic [        1:0][ConvW-1:0] conv2_q;
-  logic [  ConvW-1:0]            conv3;
-  logic [        2:0][RateW-1:0] conv_src_q;
-  logic [        2:0]            conv_final_q;
-  logic [        2:0]            conv_ok_q;
-  logic [  RateW-1:0]            port_next_q;
+  logic                             pend_q;
+  logic [     RateW-1:0]            pend_rate_q;
+  logic [     RateW-1:0]            rate_above_q;
+  logic [     RateW-1:0]            rate_below_q;
+  logic [           2:0]            fresh_q;
+  logic [     RateW-1:0]            next_rate_q;
+  logic                             next_final_q;
+  logic                             next_ok_q;
+  logic [     ConvW-1:0]            next_wide;
+  logic [           3:0][ConvW-1:0] conv1_q;
+  logic [           1:0][ConvW-1:0] conv2_q;
+  logic [ConvStages-1:0][RateW-1:0] conv_src_q;
+  logic [ConvStages-1:0]            conv_final_q;
+  logic [ConvStages-1:0]            conv_ok_q;
+  logic [     RateW-1:0]            port_next_q;
 
-  logic                          strobe_next;
-  logic                          take_rate;
-  logic                          stale;
-  logic [  RateW-1:0]            switch_rate_q;
-  logic [SwitchW-1:0]            switch_q;
-  logic                          switch_now;
-  logic [  RateW-1:0]            rate_port_q;
+  logic                             strobe_next;
+  logic                             take_rate;
+  logic                             stale;
+  logic [     RateW-1:0]            switch_rate_q;
+  logic [   SwitchW-1:0]            switch_q;
+  logic                             switch_now;
+  logic [     RateW-1:0]            rate_port_q;
 
   assign switch_now = (switch_q == SwitchW'(1));
   assign stale      = take_rate || (switch_q != '0) || (fresh_q != '0);
@@ -126,27 +132,42 @@ module sl_time_core
   end
 
   assign next_wide = ConvW'(next_rate_q);
-  assign conv3     = conv2_q[0] + conv2_q[1];
+
+  // The last sum takes two edges, its lower half first; the rounding of the
+  // extra fraction bits rides on the smallest term
+  logic [      ConvHalfW:0] conv3_lo_q;
+  logic [ConvW-1:ConvHalfW] conv3_a_q;
+  logic [ConvW-1:ConvHalfW] conv3_b_q;
+  logic [ConvW-1:ConvHalfW] conv3_hi;
+
+  assign conv3_hi = conv3_a_q + conv3_b_q + (ConvW - ConvHalfW)'(conv3_lo_q[ConvHalfW]);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       conv1_q      <= '0;
       conv2_q      <= '0;
+      conv3_lo_q   <= '0;
+      conv3_a_q    <= '0;
+      conv3_b_q    <= '0;
       conv_src_q   <= '0;
       conv_final_q <= '0;
       conv_ok_q    <= '0;
       port_next_q  <= RatePortNominal;
     end else begin
-      conv1_q[0]   <= (next_wide << 22) + (next_wide << 20);
-      conv1_q[1]   <= (next_wide << 17) - (next_wide << 12);
-      conv1_q[2]   <= (next_wide << 2) - (next_wide << 10);
-      conv1_q[3]   <= next_wide - (next_wide << 7);
-      conv2_q[0]   <= conv1_q[0] + conv1_q[1];
-      conv2_q[1]   <= conv1_q[2] + conv1_q[3];
-      port_next_q  <= RateW'((conv3 + ConvW'(1 << (ConvFracW - 1))) >> ConvFracW);
-      conv_src_q   <= {conv_src_q[1:0], next_rate_q};
-      conv_final_q <= {conv_final_q[1:0], next_final_q};
-      conv_ok_q    <= {conv_ok_q[1:0] & {2{!stale}}, next_ok_q && !stale};
+      conv1_q[0] <= (next_wide << (ConvFracW + 1)) + (next_wide << (ConvFracW - 1));
+      conv1_q[1] <= (next_wide << (ConvFracW - 4)) - (next_wide >> (9 - ConvFracW));
+      conv1_q[2] <= (next_wide >> (19 - ConvFracW)) - (next_wide >> (11 - ConvFracW));
+      conv1_q[3]   <= (next_wide >> (21 - ConvFracW)) - (next_wide >> (14 - ConvFracW)) +
+          ConvW'(1 << (ConvFracW - 1));
+      conv2_q[0] <= conv1_q[0] + conv1_q[1];
+      conv2_q[1] <= conv1_q[2] + conv1_q[3];
+      conv3_lo_q <= {1'b0, conv2_q[0][ConvHalfW-1:0]} + {1'b0, conv2_q[1][ConvHalfW-1:0]};
+      conv3_a_q <= conv2_q[0][ConvW-1:ConvHalfW];
+      conv3_b_q <= conv2_q[1][ConvW-1:ConvHalfW];
+      port_next_q <= RateW'({conv3_hi, conv3_lo_q[ConvHalfW-1:0]} >> ConvFracW);
+      conv_src_q <= {conv_src_q[ConvStages-2:0], next_rate_q};
+      conv_final_q <= {conv_final_q[ConvStages-2:0], next_final_q};
+      conv_ok_q <= {conv_ok_q[ConvStages-2:0] & {(ConvStages - 1) {!stale}}, next_ok_q && !stale};
     end
   end
 
@@ -184,7 +205,7 @@ module sl_time_core
   // edge. No switch is announced at a strobe before a longer gap, so the next
   // strobe comes before the switch and the one after it well behind, and no
   // sample extends the copy across a switch.
-  assign take_rate = strobe_next && conv_ok_q[2] && (sweep_cnt_q != '1);
+  assign take_rate = strobe_next && conv_ok_q[ConvStages-1] && (sweep_cnt_q != '1);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -198,13 +219,13 @@ module sl_time_core
       if (meas_update) begin
         pend_q      <= 1'b1;
         pend_rate_q <= meas_rate;
-      end else if (take_rate && conv_final_q[2]) begin
+      end else if (take_rate && conv_final_q[ConvStages-1]) begin
         pend_q <= 1'b0;
       end
 
       if (take_rate) begin
         switch_q      <= SwitchW'(SwitchLag + 2);
-        switch_rate_q <= conv_src_q[2];
+        switch_rate_q <= conv_src_q[ConvStages-1];
         rate_port_q   <= port_next_q;
       end else if (switch_q != '0) begin
         switch_q <= switch_q - 1'b1;
@@ -234,6 +255,30 @@ module sl_time_core
   assign lo_sum = (HalfW + 2)'(copy_lo_q) + (HalfW + 2)'(rate_q) +
       (HalfW + 2)'(land_q ? off_q[HalfW-1:0] : '0);
 
+  // The high half takes the carry and the offset as two quarters, the upper
+  // one for each carry that the lower can pass, 0 to 2
+  logic [HalfW-1:0] off_hi_in;
+  logic [QuarterW+1:0] hi_q0;
+  logic [QuarterW-1:0] hi_q1;
+  logic [QuarterW-1:0] hi_q1_one;
+  logic [QuarterW-1:0] hi_q1_two;
+  logic [HalfW-1:0] hi_sum;
+
+  assign off_hi_in = land_q ? off_q[AccW-1:HalfW] : '0;
+  assign hi_q0 = (QuarterW + 2)'(copy_hi_q[QuarterW-1:0]) + (QuarterW + 2)'(off_hi_in[QuarterW-1:0]) +
+      (QuarterW + 2)'(copy_cy_q);
+  assign hi_q1 = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW];
+  assign hi_q1_one = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW] + 1'b1;
+  assign hi_q1_two = hi_q1_one + 1'b1;
+
+  always_comb begin
+    unique case (hi_q0[QuarterW+1:QuarterW])
+      2'd0:    hi_sum = {hi_q1, hi_q0[QuarterW-1:0]};
+      2'd1:    hi_sum = {hi_q1_one, hi_q0[QuarterW-1:0]};
+      default: hi_sum = {hi_q1_two, hi_q0[QuarterW-1:0]};
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       copy_lo_q <= '0;
@@ -248,7 +293,7 @@ module sl_time_core
     end else begin
       copy_lo_q <= lo_sum[HalfW-1:0];
       copy_cy_q <= lo_sum[HalfW+1:HalfW];
-      copy_hi_q <= copy_hi_q + HalfW'(copy_cy_q) + (land_q ? off_q[AccW-1:HalfW] : '0);
+      copy_hi_q <= hi_sum;
       seeded_q  <= ptp_valid_q;
     end
   end
@@ -290,27 +335,44 @@ module sl_time_core
 
   // Lower half with the prediction, whose carry into the high half lies in
   // -2 to 1, and the high half of the copy with its own carry
-  logic [HalfW+1:0] dep_lo;
-  logic [HalfW-1:0] dep_lo_q;
-  logic [      2:0] dep_cy_q;
-  logic [HalfW-1:0] copy_al_hi_q;
-  logic [HalfW-1:0] ptp_hi_q;
-  logic             dep_ok_q;
+  logic [DepLoW+1:0] dep_lo;
+  logic [DepLoW-1:0] dep_lo_q;
+  logic [       2:0] dep_cy_q;
+  logic [ HalfW-1:0] copy_al_hi_q;
+  logic [ HalfW-1:0] diff_hi_q;
+  logic              dep_ok_q;
 
-  assign dep_lo = {2'b00, ptp_q[HalfW-1:0]} - {2'b00, copy_lo_q} + {2'b00, pred_q};
+  // The departure leaves out the copy's fraction below 2^-16 ns, which ptp
+  // time lacks, so that its carry chain is 32 bits long; the offsets are whole
+  // 2^-16 ns anyway, and the copy keeps less than 2^-15 ns of residue.
+  assign dep_lo = {2'b00, ptp_q[HalfW-1:FineLoW]} - {2'b00, copy_lo_q[HalfW-1:FineLoW]} +
+      {2'b00, pred_q[HalfW-1:FineLoW]};
+
+  // Difference of the high halves as two quarters, the upper one for both
+  // borrows of the lower, to keep the carry chain within the core cycle
+  logic [QuarterW:0]   diff_q0;
+  logic [QuarterW-1:0] diff_q1;
+  logic [QuarterW-1:0] diff_q1_borrow;
+  logic [HalfW-1:0]    diff_hi;
+
+  assign diff_q0 = {1'b0, ptp_q[HalfW+:QuarterW]} - {1'b0, copy_hi_q[QuarterW-1:0]} -
+      (QuarterW + 1)'(copy_cy_q);
+  assign diff_q1 = ptp_q[AccW-1-:QuarterW] - copy_hi_q[HalfW-1:QuarterW];
+  assign diff_q1_borrow = diff_q1 - 1'b1;
+  assign diff_hi = {diff_q0[QuarterW] ? diff_q1_borrow : diff_q1, diff_q0[QuarterW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       dep_lo_q     <= '0;
       dep_cy_q     <= '0;
       copy_al_hi_q <= '0;
-      ptp_hi_q     <= '0;
+      diff_hi_q    <= '0;
       dep_ok_q     <= 1'b0;
     end else begin
-      dep_lo_q     <= dep_lo[HalfW-1:0];
-      dep_cy_q     <= {dep_lo[HalfW+1], dep_lo[HalfW+1:HalfW]} - {2'b00, pred_q[HalfW-1]};
+      dep_lo_q     <= dep_lo[DepLoW-1:0];
+      dep_cy_q     <= {dep_lo[DepLoW+1], dep_lo[DepLoW+1:DepLoW]} - {2'b00, pred_q[HalfW-1]};
       copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
-      ptp_hi_q     <= ptp_q[AccW-1:HalfW];
+      diff_hi_q    <= diff_hi;
       dep_ok_q     <= ptp_valid_q && seeded_q;
     end
   end
@@ -318,14 +380,40 @@ module sl_time_core
   // Decision on the full departure. An offset lands in the copy at the next
   // edge, and the two decisions after it still see the copy without it, so
   // they are skipped.
-  logic [HalfW-1:0] dep_hi;
-  logic             dep_small;
-  logic             issue;
-  logic [      1:0] hold_q;
+  logic        [HalfW-1:0] dep_hi;
+  logic                    dep_small;
+  logic                    issue;
+  logic        [      1:0] hold_q;
 
-  assign dep_hi = ptp_hi_q - copy_al_hi_q + HalfW'(signed'(dep_cy_q));
-  assign dep_small = ((dep_hi == '0) && (dep_lo_q <= DepartLimit)) ||
-      ((dep_hi == '1) && (dep_lo_q >= -DepartLimit));
+  // The high half is zero or all ones when the difference of the high halves
+  // equals minus the carry, or minus one minus the carry, so the decision
+  // needs no adder
+  logic signed [      2:0] neg_cy;
+  logic                    hi_zero;
+  logic                    hi_ones;
+
+  assign neg_cy  = -signed'(dep_cy_q);
+  assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
+  assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
+
+  // The offset's high half by quarters too: the lower quarter's carry, -1 to
+  // 1, picks one of three upper quarters made from the register alone
+  logic [QuarterW+1:0] dep_q0;
+  logic [QuarterW-1:0] dep_q1;
+
+  assign dep_q0 = {2'b00, diff_hi_q[QuarterW-1:0]} + (QuarterW + 2)'(signed'(dep_cy_q));
+
+  always_comb begin
+    unique case (dep_q0[QuarterW+1:QuarterW])
+      2'b01:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] + 1'b1;
+      2'b11:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] - 1'b1;
+      default: dep_q1 = diff_hi_q[HalfW-1:QuarterW];
+    endcase
+  end
+
+  assign dep_hi = {dep_q1, dep_q0[QuarterW-1:0]};
+  assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
+      (hi_ones && (dep_lo_q >= -DepartLimit));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -335,9 +423,10 @@ module sl_time_core
       hold_q <= '0;
     end else begin
       land_q <= issue;
+      // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact.
+      // The offset register loads every cycle and counts only with land_q.
+      off_q  <= {dep_hi, dep_lo_q, FineLoW'(0)};
       if (issue) begin
-        // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact
-        off_q  <= {dep_hi, dep_lo_q[HalfW-1:16], 16'h0000};
         hold_q <= 2'd2;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;

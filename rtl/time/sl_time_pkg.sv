@@ -38,8 +38,9 @@ package sl_time_pkg;
   localparam int unsigned SweepW = 6;
   localparam int unsigned StrideW = $clog2(Stride + (1 << SweepW));
 
-  // Departure of the copy from ptp time that is sent as an offset: 0.1 ns
-  localparam logic [AccHalfW-1:0] DepartLimit = AccHalfW'(64'd429496730);
+  // Departure of the copy from ptp time that is sent as an offset: above
+  // 0.1 ns, in 2^-16 ns
+  localparam logic [AccHalfW-TimeFineW+15:0] DepartLimit = 6553;
 
   // Cycles the copy is held invalid after it is seeded
   localparam int unsigned SettleCycles = 16;
