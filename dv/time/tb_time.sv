@@ -551,7 +551,7 @@ module tb_time;
 
   // A delimiter counts only when the decoder was out of reset for the whole
   // start of its frame, which spans two words for a start in lane 4
-  bit [1:0] mac_up_q;
+  bit [0:0] mac_up_q;
 
   always @(posedge port_clk[0]) begin
     int      lane;
@@ -559,8 +559,8 @@ module tb_time;
     bit      up;
     lane     = sfd_lane;
     t        = $realtime;
-    up       = (port_rst_n[0] === 1'b1) && (mac_up_q == 2'b11);
-    mac_up_q = {mac_up_q[0], port_rst_n[0] === 1'b1};
+    up       = (port_rst_n[0] === 1'b1) && ((lane != 3) || mac_up_q[0]);
+    mac_up_q = port_rst_n[0] === 1'b1;
     #0.000001;
     if (lane >= 0 && up) begin
       sfd_queue.push_back('{t: t, truth: true_time(t) + ns_to_fx(0.8 * lane)});

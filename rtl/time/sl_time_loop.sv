@@ -26,11 +26,11 @@ module sl_time_loop
   // 6.4 ns per port period, the rate until the first sample
   localparam logic [RateW-1:0] RatePortNominal = RateW'(64'd27487790694);
 
-  // Catch-up of a rate step. The replica takes the new rate 7 port periods
-  // and the part u/Tp of one more past the sampled edge, where u is the
-  // launch phase, and u/Tp is 0.5 + e/6.4 ns for a sample error e. The copy
-  // takes it SwitchLag core cycles, SwitchLag/2.56 port periods, past that
-  // edge. The factor is in 2^-12 and signed.
+  // Catch-up of a rate step. The copy changes rate SwitchLag core cycles, or
+  // SwitchLag/2.56 port periods, after the launch edge of the strobe that
+  // carries the new rate. The replica changes 7 + u/Tp port periods after it,
+  // where u is the launch phase and u/Tp is 0.5 + e/6.4 ns for the sample
+  // error e. The factor, the port periods between the two, is in 2^-12.
   localparam logic signed [FactorW-1:0] CatchBase = FactorW'(30720 - 1600 * SwitchLag);
 
   typedef logic signed [ErrW-1:0] err_t;

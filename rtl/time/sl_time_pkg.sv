@@ -89,9 +89,9 @@ package sl_time_pkg;
 
   // Lock once LockStep half windows have passed since acquisition and the
   // window error is at most 0.5 ns; unlock on a window error over 1 ns and go
-  // back to RelockStep of the schedule. The window error of a locked replica
-  // can reach some 0.5 ns, because the midrange of 64 samples misses a part
-  // of the launch phases when the clocks are 200 ppm apart.
+  // back to RelockStep of the schedule. The window error swings by a tenth of
+  // a ns or more with the spread of the launch phases in the window, so it
+  // only guards the lock and does not time it.
   localparam int unsigned GainSteps = 17;
   localparam int unsigned StepW = $clog2(GainSteps);
   localparam int unsigned LockStep = 10;
