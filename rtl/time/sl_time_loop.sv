@@ -35,6 +35,14 @@ module sl_time_loop
 
   typedef logic signed [ErrW-1:0] err_t;
 
+  // Fields of a message that the later stages still need
+  typedef struct packed {
+    logic              valid;
+    logic [RateW-1:0]  rate;
+    logic              rate_step;
+    logic [EpochW-1:0] epoch;
+  } msg_tail_t;
+
   // ===========================================================================
   // Accumulator
   // ===========================================================================
@@ -101,13 +109,13 @@ module sl_time_loop
   // Stage 1: offset step and raw difference
   // ===========================================================================
 
-  logic                       s1_q;
-  logic         [  TimeW-1:0] off_seen_q;
-  logic         [  TimeW-1:0] delta_q;
-  logic         [   AccW-1:0] diff_q;
-  logic         [IncSumW+2:0] mean_lag_q;
-  logic         [    RateW:0] rate_diff_q;
-  sl_time_msg_t               msg1_q;
+  logic                    s1_q;
+  logic      [  TimeW-1:0] off_seen_q;
+  logic      [  TimeW-1:0] delta_q;
+  logic      [   AccW-1:0] diff_q;
+  logic      [IncSumW+2:0] mean_lag_q;
+  logic      [    RateW:0] rate_diff_q;
+  msg_tail_t               msg1_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -124,11 +132,16 @@ module sl_time_loop
   // Mean lag of a sample: 3 port periods and half of one, 3.5 increments
   always_ff @(posedge clk_i) begin
     if (s0_q) begin
-      delta_q     <= msg_q.word.offset - off_seen_q;
-      diff_q      <= acap_q - {msg_q.word.sample, 16'h0000};
-      mean_lag_q  <= ((IncSumW + 3)'(inc_q) << 2) - ((IncSumW + 3)'(inc_q) >> 1);
+      delta_q <= msg_q.word.offset - off_seen_q;
+      diff_q <= acap_q - {msg_q.word.sample, 16'h0000};
+      mean_lag_q <= ((IncSumW + 3)'(inc_q) << 2) - ((IncSumW + 3)'(inc_q) >> 1);
       rate_diff_q <= {1'b0, msg_q.word.rate} - {1'b0, rate_q};
-      msg1_q      <= msg_q;
+      msg1_q <= '{
+          valid: msg_q.valid,
+          rate: msg_q.word.rate,
+          rate_step: msg_q.word.rate_step,
+          epoch: msg_q.word.epoch
+      };
     end
   end
 
@@ -136,12 +149,12 @@ module sl_time_loop
   // Stage 2: sample error
   // ===========================================================================
 
-  logic                         s2_q;
-  logic         [     AccW-1:0] err_q;
-  logic                         rate_change_q;
-  logic                         rate_small_q;
-  sl_time_msg_t                 msg2_q;
-  logic         [RateStepW-1:0] rate_step_q;
+  logic                      s2_q;
+  logic      [     AccW-1:0] err_q;
+  logic                      rate_change_q;
+  logic                      rate_small_q;
+  msg_tail_t                 msg2_q;
+  logic      [RateStepW-1:0] rate_step_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -181,7 +194,7 @@ module sl_time_loop
   // A rate change in tracking is caught up only at the strobe that made it and
   // when it is small; otherwise the replica starts over
   assign track    = s2_q && msg2_q.valid && !need_hard_q && err_fits &&
-      (!rate_change_q || (msg2_q.word.rate_step && rate_small_q));
+      (!rate_change_q || (msg2_q.rate_step && rate_small_q));
   assign hard = s2_q && msg2_q.valid && !track;
   assign catch_up = track && rate_change_q;
 
@@ -327,7 +340,7 @@ module sl_time_loop
         adj_q <= {delta_q, 16'h0000};
       end
       if (s2_q) begin
-        epoch_q <= msg2_q.word.epoch;
+        epoch_q <= msg2_q.epoch;
       end
 
       // Invalid time, a slip or a rate change that cannot be caught up
@@ -336,13 +349,13 @@ module sl_time_loop
         locked_q    <= 1'b0;
       end else if (hard) begin
         adj_q       <= -err_q;
-        rate_q      <= msg2_q.word.rate;
+        rate_q      <= msg2_q.rate;
         need_hard_q <= 1'b0;
         locked_q    <= 1'b0;
         step_q      <= '0;
         prev_any_q  <= 1'b0;
       end else if (catch_up) begin
-        rate_q <= msg2_q.word.rate;
+        rate_q <= msg2_q.rate;
       end
 
       // Window update at stage 4
