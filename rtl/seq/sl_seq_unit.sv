@@ -1,0 +1,395 @@
+// =============================================================================
+// sl_seq_unit.sv: sequence generation and vector recovery per stream
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_seq_unit
+  import sl_pkg::*;
+  import sl_seq_pkg::*;
+(
+    input  logic                      clk_i,
+    // Only the assertions' disable clause reads the reset outside the flops
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    // stream frames at the decision stage
+    input  logic                      frame_valid_i,
+    input  logic                      frame_drop_i,
+    input  logic        [StreamW-1:0] frame_stream_i,
+    input  logic                      frame_gen_i,
+    input  logic                      frame_recover_i,
+    input  logic                      frame_tagged_i,
+    input  logic        [   SeqW-1:0] frame_seq_i,
+    // decision, one cycle later
+    output logic                      discard_o,
+    output logic                      gen_valid_o,
+    output logic        [   SeqW-1:0] gen_seq_o,
+    // configuration bus
+    output logic                      hold_o,
+    input  sl_cfg_req_t               cfg_req_i,
+    output sl_cfg_rsp_t               cfg_rsp_o
+);
+
+  // Copies of the bypass select, one per slice of the entry, keep the select
+  // nets short
+  localparam int unsigned SliceW = 32;
+  localparam int unsigned NumSlices = (EntryW + SliceW - 1) / SliceW;
+
+  typedef enum logic [1:0] {
+    FwdRam,
+    FwdStage3,
+    FwdWriteBack,
+    FwdZero
+  } fwd_e;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic            acc_valid;
+  seq_acc_t        acc;
+  logic            acc_taken;
+  logic            rd_valid;
+  logic     [31:0] rd_data;
+  logic            tick;
+
+  sl_seq_regs u_regs (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .cfg_req_i  (cfg_req_i),
+      .cfg_rsp_o  (cfg_rsp_o),
+      .acc_valid_o(acc_valid),
+      .acc_o      (acc),
+      .acc_taken_i(acc_taken),
+      .rd_valid_i (rd_valid),
+      .rd_data_i  (rd_data),
+      .tick_o     (tick)
+  );
+
+  // An access waits for a cycle without a frame to judge, and asks the
+  // enqueue pipeline to leave one free
+  assign hold_o = acc_valid;
+
+  // ===========================================================================
+  // Per-stream flops
+  // ===========================================================================
+
+  logic      [      AgeW-1:0] age_q          [NumStreams];
+  logic      [NumStreams-1:0] rec_known_q;
+  logic      [NumStreams-1:0] entry_known_q;
+
+  // ===========================================================================
+  // Stage 1: read
+  // ===========================================================================
+
+  logic                       s1_frame;
+  logic                       s1_valid;
+  logic      [   StreamW-1:0] s1_stream;
+  logic      [NumStreams-1:0] s1_select;
+  fwd_e                       s1_fwd;
+
+  logic                       s2_valid_q;
+  logic                       s2_frame_q;
+  logic                       s2_write_q;
+  logic      [   StreamW-1:0] s2_stream_q;
+  logic      [NumStreams-1:0] s2_select_q;
+  fwd_e                       s2_fwd_q       [ NumSlices];
+  logic                       s2_gen_q;
+  logic                       s2_recover_q;
+  logic      [      SeqW-1:0] s2_seq_q;
+  seq_acc_e                   s2_reg_q;
+  logic      [ CountIdxW-1:0] s2_count_idx_q;
+  seq_ctrl_t                  s2_ctrl_q;
+
+  logic                       s3_valid_q;
+  logic      [   StreamW-1:0] s3_stream_q;
+
+  // Frames dropped under reasons 1 to 4, and stream frames that neither take
+  // a number nor carry a tag to recover, pass without an operation
+  assign s1_frame  = frame_valid_i && !frame_drop_i &&
+      (frame_gen_i || (frame_recover_i && frame_tagged_i));
+  assign acc_taken = acc_valid && !s1_frame;
+  assign s1_valid = s1_frame || acc_taken;
+  assign s1_stream = s1_frame ? frame_stream_i : acc.stream;
+
+  // The entry comes from stage 3 when it holds the same stream, else from the
+  // write-back register, else from the RAM. An entry never written since reset
+  // reads as zero.
+  always_comb begin
+    if (s2_valid_q && s2_stream_q == s1_stream) begin
+      s1_fwd = FwdStage3;
+    end else if (s3_valid_q && s3_stream_q == s1_stream) begin
+      s1_fwd = FwdWriteBack;
+    end else if (entry_known_q[s1_stream]) begin
+      s1_fwd = FwdRam;
+    end else begin
+      s1_fwd = FwdZero;
+    end
+    s1_select = s1_valid ? (NumStreams'(1) << s1_stream) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s2_valid_q  <= 1'b0;
+      s2_frame_q  <= 1'b0;
+      s2_write_q  <= 1'b0;
+      s2_select_q <= '0;
+    end else begin
+      s2_valid_q  <= s1_valid;
+      s2_frame_q  <= s1_frame;
+      s2_write_q  <= acc_taken && acc.write;
+      s2_select_q <= s1_select;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid) begin
+      s2_stream_q    <= s1_stream;
+      s2_gen_q       <= frame_gen_i;
+      s2_recover_q   <= frame_recover_i && frame_tagged_i;
+      s2_seq_q       <= frame_seq_i;
+      s2_reg_q       <= acc.reg_kind;
+      s2_count_idx_q <= acc.count;
+      s2_ctrl_q      <= acc.ctrl;
+      for (int i = 0; i < NumSlices; i++) s2_fwd_q[i] <= s1_fwd;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: judge
+  // ===========================================================================
+
+  seq_entry_t                  ram_rdata;
+  seq_entry_t                  s3_entry;
+  seq_entry_t                  wb_entry_q;
+  logic       [    EntryW-1:0] base_bits;
+  seq_entry_t                  base;
+  logic       [      AgeW-1:0] age;
+  logic                        rec_known;
+  logic                        expired;
+  logic                        restart;
+  seq_cls_e                    judged_cls;
+  logic       [      SeqW-1:0] judged_latest;
+  logic       [MaxHistory-1:0] judged_hist;
+  logic       [  HistIdxW-1:0] judged_lost;
+  seq_cls_e                    cls;
+  logic                        accept;
+  logic                        gen_step;
+  seq_state_t                  next_state;
+
+  always_comb begin
+    for (int i = 0; i < NumSlices; i++) begin
+      for (int b = i * SliceW; b < (i + 1) * SliceW && b < EntryW; b++) begin
+        unique case (s2_fwd_q[i])
+          FwdStage3:    base_bits[b] = s3_entry[b];
+          FwdWriteBack: base_bits[b] = wb_entry_q[b];
+          FwdRam:       base_bits[b] = ram_rdata[b];
+          default:      base_bits[b] = 1'b0;
+        endcase
+      end
+    end
+    base = seq_entry_t'(base_bits);
+  end
+
+  // The age and the recovery flag of the stream are read from the flops as
+  // they stand in this cycle, so the frame ahead needs no bypass
+  always_comb begin
+    age       = '0;
+    rec_known = 1'b0;
+    for (int s = 0; s < NumStreams; s++) begin
+      age       = age | (s2_select_q[s] ? age_q[s] : '0);
+      rec_known = rec_known | (s2_select_q[s] && rec_known_q[s]);
+    end
+    expired = (base.state.timeout != '0) && (age >= base.state.timeout);
+    restart = !rec_known || expired;
+  end
+
+  sl_seq_judge u_judge (
+      .restart_i (restart),
+      .hist_len_i(base.state.hist_len),
+      .seq_i     (s2_seq_q),
+      .latest_i  (base.state.latest),
+      .hist_i    (base.state.hist),
+      .cls_o     (judged_cls),
+      .latest_o  (judged_latest),
+      .hist_o    (judged_hist),
+      .lost_o    (judged_lost)
+  );
+
+  always_comb begin
+    cls        = (s2_frame_q && s2_recover_q) ? judged_cls : ClsNone;
+    accept     = cls_accepts(cls);
+    gen_step   = s2_frame_q && s2_gen_q && !(cls inside {ClsDuplicate, ClsRogue});
+
+    next_state = base.state;
+    if (accept) begin
+      next_state.latest = judged_latest;
+      next_state.hist   = judged_hist;
+    end
+    if (gen_step) next_state.gen = base.state.gen + SeqW'(1);
+    if (s2_write_q) begin
+      next_state.hist_len = s2_ctrl_q.hist_len;
+      next_state.timeout  = s2_ctrl_q.timeout;
+    end
+  end
+
+  assign discard_o   = cls inside {ClsDuplicate, ClsRogue};
+  assign gen_valid_o = gen_step;
+  assign gen_seq_o   = base.state.gen;
+
+  // Per-stream flops. An accepted frame restarts the age, and a tick in the
+  // same cycle counts toward the next timeout. A SEQ_CTRL write forgets the
+  // history, so the next frame starts a new one.
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    logic here;
+    logic saturated;
+
+    assign here      = s2_select_q[s];
+    assign saturated = age_q[s] == '1;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        age_q[s]         <= '0;
+        rec_known_q[s]   <= 1'b0;
+        entry_known_q[s] <= 1'b0;
+      end else begin
+        if (here && accept) begin
+          age_q[s] <= AgeW'(tick);
+        end else if (tick && !saturated) begin
+          age_q[s] <= age_q[s] + AgeW'(1);
+        end
+        if (here && accept) begin
+          rec_known_q[s] <= 1'b1;
+        end else if (here && s2_write_q) begin
+          rec_known_q[s] <= 1'b0;
+        end
+        if (here) entry_known_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: count and write
+  // ===========================================================================
+
+  logic                        s3_access_q;
+  seq_acc_e                    s3_reg_q;
+  logic        [CountIdxW-1:0] s3_count_idx_q;
+  seq_state_t                  s3_state_q;
+  seq_counts_t                 s3_counts_q;
+  seq_cls_e                    s3_cls_q;
+  logic                        s3_timeout_q;
+  logic        [ HistIdxW-1:0] s3_lost_q;
+  logic                        s3_rec_known_q;
+  seq_counts_t                 s3_sums;
+
+  logic                        wb_valid_q;
+  logic        [  StreamW-1:0] wb_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s3_valid_q  <= 1'b0;
+      s3_access_q <= 1'b0;
+      s3_cls_q    <= ClsNone;
+      wb_valid_q  <= 1'b0;
+    end else begin
+      s3_valid_q  <= s2_valid_q;
+      s3_access_q <= s2_valid_q && !s2_frame_q;
+      s3_cls_q    <= cls;
+      wb_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_stream_q    <= s2_stream_q;
+      s3_reg_q       <= s2_reg_q;
+      s3_count_idx_q <= s2_count_idx_q;
+      s3_state_q     <= next_state;
+      s3_counts_q    <= base.counts;
+      s3_timeout_q   <= rec_known && expired;
+      s3_lost_q      <= judged_lost;
+      s3_rec_known_q <= rec_known || accept;
+    end
+    if (s3_valid_q) begin
+      wb_stream_q <= s3_stream_q;
+      wb_entry_q  <= s3_entry;
+    end
+  end
+
+  always_comb begin
+    s3_sums = s3_counts_q;
+    s3_sums[CntPassed] = s3_counts_q[CntPassed] + CountW'(cls_accepts(s3_cls_q));
+    s3_sums[CntDuplicate] = s3_counts_q[CntDuplicate] + CountW'(s3_cls_q == ClsDuplicate);
+    s3_sums[CntOutOfOrder] =
+        s3_counts_q[CntOutOfOrder] + CountW'(s3_cls_q inside {ClsAhead, ClsLate});
+    s3_sums[CntRogue] = s3_counts_q[CntRogue] + CountW'(s3_cls_q == ClsRogue);
+    s3_sums[CntLost] = s3_counts_q[CntLost] + CountW'((s3_cls_q == ClsAhead) ? s3_lost_q : '0);
+    s3_sums[CntResets] = s3_counts_q[CntResets] + CountW'((s3_cls_q == ClsReset) && s3_timeout_q);
+    s3_sums[CntDropRecovery] =
+        s3_counts_q[CntDropRecovery] + CountW'(s3_cls_q inside {ClsDuplicate, ClsRogue});
+    s3_entry.state = s3_state_q;
+    s3_entry.counts = s3_sums;
+  end
+
+  sl_ram_1r1w #(
+      .Width(EntryW),
+      .Depth(NumStreams)
+  ) u_entries (
+      .clk_i  (clk_i),
+      .we_i   (s3_valid_q),
+      .waddr_i(s3_stream_q),
+      .wdata_i(s3_entry),
+      .re_i   (s1_valid),
+      .raddr_i(s1_stream),
+      .rdata_o(ram_rdata)
+  );
+
+  // Read data of an access. A read changes nothing, so its counters are those
+  // taken from the bypass.
+  always_comb begin
+    rd_data = '0;
+    unique case (s3_reg_q)
+      AccCtrl: begin
+        rd_data[CtrlLenLsb+:HistLenW]     = s3_state_q.hist_len;
+        rd_data[CtrlTimeoutLsb+:TimeoutW] = s3_state_q.timeout;
+      end
+      AccStatus: begin
+        rd_data[StatusGenLsb+:SeqW] = s3_state_q.gen;
+        rd_data[StatusLatestLsb+:SeqW] = s3_rec_known_q ? s3_state_q.latest : '0;
+      end
+      AccCount: begin
+        for (int i = 0; i < NumCounters; i++) begin
+          if (s3_count_idx_q == CountIdxW'(i)) rd_data = s3_counts_q[i];
+        end
+      end
+      default: rd_data = '0;
+    endcase
+  end
+
+  assign rd_valid = s3_access_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // No stage uses the RAM data of a same-cycle write or of an unwritten entry
+  `SL_ASSERT_KNOWN(a_base_known, s2_valid_q ? base : '0, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_write_known, s3_valid_q ? s3_entry : '0, clk_i, rst_n_i)
+  `SL_ASSERT(a_select_onehot, $onehot0(s2_select_q) && (s2_valid_q == (s2_select_q != '0)), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_fwd_stage3,
+             s2_valid_q && s2_fwd_q[0] == FwdStage3 |-> s3_valid_q && s3_stream_q == s2_stream_q,
+             clk_i, rst_n_i)
+  `SL_ASSERT(a_fwd_write_back,
+             s2_valid_q && s2_fwd_q[0] == FwdWriteBack |-> wb_valid_q && wb_stream_q == s2_stream_q,
+             clk_i, rst_n_i)
+  `SL_ASSERT(a_hist_len, s2_valid_q |-> base.state.hist_len <= HistLenW'(MaxHistory), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_accept_latest, s2_valid_q && accept |=> s3_state_q.hist[0] && s3_rec_known_q, clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_discard_judged, discard_o |-> s2_frame_q && s2_recover_q && !restart, clk_i, rst_n_i)
+  `SL_ASSERT(a_access_slot, acc_taken |-> !s1_frame, clk_i, rst_n_i)
+
+endmodule
