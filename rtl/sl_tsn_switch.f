@@ -8,6 +8,7 @@
 -f rtl/rx_mac/rx_mac.f
 -f rtl/classifier/classifier.f
 -f rtl/buffer/buffer.f
+-f rtl/seq/seq.f
 -f rtl/queue_mgr/queue_mgr.f
 -f rtl/egress_sched/egress_sched.f
 -f rtl/tx_mac/tx_mac.f

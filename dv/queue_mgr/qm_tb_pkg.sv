@@ -29,6 +29,9 @@ package qm_tb_pkg;
     logic           [NumPorts-1:0] refused;
     int                            fate        [NumPorts];
     bit                            retired;
+    sl_drop_e                      reason;
+    bit                            numbered;
+    int                            number;
 
     function new(int id);
       this.id = id;
@@ -79,6 +82,7 @@ package qm_tb_pkg;
     logic [31:0]         exp_data;
     int                  limit_port;
     int                  limit_queue;
+    int                  seq_ctrl_stream;
   } cfg_acc_t;
 
 endpackage

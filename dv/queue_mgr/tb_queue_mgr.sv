@@ -5,6 +5,7 @@
 module tb_queue_mgr;
   import sl_pkg::*;
   import qm_tb_pkg::*;
+  import seq_ref_pkg::*;
 
   // Result FIFO depth per context, used only to keep the lanes from blocking
   localparam int ResDepth = 4;
@@ -42,6 +43,10 @@ module tb_queue_mgr;
   sl_rd_start_t                   rd_start        [NumPorts];
   sl_cfg_req_t                    cfg_req;
   sl_cfg_rsp_t                    cfg_rsp;
+  sl_cfg_req_t                    seq_cfg_req;
+  sl_cfg_rsp_t                    seq_cfg_rsp;
+  logic                           oc_valid;
+  sl_wd_outcome_t                 oc_data;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -73,10 +78,10 @@ module tb_queue_mgr;
       .rd_start_o       (rd_start),
       .cfg_req_i        (cfg_req),
       .cfg_rsp_o        (cfg_rsp),
-      .seq_cfg_req_i    ('0),
-      .seq_cfg_rsp_o    (),
-      .oc_valid_o       (),
-      .oc_o             ()
+      .seq_cfg_req_i    (seq_cfg_req),
+      .seq_cfg_rsp_o    (seq_cfg_rsp),
+      .oc_valid_o       (oc_valid),
+      .oc_o             (oc_data)
   );
 
   // ===========================================================================
@@ -160,6 +165,7 @@ module tb_queue_mgr;
   // configuration driver
   cfg_acc_t                   cfg_q           [       $];
   bit                         cfg_active;
+  bit                         cfg_to_seq;
   bit                         cfg_drop;
   int                         cfg_start;
   int                         cfg_next;
@@ -195,6 +201,18 @@ module tb_queue_mgr;
   endfunction
 
   // ===========================================================================
+  // Sequence unit reference and stream outcomes
+  // ===========================================================================
+
+  seq_ref         sref;
+  sl_wd_outcome_t exp_oc          [$];
+  bit             stream_override;
+  sl_fwd_result_t stream_res;
+  int             n_recovery;
+  int             n_numbered;
+  int             n_outcomes;
+
+  // ===========================================================================
   // Frame generation
   // ===========================================================================
 
@@ -212,6 +230,13 @@ module tb_queue_mgr;
 
   function automatic int ctx_index(int port, bit pre);
     return port * NumClasses + int'(pre);
+  endfunction
+
+  // Addresses that the register block sends to the sequence unit
+  function automatic bit is_seq_addr(logic [CfgAddrW-1:0] addr);
+    if (addr[19:8] == 12'h003) return 1'b1;
+    if (addr[19:17] == 3'b001 && addr[5:3] == 3'b111) return 1'b1;
+    return addr[19:16] == 4'h6 && addr[5];
   endfunction
 
   function automatic void push_result(int ctx, sl_cls_out_t item, int release_at);
@@ -260,6 +285,18 @@ module tb_queue_mgr;
     f.res.seq_recover = 1'($urandom_range(0, 1));
     f.res.verdict = sl_verdict_e'($urandom_range(0, 5));
     f.res.drop_on_verdict = ($urandom_range(0, 99) < wd_rate);
+    f.res.wd_pending = 1'($urandom_range(0, 1));
+    f.res.wd_window = WdWinW'($urandom);
+    if (stream_override) begin
+      f.res.is_stream = stream_res.is_stream;
+      f.res.stream = stream_res.stream;
+      f.res.tag_mask = stream_res.tag_mask;
+      f.res.rtag_valid = stream_res.rtag_valid;
+      f.res.rtag_seq = stream_res.rtag_seq;
+      f.res.seq_gen = stream_res.seq_gen;
+      f.res.seq_recover = stream_res.seq_recover;
+      f.res.drop_on_verdict = stream_res.drop_on_verdict;
+    end
     f.cand = '0;
     f.cand_queue = queue;
     if (!hdr_lost && !no_result) begin
@@ -410,17 +447,48 @@ module tb_queue_mgr;
     dest = f.res.egress_mask & ~(NumPorts'(1) << f.port);
     q = int'(f.res.queue_id);
 
+    f.numbered = 1'b0;
     if (is_frame_err(f.err)) begin
       c_drop_err[f.port]++;
+      f.reason = DropFrameErr;
     end else if (f.err == RxErrOverflow || f.hdr_lost || f.no_result) begin
       c_drop_ovf[f.port]++;
+      f.reason = DropOverflow;
     end else if (dest == '0) begin
       c_drop_nodest[f.port]++;
+      f.reason = DropNoDest;
     end else if (f.res.drop_on_verdict &&
                  (f.res.verdict == VerdictEarly || f.res.verdict == VerdictLate)) begin
       // watchdog drop, counted per stream once that region exists
+      f.reason = DropWatchdog;
     end else begin
-      f.dest = dest;
+      // Recovery judges tagged frames of its streams. A frame that passes
+      // takes the next generated number of its stream.
+      f.reason = DropNone;
+      if (f.res.is_stream && f.res.seq_recover && f.res.rtag_valid) begin
+        if (ref_discards(sref.judge(int'(f.res.stream), int'(f.res.rtag_seq)))) begin
+          f.reason = DropRecovery;
+          n_recovery++;
+        end
+      end
+      if (f.reason == DropNone) begin
+        f.dest = dest;
+        if (f.res.is_stream && f.res.seq_gen) begin
+          f.numbered = 1'b1;
+          f.number   = sref.take_number(int'(f.res.stream));
+          n_numbered++;
+        end
+      end
+    end
+
+    // Every stream frame with a result reports its outcome to the watchdog
+    if (!f.hdr_lost && !f.no_result && f.res.is_stream) begin
+      sl_wd_outcome_t oc;
+      oc.stream  = f.res.stream;
+      oc.pending = f.res.wd_pending;
+      oc.window  = f.res.wd_window;
+      oc.reason  = f.reason;
+      exp_oc.push_back(oc);
     end
 
     accept = '0;
@@ -453,7 +521,7 @@ module tb_queue_mgr;
         d.desc.is_stream = f.res.is_stream;
         d.desc.stream = f.res.stream;
         d.desc.insert_tag = f.res.tag_mask[p];
-        d.desc.seq = f.res.rtag_valid ? f.res.rtag_seq : '0;
+        d.desc.seq = f.numbered ? SeqW'(f.number) : (f.res.rtag_valid ? f.res.rtag_seq : '0);
         d.desc.ingress_port = PortW'(f.port);
         d.ncells = f.ncells;
         d.frame_id = f.id;
@@ -579,18 +647,23 @@ module tb_queue_mgr;
 
     free_ready = ($urandom_range(0, 99) < free_rate);
 
-    // configuration bus
+    // configuration bus, routed as the register block does
     if (cfg_drop) begin
       cfg_req.valid = 1'b0;
+      seq_cfg_req.valid = 1'b0;
       cfg_drop = 1'b0;
     end
     if (!cfg_active && cfg_q.size() > 0 && now >= cfg_next) begin
+      sl_cfg_req_t req;
       cfg_active = 1'b1;
-      cfg_start = now;
-      cfg_req.valid = 1'b1;
-      cfg_req.write = cfg_q[0].write;
-      cfg_req.addr = cfg_q[0].addr;
-      cfg_req.wdata = cfg_q[0].wdata;
+      cfg_start  = now;
+      cfg_to_seq = is_seq_addr(cfg_q[0].addr);
+      req.valid  = 1'b1;
+      req.write  = cfg_q[0].write;
+      req.addr   = cfg_q[0].addr;
+      req.wdata  = cfg_q[0].wdata;
+      if (cfg_to_seq) seq_cfg_req = req;
+      else cfg_req = req;
     end
 
     if (gen_auto && !gen_pause && done_q.size() < 6) gen_random_frame();
@@ -715,9 +788,14 @@ module tb_queue_mgr;
 
   function automatic void observe_cfg();
     cfg_acc_t a;
-    if (cfg_rsp.done && !cfg_active) fail("configuration answer without an access");
+    sl_cfg_rsp_t rsp;
+    if ((cfg_rsp.done && !(cfg_active && !cfg_to_seq)) ||
+        (seq_cfg_rsp.done && !(cfg_active && cfg_to_seq))) begin
+      fail("configuration answer without an access");
+    end
     if (!cfg_active) return;
-    if (!cfg_rsp.done) begin
+    rsp = cfg_to_seq ? seq_cfg_rsp : cfg_rsp;
+    if (!rsp.done) begin
       if (now - cfg_start > CfgTimeout) begin
         fail($sformatf("no configuration answer for address 0x%05h", cfg_q[0].addr));
         cfg_active = 1'b0;
@@ -730,17 +808,18 @@ module tb_queue_mgr;
     cfg_active = 1'b0;
     cfg_drop = 1'b1;
     cfg_next = now + 2;
-    if (cfg_rsp.err !== a.exp_err) begin
-      fail(
-          $sformatf(
-          "address 0x%05h write %0d: err %0b, expected %0b", a.addr, a.write, cfg_rsp.err, a.exp_err
-          ));
-    end else if (a.check_data && cfg_rsp.rdata !== a.exp_data) begin
+    if (rsp.err !== a.exp_err) begin
       fail($sformatf(
-           "address 0x%05h: read 0x%08h, expected 0x%08h", a.addr, cfg_rsp.rdata, a.exp_data));
+           "address 0x%05h write %0d: err %0b, expected %0b", a.addr, a.write, rsp.err, a.exp_err));
+    end else if (a.check_data && rsp.rdata !== a.exp_data) begin
+      fail($sformatf("address 0x%05h: read 0x%08h, expected 0x%08h", a.addr, rsp.rdata, a.exp_data
+           ));
     end
     if (a.write && !a.exp_err && a.limit_port >= 0) begin
       limit[a.limit_port][a.limit_queue] = longint'(a.wdata) & ((64'd1 << CellCntW) - 1);
+    end
+    if (a.write && !a.exp_err && a.seq_ctrl_stream >= 0) begin
+      sref.write_ctrl(a.seq_ctrl_stream, a.wdata);
     end
   endfunction
 
@@ -854,6 +933,18 @@ module tb_queue_mgr;
       end
     end
 
+    // stream outcomes, one per stream frame in enqueue order
+    if (oc_valid) begin
+      n_outcomes++;
+      if (exp_oc.size() == 0) begin
+        fail($sformatf("outcome %p without a stream frame", oc_data));
+      end else begin
+        sl_wd_outcome_t e;
+        e = exp_oc.pop_front();
+        if (oc_data !== e) fail($sformatf("outcome %p, expected %p", oc_data, e));
+      end
+    end
+
     observe_free();
     observe_cfg();
     observe_state();
@@ -898,7 +989,7 @@ module tb_queue_mgr;
     if (done_q.size() > 0 || done_valid || inflight.size() > 0) return 1'b0;
     if (lane_busy[0] || lane_busy[1]) return 1'b0;
     for (int c = 0; c < NumCtx; c++) if (pend_res[c].size() > 0) return 1'b0;
-    if (exp_free.size() > 0 || exp_refset_head.size() > 0) return 1'b0;
+    if (exp_free.size() > 0 || exp_refset_head.size() > 0 || exp_oc.size() > 0) return 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       if (exp_start[p].size() > 0) return 1'b0;
       if (!port_up_m[p]) for (int q = 0; q < NumQueues; q++) if (mq[p][q].size() > 0) return 1'b0;
@@ -932,6 +1023,7 @@ module tb_queue_mgr;
     a.exp_data = exp_data;
     a.limit_port = -1;
     a.limit_queue = -1;
+    a.seq_ctrl_stream = -1;
     cfg_q.push_back(a);
   endfunction
 
@@ -955,6 +1047,46 @@ module tb_queue_mgr;
     return CfgAddrW'(32'h50000 + p * 32'h100 + off);
   endfunction
 
+  function automatic logic [CfgAddrW-1:0] stream_reg(int s, int off);
+    return CfgAddrW'(32'h20000 + s * 32'h40 + off);
+  endfunction
+
+  function automatic logic [CfgAddrW-1:0] stream_cnt_reg(int s, int off);
+    return CfgAddrW'(32'h60000 + s * 32'h40 + off);
+  endfunction
+
+  // Settings, status and counters of up to max_streams streams that frames or
+  // writes have reached
+  function automatic void seq_reads(int max_streams);
+    int list[$];
+    for (int s = 0; s < NumStreams; s++) if (sref.touched[s]) list.push_back(s);
+    list.shuffle();
+    for (int i = 0; i < list.size() && i < max_streams; i++) begin
+      int st;
+      st = list[i];
+      cfg_push(stream_reg(st, 'h38), 0, 0, 0, 1, sref.read_ctrl(st));
+      cfg_push(stream_reg(st, 'h3C), 0, 0, 0, 1, sref.read_status(st));
+      for (int c = 0; c < NumRefCounters; c++) begin
+        cfg_push(stream_cnt_reg(st, 'h20 + 4 * c), 0, 0, 0, 1, sref.read_count(st, c));
+      end
+    end
+  endfunction
+
+  task automatic set_seq_ctrl(int st, int hist_len);
+    cfg_acc_t a;
+    a.addr = stream_reg(st, 'h38);
+    a.write = 1'b1;
+    a.wdata = 32'(hist_len);
+    a.exp_err = 1'b0;
+    a.check_data = 1'b0;
+    a.exp_data = '0;
+    a.limit_port = -1;
+    a.limit_queue = -1;
+    a.seq_ctrl_stream = st;
+    cfg_q.push_back(a);
+    cfg_drain();
+  endtask
+
   task automatic set_limit(int p, int q, int value);
     cfg_acc_t a;
     a.addr = port_reg(p, 'h80 + 4 * q);
@@ -965,6 +1097,7 @@ module tb_queue_mgr;
     a.exp_data = '0;
     a.limit_port = p;
     a.limit_queue = q;
+    a.seq_ctrl_stream = -1;
     cfg_q.push_back(a);
     cfg_drain();
   endtask
@@ -997,6 +1130,7 @@ module tb_queue_mgr;
         cfg_push(port_reg(p, 'hE0 + 4 * q), 0, 0, 0, 1, 32'(mq[p][q].size()));
       end
     end
+    seq_reads(16);
     cfg_drain();
     deq_pause = saved_deq;
     rd_pause  = saved_rd;
@@ -1328,6 +1462,15 @@ module tb_queue_mgr;
     cfg_push(CfgAddrW'(32'h70000), 0, 0, 1, 0, 0);
     cfg_push(CfgAddrW'(32'h00000), 0, 0, 1, 0, 0);
     cfg_push(port_reg(NumPorts, 'h080), 0, 0, 1, 0, 0);
+    // sequence unit: reset values, refused writes and unmapped words
+    cfg_push(CfgAddrW'(32'h00300), 0, 0, 0, 1, 32'd1000);
+    cfg_push(CfgAddrW'(32'h00304), 0, 0, 1, 0, 0);
+    cfg_push(stream_reg(NumStreams - 1, 'h38), 0, 0, 0, 1, 0);
+    cfg_push(stream_reg(0, 'h3C), 0, 0, 0, 1, 0);
+    cfg_push(stream_reg(0, 'h3C), 1, 5, 1, 0, 0);
+    cfg_push(stream_cnt_reg(1, 'h20), 1, 5, 1, 0, 0);
+    cfg_push(stream_cnt_reg(NumStreams - 1, 'h38), 0, 0, 0, 1, 0);
+    cfg_push(stream_cnt_reg(0, 'h3C), 0, 0, 1, 0, 0);
     cfg_drain();
     set_limit(0, 7, 32'hFFFF_FFFF);
     set_limit(NumPorts - 1, 0, 0);
@@ -1347,6 +1490,95 @@ module tb_queue_mgr;
     run(2000);
     gen_auto = 1'b0;
     drain_all("regs end");
+  endtask
+
+  // Replicated streams from two ingress ports, judged by the sequence unit and
+  // given generated numbers
+  task automatic test_seq(int nnumbers);
+    int                  streams[4];
+    bit                  gen_of [4];
+    bit                  rec_of [4];
+    int                  next   [4];
+    logic [NumPorts-1:0] tags   [4];
+
+    for (int k = 0; k < 4; k++) begin
+      int lens[4] = '{8, 16, 32, 1};
+      streams[k] = (k * 37 + 5) % NumStreams;
+      gen_of[k] = (k != 1);
+      rec_of[k] = (k != 2);
+      next[k] = $urandom_range(0, 65535);
+      tags[k] = NumPorts'($urandom);
+      set_seq_ctrl(streams[k], lens[k]);
+    end
+
+    err_rate  = 0;
+    lost_rate = 0;
+    for (int i = 0; i < nnumbers; i++) begin
+      int k;
+      int pa;
+      int pb;
+      logic [NumPorts-1:0] mask;
+      k = $urandom_range(0, 3);
+      pa = $urandom_range(0, NumPorts - 1);
+      pb = (pa + $urandom_range(1, NumPorts - 1)) % NumPorts;
+      stream_res = '0;
+      stream_res.is_stream = 1'b1;
+      stream_res.stream = StreamW'(streams[k]);
+      stream_res.tag_mask = tags[k];
+      stream_res.rtag_valid = ($urandom_range(0, 99) >= 3);
+      stream_res.rtag_seq = SeqW'(next[k]);
+      stream_res.seq_gen = gen_of[k];
+      stream_res.seq_recover = rec_of[k];
+      stream_override = 1'b1;
+      do
+      mask = NumPorts'($urandom);
+      while ((mask & ~((NumPorts'(1) << pa) | (NumPorts'(1) << pb))) == '0);
+      // Either replica may be cut by an error or lost; a cut one must not make
+      // the other a duplicate
+      hold_done = 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        sl_rx_err_e err;
+        int         port;
+        port = (r == 0) ? pa : pb;
+        err  = ($urandom_range(0, 99) < 8) ? RxErrCrc : RxErrNone;
+        if ($urandom_range(0, 99) < 5) continue;
+        void'(make_frame(
+            port,
+            1'($urandom),
+            mask,
+            $urandom_range(
+                0, 3
+            ),
+            $urandom_range(
+                1, 4
+            ),
+            err,
+            1'b0,
+            1'b0,
+            0,
+            $urandom_range(
+                0, 3)
+        ));
+      end
+      stream_override = 1'b0;
+      next[k] = (next[k] + (($urandom_range(0, 99) < 3) ? $urandom_range(2, 40) : 1)) % 65536;
+      if (done_q.size() >= 10) release_burst();
+      if (i % 300 == 299) begin
+        release_burst();
+        wait_idle("seq burst");
+        // a SEQ_CTRL write between bursts starts new histories
+        set_seq_ctrl(streams[$urandom_range(0, 3)], $urandom_range(1, 32));
+        gen_pause = 1'b0;
+      end
+    end
+    release_burst();
+    wait_idle("seq end");
+    seq_reads(NumStreams);
+    cfg_drain();
+    if (n_recovery == 0 || n_numbered == 0) begin
+      fail($sformatf("%0d recovery discards and %0d numbers", n_recovery, n_numbered));
+    end
+    drain_all("seq end");
   endtask
 
   // ===========================================================================
@@ -1384,8 +1616,15 @@ module tb_queue_mgr;
     pair_total = 0;
     last_rd_done = 0;
     cfg_active = 1'b0;
+    cfg_to_seq = 1'b0;
     cfg_drop = 1'b0;
     cfg_next = 0;
+    sref = new();
+    stream_override = 1'b0;
+    stream_res = '0;
+    n_recovery = 0;
+    n_numbered = 0;
+    n_outcomes = 0;
     done_taken = 1'b0;
     for (int l = 0; l < 2; l++) begin
       lane_busy[l]  = 1'b0;
@@ -1435,6 +1674,7 @@ module tb_queue_mgr;
     deq_preemptable = '0;
     for (int p = 0; p < NumPorts; p++) deq_queue[p] = '0;
     cfg_req = '0;
+    seq_cfg_req = '0;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -1447,6 +1687,7 @@ module tb_queue_mgr;
       "limits": test_limits();
       "flush":  test_flush();
       "regs":   test_regs();
+      "seq":    test_seq(nframes / 2);
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1474,6 +1715,9 @@ module tb_queue_mgr;
              next_id, n_multicast, n_full, n_down_enq, n_flushed);
     $display("abandoned %0d, stale results %0d, join waits %0d, lane refusals %0d, head checks %0d",
              n_abandoned, n_stale, n_wait, n_lane_block, n_refill_check);
+    $display("stream outcomes %0d, recovery discards %0d, generated numbers %0d", n_outcomes,
+             n_recovery, n_numbered);
+    if (exp_oc.size() != 0) fail($sformatf("%0d stream outcomes missing", exp_oc.size()));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -26,7 +26,7 @@ module sl_qm_enqueue
     output logic                            res_pop_o,
     // release credit and stages in flight
     input  logic                            issue_ok_i,
-    output logic           [           1:0] pipe_next_o,
+    output logic           [           2:0] pipe_next_o,
     // queue state
     input  logic           [  DescCntW-1:0] ring_count_i    [NumPorts][NumQueues],
     input  logic           [  CellCntW-1:0] occupancy_i     [NumPorts][NumQueues],
@@ -52,7 +52,10 @@ module sl_qm_enqueue
     output logic           [  NumPorts-1:0] ev_down_o,
     // stream frame outcomes for the watchdog
     output logic                            oc_valid_o,
-    output sl_wd_outcome_t                  oc_o
+    output sl_wd_outcome_t                  oc_o,
+    // sequence unit registers
+    input  sl_cfg_req_t                     seq_cfg_req_i,
+    output sl_cfg_rsp_t                     seq_cfg_rsp_o
 );
 
   // ===========================================================================
@@ -71,6 +74,7 @@ module sl_qm_enqueue
   logic                        j_stale;
   logic                        j_lost;
   logic                        j_fire;
+  logic                        seq_hold;
 
   // The context is also held one-hot, which selects the head state of the
   // result FIFOs with little logic, because done_ready_o leaves the unit
@@ -97,7 +101,8 @@ module sl_qm_enqueue
     // result FIFO is flushed, so the frame leaves without one.
     j_lost    = j_expect && !j_head_valid && j_port_down;
 
-    j_fire    = j_valid_q && issue_ok_i && (!j_expect || j_match || j_lost);
+    // A register access of the sequence unit takes the slot behind a held join
+    j_fire    = j_valid_q && issue_ok_i && !seq_hold && (!j_expect || j_match || j_lost);
     res_pop_o = j_valid_q && (j_stale || (j_match && j_fire));
   end
 
@@ -119,11 +124,11 @@ module sl_qm_enqueue
   end
 
   // ===========================================================================
-  // Decision stage: reasons 1 to 5
+  // Decision stage: reasons 1 to 4
   // ===========================================================================
 
   logic                          s1_valid_q;
-  // The class bit, the frame number and the sequence flags end at the join
+  // The class bit and the frame number end at the join
   /* verilator lint_off UNUSEDSIGNAL */
   sl_frame_done_t                s1_done_q;
   sl_fwd_result_t                s1_res_q;
@@ -134,7 +139,6 @@ module sl_qm_enqueue
   logic                          s1_overflow;
   logic           [NumPorts-1:0] s1_dest;
   logic                          s1_watchdog;
-  logic                          s1_recovery;
   sl_drop_e                      s1_reason;
   sl_desc_t                      s1_desc;
 
@@ -166,14 +170,10 @@ module sl_qm_enqueue
     s1_watchdog = s1_res_q.drop_on_verdict &&
         ((s1_res_q.verdict == VerdictEarly) || (s1_res_q.verdict == VerdictLate));
 
-    // Recovery discard decision of the sequence unit joins here
-    s1_recovery = 1'b0;
-
     if (s1_frame_err) s1_reason = DropFrameErr;
     else if (s1_overflow) s1_reason = DropOverflow;
     else if (s1_dest == '0) s1_reason = DropNoDest;
     else if (s1_watchdog) s1_reason = DropWatchdog;
-    else if (s1_recovery) s1_reason = DropRecovery;
     else s1_reason = DropNone;
 
     s1_desc.head         = s1_done_q.head;
@@ -187,40 +187,25 @@ module sl_qm_enqueue
   end
 
   // ===========================================================================
-  // Admission stage: reasons 6 and 7 per destination
+  // Recovery stage: reason 5 and generated numbers
   // ===========================================================================
 
   logic                      s2_valid_q;
   sl_drop_e                  s2_reason_q;
   logic     [  NumPorts-1:0] s2_dest_q;
+  logic     [  NumPorts-1:0] s2_mask_q;
   logic     [    QueueW-1:0] s2_queue_q;
   logic     [FrameCellW-1:0] s2_ncells_q;
-  logic     [  FrameCellW:0] s2_pair_cells_q;
-  logic                      s2_same_queue_q;
-  logic     [ NumQueues-1:0] s2_queue_sel_q    [NumPorts];
   logic     [  NumPorts-1:0] s2_tag_mask_q;
+  logic                      s2_wd_pending_q;
+  logic     [    WdWinW-1:0] s2_wd_window_q;
   sl_desc_t                  s2_desc_q;
 
-  logic     [  NumPorts-1:0] s2_accept;
-  logic     [  NumPorts-1:0] s2_full;
-  logic     [  NumPorts-1:0] s2_down;
-  logic     [       PortW:0] s2_accept_count;
-
-  logic                      s3_valid_q;
-  sl_drop_e                  s3_reason_q;
-  logic     [  NumPorts-1:0] s3_accept_q;
-  logic     [  NumPorts-1:0] s3_full_q;
-  logic     [  NumPorts-1:0] s3_down_q;
-  logic                      s3_multicast_q;
-  logic                      s3_refset_q;
-  logic                      s3_free_q;
-  logic     [       PortW:0] s3_accept_count_q;
-  logic     [    QueueW-1:0] s3_queue_q;
-  logic     [FrameCellW-1:0] s3_ncells_q;
-  logic     [    QueueW-1:0] s3_wr_queue_q     [NumPorts];
-  logic     [FrameCellW-1:0] s3_wr_ncells_q    [NumPorts];
-  logic     [  NumPorts-1:0] s3_tag_mask_q;
-  sl_desc_t                  s3_desc_q;
+  logic                      seq_discard;
+  logic                      seq_gen_valid;
+  logic     [      SeqW-1:0] seq_gen_seq;
+  sl_drop_e                  s2_reason;
+  sl_desc_t                  s2_desc;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -230,18 +215,106 @@ module sl_qm_enqueue
     end
   end
 
-  // The frame in the admission stage now moves on to the write stage, so its
-  // queue and cell count are paired with those of the next frame here
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_reason_q     <= s1_reason;
       s2_dest_q       <= (s1_reason == DropNone) ? s1_dest : '0;
+      s2_mask_q       <= s1_res_q.egress_mask;
       s2_queue_q      <= s1_res_q.queue_id;
       s2_ncells_q     <= s1_done_q.ncells;
-      s2_pair_cells_q <= (FrameCellW + 1)'(s1_done_q.ncells) + (FrameCellW + 1)'(s2_ncells_q);
-      s2_same_queue_q <= s1_res_q.queue_id == s2_queue_q;
       s2_tag_mask_q   <= s1_res_q.tag_mask;
+      s2_wd_pending_q <= s1_res_q.wd_pending;
+      s2_wd_window_q  <= s1_res_q.wd_window;
       s2_desc_q       <= s1_desc;
+    end
+  end
+
+  // The unit reads the stream's entry while the frame is in the decision stage
+  // and judges it here. Frames dropped under reasons 1 to 4 pass it unchanged.
+  sl_seq_unit u_seq (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .frame_valid_i  (s1_valid_q && s1_res_q.is_stream),
+      .frame_drop_i   (s1_reason != DropNone),
+      .frame_stream_i (s1_res_q.stream),
+      .frame_gen_i    (s1_res_q.seq_gen),
+      .frame_recover_i(s1_res_q.seq_recover),
+      .frame_tagged_i (s1_res_q.rtag_valid),
+      .frame_seq_i    (s1_res_q.rtag_seq),
+      .discard_o      (seq_discard),
+      .gen_valid_o    (seq_gen_valid),
+      .gen_seq_o      (seq_gen_seq),
+      .hold_o         (seq_hold),
+      .cfg_req_i      (seq_cfg_req_i),
+      .cfg_rsp_o      (seq_cfg_rsp_o)
+  );
+
+  always_comb begin
+    s2_reason = (s2_reason_q == DropNone && seq_discard) ? DropRecovery : s2_reason_q;
+    s2_desc   = s2_desc_q;
+    if (seq_gen_valid) s2_desc.seq = seq_gen_seq;
+  end
+
+  // ===========================================================================
+  // Admission stage: reasons 6 and 7 per destination
+  // ===========================================================================
+
+  logic                      s3_valid_q;
+  sl_drop_e                  s3_reason_q;
+  logic     [  NumPorts-1:0] s3_dest_q;
+  logic     [    QueueW-1:0] s3_queue_q;
+  logic     [FrameCellW-1:0] s3_ncells_q;
+  logic     [  FrameCellW:0] s3_pair_cells_q;
+  logic                      s3_same_queue_q;
+  logic     [ NumQueues-1:0] s3_queue_sel_q    [NumPorts];
+  logic     [  NumPorts-1:0] s3_tag_mask_q;
+  logic                      s3_wd_pending_q;
+  logic     [    WdWinW-1:0] s3_wd_window_q;
+  sl_desc_t                  s3_desc_q;
+
+  logic     [  NumPorts-1:0] s3_accept;
+  logic     [  NumPorts-1:0] s3_full;
+  logic     [  NumPorts-1:0] s3_down;
+  logic     [       PortW:0] s3_accept_count;
+
+  logic                      s4_valid_q;
+  sl_drop_e                  s4_reason_q;
+  logic     [  NumPorts-1:0] s4_accept_q;
+  logic     [  NumPorts-1:0] s4_full_q;
+  logic     [  NumPorts-1:0] s4_down_q;
+  logic                      s4_multicast_q;
+  logic                      s4_refset_q;
+  logic                      s4_free_q;
+  logic     [       PortW:0] s4_accept_count_q;
+  logic     [    QueueW-1:0] s4_queue_q;
+  logic     [FrameCellW-1:0] s4_ncells_q;
+  logic     [    QueueW-1:0] s4_wr_queue_q     [NumPorts];
+  logic     [FrameCellW-1:0] s4_wr_ncells_q    [NumPorts];
+  logic     [  NumPorts-1:0] s4_tag_mask_q;
+  sl_desc_t                  s4_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  // The frame in the admission stage now moves on to the write stage, so its
+  // queue and cell count are paired with those of the next frame here
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_reason_q     <= s2_reason;
+      s3_dest_q       <= seq_discard ? '0 : s2_dest_q;
+      s3_queue_q      <= s2_queue_q;
+      s3_ncells_q     <= s2_ncells_q;
+      s3_pair_cells_q <= (FrameCellW + 1)'(s2_ncells_q) + (FrameCellW + 1)'(s3_ncells_q);
+      s3_same_queue_q <= s2_queue_q == s3_queue_q;
+      s3_tag_mask_q   <= s2_tag_mask_q;
+      s3_wd_pending_q <= s2_wd_pending_q;
+      s3_wd_window_q  <= s2_wd_window_q;
+      s3_desc_q       <= s2_desc;
     end
   end
 
@@ -251,8 +324,8 @@ module sl_qm_enqueue
   // select net drives the muxes of every port.
   for (genvar p = 0; p < NumPorts; p++) begin : g_queue_sel
     always_ff @(posedge clk_i) begin
-      if (s1_valid_q && s1_res_q.egress_mask[p]) begin
-        s2_queue_sel_q[p] <= NumQueues'(1) << s1_res_q.queue_id;
+      if (s2_valid_q && s2_mask_q[p]) begin
+        s3_queue_sel_q[p] <= NumQueues'(1) << s2_queue_q;
       end
     end
   end
@@ -278,30 +351,30 @@ module sl_qm_enqueue
       for (int q = 0; q < NumQueues; q++) begin
         full_alone[q]  = ring_count_i[p][q] >= DescCntW'(DescPerQueue);
         full_paired[q] = ring_count_i[p][q] >= DescCntW'(DescPerQueue - 1);
-        occupancy      = occupancy | (s2_queue_sel_q[p][q] ? occupancy_i[p][q] : '0);
-        limit          = limit | (s2_queue_sel_q[p][q] ? limit_i[p][q] : '0);
+        occupancy      = occupancy | (s3_queue_sel_q[p][q] ? occupancy_i[p][q] : '0);
+        limit          = limit | (s3_queue_sel_q[p][q] ? limit_i[p][q] : '0);
       end
     end
 
-    assign forward = s3_accept_q[p] && s2_same_queue_q;
-    assign ring_full    = forward ? ((full_paired & s2_queue_sel_q[p]) != '0)
-                                  : ((full_alone & s2_queue_sel_q[p]) != '0);
-    assign total_alone = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s2_ncells_q);
-    assign total_paired = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s2_pair_cells_q);
+    assign forward = s4_accept_q[p] && s3_same_queue_q;
+    assign ring_full    = forward ? ((full_paired & s3_queue_sel_q[p]) != '0)
+                                  : ((full_alone & s3_queue_sel_q[p]) != '0);
+    assign total_alone = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s3_ncells_q);
+    assign total_paired = (CellCntW + 1)'(occupancy) + (CellCntW + 1)'(s3_pair_cells_q);
     assign over_limit   = forward ? (total_paired > (CellCntW + 1)'(limit))
                                   : (total_alone > (CellCntW + 1)'(limit));
 
     // A port that is down takes every destination of it, whatever its queue
     // holds, because its rings are being flushed.
-    assign s2_down[p] = s2_dest_q[p] && !port_up_i[p];
-    assign s2_full[p] = s2_dest_q[p] && port_up_i[p] && (ring_full || over_limit);
-    assign s2_accept[p] = s2_dest_q[p] && port_up_i[p] && !ring_full && !over_limit;
+    assign s3_down[p] = s3_dest_q[p] && !port_up_i[p];
+    assign s3_full[p] = s3_dest_q[p] && port_up_i[p] && (ring_full || over_limit);
+    assign s3_accept[p] = s3_dest_q[p] && port_up_i[p] && !ring_full && !over_limit;
   end
 
   always_comb begin
-    s2_accept_count = '0;
+    s3_accept_count = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      s2_accept_count = s2_accept_count + (PortW + 1)'(s2_accept[p]);
+      s3_accept_count = s3_accept_count + (PortW + 1)'(s3_accept[p]);
     end
   end
 
@@ -313,29 +386,29 @@ module sl_qm_enqueue
   // outputs and the release FIFO see flops
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      s3_valid_q  <= 1'b0;
-      s3_accept_q <= '0;
-      s3_refset_q <= 1'b0;
-      s3_free_q   <= 1'b0;
+      s4_valid_q  <= 1'b0;
+      s4_accept_q <= '0;
+      s4_refset_q <= 1'b0;
+      s4_free_q   <= 1'b0;
     end else begin
-      s3_valid_q  <= s2_valid_q;
-      s3_accept_q <= s2_valid_q ? s2_accept : '0;
-      s3_refset_q <= s2_valid_q && (s2_accept_count >= (PortW + 1)'(2));
-      s3_free_q   <= s2_valid_q && (s2_accept == '0) && (s2_ncells_q != '0);
+      s4_valid_q  <= s3_valid_q;
+      s4_accept_q <= s3_valid_q ? s3_accept : '0;
+      s4_refset_q <= s3_valid_q && (s3_accept_count >= (PortW + 1)'(2));
+      s4_free_q   <= s3_valid_q && (s3_accept == '0) && (s3_ncells_q != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_reason_q       <= s2_reason_q;
-      s3_full_q         <= s2_full;
-      s3_down_q         <= s2_down;
-      s3_multicast_q    <= s2_accept_count >= (PortW + 1)'(2);
-      s3_accept_count_q <= s2_accept_count;
-      s3_queue_q        <= s2_queue_q;
-      s3_ncells_q       <= s2_ncells_q;
-      s3_tag_mask_q     <= s2_tag_mask_q;
-      s3_desc_q         <= s2_desc_q;
+    if (s3_valid_q) begin
+      s4_reason_q       <= s3_reason_q;
+      s4_full_q         <= s3_full;
+      s4_down_q         <= s3_down;
+      s4_multicast_q    <= s3_accept_count >= (PortW + 1)'(2);
+      s4_accept_count_q <= s3_accept_count;
+      s4_queue_q        <= s3_queue_q;
+      s4_ncells_q       <= s3_ncells_q;
+      s4_tag_mask_q     <= s3_tag_mask_q;
+      s4_desc_q         <= s3_desc_q;
     end
   end
 
@@ -344,66 +417,65 @@ module sl_qm_enqueue
   // only for the ports that the frame may go to, so they stay apart.
   for (genvar p = 0; p < NumPorts; p++) begin : g_write
     always_ff @(posedge clk_i) begin
-      if (s2_valid_q && s2_dest_q[p]) begin
-        s3_wr_queue_q[p]  <= s2_queue_q;
-        s3_wr_ncells_q[p] <= s2_ncells_q;
+      if (s3_valid_q && s3_dest_q[p]) begin
+        s4_wr_queue_q[p]  <= s3_queue_q;
+        s4_wr_ncells_q[p] <= s3_ncells_q;
       end
     end
   end
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      wr_desc_o[p]            = s3_desc_q;
-      wr_desc_o[p].multicast  = s3_multicast_q;
-      wr_desc_o[p].insert_tag = s3_tag_mask_q[p];
+      wr_desc_o[p]            = s4_desc_q;
+      wr_desc_o[p].multicast  = s4_multicast_q;
+      wr_desc_o[p].insert_tag = s4_tag_mask_q[p];
     end
   end
 
-  assign wr_valid_o       = s3_accept_q;
-  assign wr_queue_o       = s3_wr_queue_q;
-  assign wr_ncells_o      = s3_wr_ncells_q;
+  assign wr_valid_o       = s4_accept_q;
+  assign wr_queue_o       = s4_wr_queue_q;
+  assign wr_ncells_o      = s4_wr_ncells_q;
 
-  assign refset_valid_o   = s3_refset_q;
-  assign refset_head_o    = s3_desc_q.head;
-  assign refset_count_o   = s3_accept_count_q;
+  assign refset_valid_o   = s4_refset_q;
+  assign refset_head_o    = s4_desc_q.head;
+  assign refset_count_o   = s4_accept_count_q;
 
-  assign free_valid_o     = s3_free_q;
-  assign free_o.head      = s3_desc_q.head;
-  assign free_o.ncells    = s3_ncells_q;
+  assign free_valid_o     = s4_free_q;
+  assign free_o.head      = s4_desc_q.head;
+  assign free_o.ncells    = s4_ncells_q;
   assign free_o.multicast = 1'b0;
 
   // Frames past the join in the next cycle
-  assign pipe_next_o      = 2'(j_fire) + 2'(s1_valid_q) + 2'(s2_valid_q);
+  assign pipe_next_o      = 3'(j_fire) + 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
 
   // ===========================================================================
   // Counting events
   // ===========================================================================
 
-  assign oc_valid_o       = s1_valid_q && s1_res_q.is_stream;
-  assign oc_o.stream      = s1_res_q.stream;
-  assign oc_o.pending     = s1_res_q.wd_pending;
-  assign oc_o.window      = s1_res_q.wd_window;
-  assign oc_o.reason      = s1_reason;
+  // The outcome leaves from flops, once reason 5 is known
+  assign oc_valid_o       = s3_valid_q && s3_desc_q.is_stream;
+  assign oc_o.stream      = s3_desc_q.stream;
+  assign oc_o.pending     = s3_wd_pending_q;
+  assign oc_o.window      = s3_wd_window_q;
+  assign oc_o.reason      = s3_reason_q;
 
-  assign ev_valid_o       = s3_valid_q;
-  assign ev_ingress_o     = s3_desc_q.ingress_port;
-  assign ev_len_o         = s3_desc_q.len;
-  assign ev_reason_o      = s3_reason_q;
-  assign ev_queue_o       = s3_queue_q;
-  assign ev_full_o        = s3_valid_q ? s3_full_q : '0;
-  assign ev_down_o        = s3_valid_q ? s3_down_q : '0;
+  assign ev_valid_o       = s4_valid_q;
+  assign ev_ingress_o     = s4_desc_q.ingress_port;
+  assign ev_len_o         = s4_desc_q.len;
+  assign ev_reason_o      = s4_reason_q;
+  assign ev_queue_o       = s4_queue_q;
+  assign ev_full_o        = s4_valid_q ? s4_full_q : '0;
+  assign ev_down_o        = s4_valid_q ? s4_down_q : '0;
 
-  // Per-stream drop events (reasons 4 and 5). The stream counters take these
-  // once their region is built.
+  // Per-stream watchdog drop events (reason 4). The stream counters take these
+  // once their region is built. Reason 5 is counted by the sequence unit.
   /* verilator lint_off UNUSEDSIGNAL */
   logic               stream_drop_watchdog;
-  logic               stream_drop_recovery;
   logic [StreamW-1:0] stream_drop_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign stream_drop_watchdog = s3_valid_q && (s3_reason_q == DropWatchdog);
-  assign stream_drop_recovery = s3_valid_q && (s3_reason_q == DropRecovery);
-  assign stream_drop_id       = s3_desc_q.stream;
+  assign stream_drop_watchdog = s4_valid_q && (s4_reason_q == DropWatchdog);
+  assign stream_drop_id       = s4_desc_q.stream;
 
   // ===========================================================================
   // Assertions
@@ -414,12 +486,14 @@ module sl_qm_enqueue
   `SL_ASSERT(a_head_valid, j_valid_q |-> j_head_valid == res_valid_i, clk_i, rst_n_i)
   `SL_ASSERT(a_head_match, j_valid_q && j_head_valid |-> (j_head_match != '0) == j_head_same,
              clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_accept_dropped, s2_valid_q && (s2_reason_q != DropNone) && (s2_dest_q != '0),
+  `SL_ASSERT_NEVER(a_accept_dropped, s3_valid_q && (s3_reason_q != DropNone) && (s3_dest_q != '0),
                    clk_i, rst_n_i)
   `SL_ASSERT_NEVER(
       a_dest_once,
-      s3_valid_q && |((s3_accept_q & s3_full_q) | (s3_accept_q & s3_down_q) | (s3_full_q & s3_down_q)),
+      s4_valid_q && |((s4_accept_q & s4_full_q) | (s4_accept_q & s4_down_q) | (s4_full_q & s4_down_q)),
       clk_i, rst_n_i)
+  `SL_ASSERT(a_recovery_once, s2_valid_q && seq_discard |-> s2_reason_q == DropNone, clk_i, rst_n_i)
+  `SL_ASSERT(a_seq_slot, seq_hold ##1 seq_hold |=> !seq_hold, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_wr_known, wr_valid_o, clk_i, rst_n_i)
 
 endmodule

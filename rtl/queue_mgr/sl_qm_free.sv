@@ -14,7 +14,7 @@ module sl_qm_free
     // enqueue pipeline
     input  logic                          enq_valid_i,
     input  sl_free_req_t                  enq_i,
-    input  logic         [           1:0] pipe_next_i,
+    input  logic         [           2:0] pipe_next_i,
     output logic                          issue_ok_o,
     // flush walks
     input  logic         [  NumPorts-1:0] flush_req_i,
@@ -44,7 +44,7 @@ module sl_qm_free
   logic [CountW-1:0] count_q;
   logic [       1:0] flush_inflight_q;
   logic              credit_ok_q;
-  logic [       1:0] pipe_count_q;
+  logic [       2:0] pipe_count_q;
   logic [CountW-1:0] count_next;
   logic [       1:0] inflight_next;
   logic [ UsedW-1:0] used;

@@ -90,7 +90,7 @@ module sl_queue_mgr
   // ===========================================================================
 
   logic                          issue_ok;
-  logic         [           1:0] pipe_next;
+  logic         [           2:0] pipe_next;
   logic         [  DescCntW-1:0] ring_count     [NumPorts] [NumQueues];
   logic         [  CellCntW-1:0] occupancy      [NumPorts] [NumQueues];
   logic         [  CellCntW-1:0] limit          [NumPorts] [NumQueues];
@@ -143,20 +143,10 @@ module sl_queue_mgr
       .ev_full_o       (ev_full),
       .ev_down_o       (ev_down),
       .oc_valid_o      (oc_valid_o),
-      .oc_o            (oc_o)
+      .oc_o            (oc_o),
+      .seq_cfg_req_i   (seq_cfg_req_i),
+      .seq_cfg_rsp_o   (seq_cfg_rsp_o)
   );
-
-  // ===========================================================================
-  // Sequence unit registers
-  // ===========================================================================
-
-  // The sequence unit is not built, so its registers answer with an error
-  assign seq_cfg_rsp_o = '{done: seq_cfg_req_i.valid, err: 1'b1, rdata: '0};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  sl_cfg_req_t seq_cfg_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign seq_cfg_unused = seq_cfg_req_i;
 
   // ===========================================================================
   // Reader completions
