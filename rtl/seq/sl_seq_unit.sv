@@ -227,7 +227,6 @@ module sl_seq_unit
       next_state.latest = judged_latest;
       next_state.hist   = judged_hist;
     end
-    if (gen_step) next_state.gen = base.state.gen + SeqW'(1);
     if (s2_write_q) begin
       next_state.hist_len = s2_ctrl_q.hist_len;
       next_state.timeout  = s2_ctrl_q.timeout;
@@ -282,6 +281,7 @@ module sl_seq_unit
   logic                        s3_timeout_q;
   logic        [ HistIdxW-1:0] s3_lost_q;
   logic                        s3_rec_known_q;
+  logic                        s3_gen_step_q;
   seq_counts_t                 s3_sums;
 
   logic                        wb_valid_q;
@@ -292,11 +292,13 @@ module sl_seq_unit
       s3_valid_q  <= 1'b0;
       s3_access_q <= 1'b0;
       s3_cls_q    <= ClsNone;
+      s3_gen_step_q <= 1'b0;
       wb_valid_q  <= 1'b0;
     end else begin
       s3_valid_q  <= s2_valid_q;
       s3_access_q <= s2_valid_q && !s2_frame_q;
       s3_cls_q    <= cls;
+      s3_gen_step_q <= gen_step;
       wb_valid_q <= s3_valid_q;
     end
   end
@@ -318,6 +320,8 @@ module sl_seq_unit
     end
   end
 
+  // The generator and the counters step here, after the decision, which keeps
+  // their adders off the judge's path
   always_comb begin
     s3_sums = s3_counts_q;
     s3_sums[CntPassed] = s3_counts_q[CntPassed] + CountW'(cls_accepts(s3_cls_q));
@@ -330,6 +334,7 @@ module sl_seq_unit
     s3_sums[CntDropRecovery] =
         s3_counts_q[CntDropRecovery] + CountW'(s3_cls_q inside {ClsDuplicate, ClsRogue});
     s3_entry.state = s3_state_q;
+    s3_entry.state.gen = s3_state_q.gen + SeqW'(s3_gen_step_q);
     s3_entry.counts = s3_sums;
   end
 
