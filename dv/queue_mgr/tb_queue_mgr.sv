@@ -1462,7 +1462,7 @@ module tb_queue_mgr;
     cfg_push(CfgAddrW'(32'h70000), 0, 0, 1, 0, 0);
     cfg_push(CfgAddrW'(32'h00000), 0, 0, 1, 0, 0);
     cfg_push(port_reg(NumPorts, 'h080), 0, 0, 1, 0, 0);
-    // sequence unit: reset values, refused writes and unmapped words
+    // sequence unit reset values, refused writes and unmapped words
     cfg_push(CfgAddrW'(32'h00300), 0, 0, 0, 1, 32'd1000);
     cfg_push(CfgAddrW'(32'h00304), 0, 0, 1, 0, 0);
     cfg_push(stream_reg(NumStreams - 1, 'h38), 0, 0, 0, 1, 0);
@@ -1533,8 +1533,8 @@ module tb_queue_mgr;
       do
       mask = NumPorts'($urandom);
       while ((mask & ~((NumPorts'(1) << pa) | (NumPorts'(1) << pb))) == '0);
-      // Either replica may be cut by an error or lost; a cut one must not make
-      // the other a duplicate
+      // Either replica may be cut by an error or lost. A cut one must not make
+      // the other a duplicate.
       hold_done = 1'b1;
       for (int r = 0; r < 2; r++) begin
         sl_rx_err_e err;

@@ -41,7 +41,7 @@ package seq_ref_pkg;
     return cls == RefDuplicate || cls == RefRogue;
   endfunction
 
-  // Written from the decision table: a stream remembers its latest accepted
+  // Written from the decision table. A stream remembers its latest accepted
   // number and, for k = 0 to 31, whether number latest - k was accepted.
   class seq_ref;
     int     hist_len    [NumStreams];
@@ -108,8 +108,8 @@ package seq_ref_pkg;
       return 32'(count[s][c]);
     endfunction
 
-    // round(ns / 2.5) cycles, at least one; the period restarts with the
-    // cycle that the caller names as its first
+    // round(ns / 2.5) cycles and at least one. The period restarts with the
+    // cycle that the caller names as its first.
     function void set_tick_ns(longint ns);
       longint half;
       tick_ns = ns;

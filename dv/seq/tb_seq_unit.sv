@@ -482,8 +482,8 @@ module tb_seq_unit;
     return tick;
   endfunction
 
-  // Age of stream s at stage 2 for a frame sent now: the frame is driven in
-  // the next cycle and judged in the one after
+  // Age of stream s at stage 2 for a frame sent now, which is driven in the
+  // next cycle and judged in the one after
   function automatic int age_at_judge(int s);
     int a;
     a = sref.age[s] + int'(tick_ahead(1));
@@ -522,7 +522,7 @@ module tb_seq_unit;
     int n;
     frame_t f;
 
-    // S1: the second frame in the next cycle takes the state from stage 3
+    // S1, where the second frame takes the state from stage 3
     s = 3;
     set_ctrl(s, 8, 0);
     send(rec_frame(s, 100));
@@ -544,7 +544,7 @@ module tb_seq_unit;
       endcase
     end
 
-    // S1 with a generating stream: numbers 0 and 1
+    // S1 with a generating stream, which gives numbers 0 and 1
     f = rec_frame(NumStreams - 1, 0);
     f.recover = 0;
     f.gen = 1;
@@ -553,7 +553,7 @@ module tb_seq_unit;
     settle();
     cls_log.delete();
 
-    // S2: one idle cycle between, so the write-back register is used
+    // S2 with one idle cycle between, so the write-back register is used
     s = 5;
     set_ctrl(s, 8, 0);
     send(rec_frame(s, 200));
@@ -572,7 +572,7 @@ module tb_seq_unit;
     settle();
     expect_log('{RefReset, RefDuplicate, RefLate, RefDuplicate}, "S2 duplicates");
 
-    // S3 after reset: both replicas as the first two frames of the stream
+    // S3 after reset, both replicas as the first two frames of the stream
     s = NumStreams / 2;
     send(rec_frame(s, 4242));
     send(rec_frame(s, 4242));
@@ -614,6 +614,7 @@ module tb_seq_unit;
     int t;
     arrival_t arrivals[$];
     int    pairs;
+    int    same_cycle;
 
     streams = '{1, NumStreams - 2, 9};
     set_ctrl(streams[0], 16, 0);
@@ -622,9 +623,10 @@ module tb_seq_unit;
     foreach (next[i]) next[i] = $urandom_range(0, 65535);
     t = cycle + 10;
     pairs = 0;
+    same_cycle = 0;
 
-    // Each number leaves on two ports; a pair that ends in one cycle is taken
-    // lower port first, express before preemptable
+    // Each number arrives on two ports. A pair that ends in one cycle is taken
+    // lower port first, express before preemptable.
     for (int i = 0; i < 600; i++) begin
       int       k;
       int       gap;
@@ -637,19 +639,15 @@ module tb_seq_unit;
       next[k] = (next[k] + 1) % SeqSpace;
       gap = $urandom_range(0, 3);
       a = '{at: t, port: $urandom_range(0, NumPorts - 1), pre: 1'($urandom), f: f};
-      b = '{at: t + gap, port: $urandom_range(0, NumPorts - 1), pre: 1'($urandom), f: f};
-      if (gap == 0 && (b.port < a.port || (b.port == a.port && !b.pre && a.pre))) begin
-        arrival_t swap;
-        swap = a;
-        a = b;
-        b = swap;
-      end
+      b = '{at: t + gap, port: 0, pre: 1'($urandom), f: f};
+      b.port = (a.port + $urandom_range(1, NumPorts - 1)) % NumPorts;
       arrivals.push_back(a);
       arrivals.push_back(b);
       pairs++;
+      if (gap == 0) same_cycle++;
       t += $urandom_range(1, 2);
     end
-    arrivals.sort() with (item.at);
+    arrivals.sort() with (item.at * 2 * NumPorts + item.port * 2 + int'(item.pre));
     foreach (arrivals[i]) send(arrivals[i].f);
     settle();
     for (int k = 0; k < 3; k++) check_stream(streams[k]);
@@ -657,6 +655,7 @@ module tb_seq_unit;
       fail($sformatf("%0d pairs gave %0d duplicates", pairs, n_cls[RefDuplicate]));
     end
     if (n_cls[RefRogue] != 0) fail($sformatf("%0d rogue frames", n_cls[RefRogue]));
+    $display("%0d pairs, %0d of them ending in one cycle", pairs, same_cycle);
     cls_log.delete();
   endtask
 
@@ -669,7 +668,7 @@ module tb_seq_unit;
     g = NumStreams - 1;
     set_tick(25);
 
-    // Timed out as the tag wraps: a reset, not the next number
+    // Timed out as the tag wraps, so a reset and not the next number
     set_ctrl(s, 4, 2);
     send(rec_frame(s, 65534));
     send(rec_frame(s, 65535));
@@ -680,7 +679,7 @@ module tb_seq_unit;
     settle();
     expect_log('{RefReset, RefInOrder, RefReset, RefInOrder}, "tag wrap at a timeout");
 
-    // One tick short, with the tick in the frame's own cycle: in order
+    // One tick short, with the tick in the frame's own cycle, so in order
     set_ctrl(s, 4, 2);
     send(rec_frame(s, 65535));
     settle();
@@ -796,7 +795,7 @@ module tb_seq_unit;
     foreach (cls_log[i]) if (cls_log[i] != RefInOrder) fail("timer ran out between frames");
     cls_log.delete();
 
-    // A tick every cycle and a timeout of one: the next cycle has expired
+    // A tick every cycle and a timeout of one, so the next cycle has expired
     set_tick(1);
     set_ctrl(s, 8, 1);
     send(rec_frame(s, 5));
@@ -893,7 +892,7 @@ module tb_seq_unit;
     if (cls_log[$] != RefInOrder) fail("in-order frame after the rogue burst");
     cls_log.delete();
 
-    // A rogue burst across a timeout: the first frame after it resets
+    // A rogue burst across a timeout, after which the first frame resets
     set_tick(5);
     set_ctrl(s, 8, 4);
     send(rec_frame(s, 600));

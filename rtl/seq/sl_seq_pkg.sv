@@ -18,7 +18,7 @@ package sl_seq_pkg;
   localparam int unsigned NumCounters = 7;
   localparam int unsigned CountIdxW = 3;
 
-  // Tick period: ns register, and the cycle count kept in units of 0.5 ns
+  // Tick period in ns, and its cycle count kept in units of 0.5 ns
   localparam int unsigned TickNsW = 32;
   localparam int unsigned TickAccW = TickNsW + 2;
   localparam int unsigned HalfNsPerCycle = 5;

@@ -49,8 +49,8 @@ module sl_seq_regs
   assign offset       = addr[5:0];
   assign len_field    = cfg_req_i.wdata[CtrlLenLsb+:HistLenW];
 
-  // Stream words: 0x20000 + s * 0x40 + 0x38 and 0x3C. Stream counters:
-  // 0x60000 + s * 0x40 + 0x20 to 0x38. Global page: 0x300.
+  // Stream words at 0x20000 + s * 0x40 + 0x38 and 0x3C, stream counters at
+  // 0x60000 + s * 0x40 + 0x20 to 0x38, and SEQ_TICK at 0x300
   always_comb begin
     decode = DecError;
     decode_acc = '0;
