@@ -12,9 +12,8 @@ module sl_seq_judge
     input  logic     [      SeqW-1:0] latest_i,
     input  logic     [MaxHistory-1:0] hist_i,
     output seq_cls_e                  cls_o,
-    output logic     [      SeqW-1:0] latest_o,
-    output logic     [MaxHistory-1:0] hist_o,
-    output logic     [  HistIdxW-1:0] lost_o
+    output logic     [  HistIdxW-1:0] shift_o,
+    output logic     [  HistIdxW-1:0] slot_o
 );
 
   logic [    SeqW-1:0] ahead_by;
@@ -22,8 +21,6 @@ module sl_seq_judge
   logic [HistLenW-1:0] length;
   logic                ahead;
   logic                rogue;
-  logic [HistIdxW-1:0] shift;
-  logic [HistIdxW-1:0] slot;
   logic                seen;
 
   // Distance modulo the number space, so a wrap needs no special case. The
@@ -38,36 +35,17 @@ module sl_seq_judge
     end else begin
       rogue = (behind_by[SeqW-1:HistLenW] != '0) || (behind_by[HistLenW-1:0] >= length);
     end
-    shift = ahead_by[HistIdxW-1:0];
-    slot  = behind_by[HistIdxW-1:0];
-    seen  = hist_i[slot];
+    shift_o = ahead_by[HistIdxW-1:0];
+    slot_o  = behind_by[HistIdxW-1:0];
+    seen    = hist_i[slot_o];
   end
 
   always_comb begin
-    cls_o    = ClsNone;
-    latest_o = latest_i;
-    hist_o   = hist_i;
-    lost_o   = '0;
-
-    if (restart_i) begin
-      cls_o    = ClsReset;
-      latest_o = seq_i;
-      hist_o   = MaxHistory'(1);
-    end else if (rogue) begin
-      cls_o = ClsRogue;
-    end else if (!ahead) begin
-      if (seen) begin
-        cls_o = ClsDuplicate;
-      end else begin
-        cls_o  = ClsLate;
-        hist_o = hist_i | (MaxHistory'(1) << slot);
-      end
-    end else begin
-      cls_o    = (shift == HistIdxW'(1)) ? ClsInOrder : ClsAhead;
-      latest_o = seq_i;
-      hist_o   = (hist_i << shift) | MaxHistory'(1);
-      lost_o   = shift - HistIdxW'(1);
-    end
+    if (restart_i) cls_o = ClsReset;
+    else if (rogue) cls_o = ClsRogue;
+    else if (!ahead) cls_o = seen ? ClsDuplicate : ClsLate;
+    else if (shift_o == HistIdxW'(1)) cls_o = ClsInOrder;
+    else cls_o = ClsAhead;
   end
 
 endmodule

@@ -33,15 +33,15 @@ module sl_seq_unit
 
   // Copies of the bypass select, one per slice of the entry, keep the select
   // nets short
-  localparam int unsigned SliceW = 32;
+  localparam int unsigned SliceW = 16;
   localparam int unsigned NumSlices = (EntryW + SliceW - 1) / SliceW;
 
-  typedef enum logic [1:0] {
-    FwdRam,
-    FwdStage3,
-    FwdWriteBack,
-    FwdZero
-  } fwd_e;
+  // One-hot source of the entry in stage 2; none of them gives zero
+  typedef struct packed {
+    logic stage3;
+    logic write_back;
+    logic ram;
+  } fwd_t;
 
   // ===========================================================================
   // Registers
@@ -87,14 +87,16 @@ module sl_seq_unit
   logic                       s1_valid;
   logic      [   StreamW-1:0] s1_stream;
   logic      [NumStreams-1:0] s1_select;
-  fwd_e                       s1_fwd;
+  logic                       s1_after;
+  fwd_t                       s1_fwd;
 
   logic                       s2_valid_q;
   logic                       s2_frame_q;
   logic                       s2_write_q;
   logic      [   StreamW-1:0] s2_stream_q;
   logic      [NumStreams-1:0] s2_select_q;
-  fwd_e                       s2_fwd_q       [ NumSlices];
+  logic                       s2_after_q;
+  fwd_t                       s2_fwd_q       [ NumSlices];
   logic                       s2_gen_q;
   logic                       s2_recover_q;
   logic      [      SeqW-1:0] s2_seq_q;
@@ -117,14 +119,14 @@ module sl_seq_unit
   // write-back register, else from the RAM. An entry never written since reset
   // reads as zero.
   always_comb begin
-    if (s2_valid_q && s2_stream_q == s1_stream) begin
-      s1_fwd = FwdStage3;
+    s1_after = s2_valid_q && s2_stream_q == s1_stream;
+    s1_fwd   = '0;
+    if (s1_after) begin
+      s1_fwd.stage3 = 1'b1;
     end else if (s3_valid_q && s3_stream_q == s1_stream) begin
-      s1_fwd = FwdWriteBack;
+      s1_fwd.write_back = 1'b1;
     end else if (entry_known_q[s1_stream]) begin
-      s1_fwd = FwdRam;
-    end else begin
-      s1_fwd = FwdZero;
+      s1_fwd.ram = 1'b1;
     end
     s1_select = s1_valid ? (NumStreams'(1) << s1_stream) : '0;
   end
@@ -146,6 +148,7 @@ module sl_seq_unit
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
       s2_stream_q    <= s1_stream;
+      s2_after_q     <= s1_after;
       s2_gen_q       <= frame_gen_i;
       s2_recover_q   <= frame_recover_i && frame_tagged_i;
       s2_seq_q       <= frame_seq_i;
@@ -160,46 +163,55 @@ module sl_seq_unit
   // Stage 2: judge
   // ===========================================================================
 
-  seq_entry_t                  ram_rdata;
-  seq_entry_t                  s3_entry;
-  seq_entry_t                  wb_entry_q;
-  logic       [    EntryW-1:0] base_bits;
-  seq_entry_t                  base;
-  logic       [      AgeW-1:0] age;
-  logic                        rec_known;
-  logic                        expired;
-  logic                        restart;
-  seq_cls_e                    judged_cls;
-  logic       [      SeqW-1:0] judged_latest;
-  logic       [MaxHistory-1:0] judged_hist;
-  logic       [  HistIdxW-1:0] judged_lost;
-  seq_cls_e                    cls;
-  logic                        accept;
-  logic                        gen_step;
-  seq_state_t                  next_state;
+  seq_entry_t                ram_rdata;
+  seq_entry_t                s3_entry;
+  seq_entry_t                wb_entry_q;
+  logic       [  EntryW-1:0] base_bits;
+  seq_entry_t                base;
+  logic       [    AgeW-1:0] age_read;
+  logic                      rec_known_read;
+  logic       [    AgeW-1:0] age;
+  logic                      rec_known;
+  logic                      expired;
+  logic                      restart;
+  seq_cls_e                  judged_cls;
+  logic       [HistIdxW-1:0] judged_shift;
+  logic       [HistIdxW-1:0] judged_slot;
+  seq_cls_e                  cls;
+  logic                      accept;
+  logic                      gen_step;
+
+  logic                      s3_accept_q;
+  logic                      s3_write_q;
+  logic                      s3_tick_q;
 
   always_comb begin
     for (int i = 0; i < NumSlices; i++) begin
       for (int b = i * SliceW; b < (i + 1) * SliceW && b < EntryW; b++) begin
-        unique case (s2_fwd_q[i])
-          FwdStage3:    base_bits[b] = s3_entry[b];
-          FwdWriteBack: base_bits[b] = wb_entry_q[b];
-          FwdRam:       base_bits[b] = ram_rdata[b];
-          default:      base_bits[b] = 1'b0;
-        endcase
+        base_bits[b] = (s2_fwd_q[i].stage3 && s3_entry[b]) ||
+            (s2_fwd_q[i].write_back && wb_entry_q[b]) || (s2_fwd_q[i].ram && ram_rdata[b]);
       end
     end
     base = seq_entry_t'(base_bits);
   end
 
-  // The age and the recovery flag of the stream are read from the flops as
-  // they stand in this cycle, so the frame ahead needs no bypass
+  // The flops of a stream take the decision of its frame one cycle later, in
+  // stage 3, so a frame of the same stream right behind it takes the age and
+  // the recovery flag from stage 3
   always_comb begin
-    age       = '0;
-    rec_known = 1'b0;
+    age_read       = '0;
+    rec_known_read = 1'b0;
     for (int s = 0; s < NumStreams; s++) begin
-      age       = age | (s2_select_q[s] ? age_q[s] : '0);
-      rec_known = rec_known | (s2_select_q[s] && rec_known_q[s]);
+      age_read       = age_read | (s2_select_q[s] ? age_q[s] : '0);
+      rec_known_read = rec_known_read | (s2_select_q[s] && rec_known_q[s]);
+    end
+    age       = age_read;
+    rec_known = rec_known_read;
+    if (s2_after_q && s3_accept_q) begin
+      age       = AgeW'(s3_tick_q);
+      rec_known = 1'b1;
+    end else if (s2_after_q && s3_write_q) begin
+      rec_known = 1'b0;
     end
     expired = (base.state.timeout != '0) && (age >= base.state.timeout);
     restart = !rec_known || expired;
@@ -212,94 +224,77 @@ module sl_seq_unit
       .latest_i  (base.state.latest),
       .hist_i    (base.state.hist),
       .cls_o     (judged_cls),
-      .latest_o  (judged_latest),
-      .hist_o    (judged_hist),
-      .lost_o    (judged_lost)
+      .shift_o   (judged_shift),
+      .slot_o    (judged_slot)
   );
 
   always_comb begin
-    cls        = (s2_frame_q && s2_recover_q) ? judged_cls : ClsNone;
-    accept     = cls_accepts(cls);
-    gen_step   = s2_frame_q && s2_gen_q && !(cls inside {ClsDuplicate, ClsRogue});
-
-    next_state = base.state;
-    if (accept) begin
-      next_state.latest = judged_latest;
-      next_state.hist   = judged_hist;
-    end
-    if (s2_write_q) begin
-      next_state.hist_len = s2_ctrl_q.hist_len;
-      next_state.timeout  = s2_ctrl_q.timeout;
-    end
+    cls      = (s2_frame_q && s2_recover_q) ? judged_cls : ClsNone;
+    accept   = cls_accepts(cls);
+    gen_step = s2_frame_q && s2_gen_q && !(cls inside {ClsDuplicate, ClsRogue});
   end
 
   assign discard_o   = cls inside {ClsDuplicate, ClsRogue};
   assign gen_valid_o = gen_step;
   assign gen_seq_o   = base.state.gen;
 
-  // Per-stream flops. An accepted frame restarts the age, and a tick in the
-  // same cycle counts toward the next timeout. A SEQ_CTRL write forgets the
-  // history, so the next frame starts a new one.
-  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
-    logic here;
-    logic saturated;
-
-    assign here      = s2_select_q[s];
-    assign saturated = age_q[s] == '1;
-
+  // Entries written since reset. A RAM read of the stream in the same cycle
+  // is replaced by the bypass, so setting the flag here is early enough.
+  for (genvar s = 0; s < NumStreams; s++) begin : g_entry_known
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
-        age_q[s]         <= '0;
-        rec_known_q[s]   <= 1'b0;
         entry_known_q[s] <= 1'b0;
-      end else begin
-        if (here && accept) begin
-          age_q[s] <= AgeW'(tick);
-        end else if (tick && !saturated) begin
-          age_q[s] <= age_q[s] + AgeW'(1);
-        end
-        if (here && accept) begin
-          rec_known_q[s] <= 1'b1;
-        end else if (here && s2_write_q) begin
-          rec_known_q[s] <= 1'b0;
-        end
-        if (here) entry_known_q[s] <= 1'b1;
+      end else if (s2_select_q[s]) begin
+        entry_known_q[s] <= 1'b1;
       end
     end
   end
 
   // ===========================================================================
-  // Stage 3: count and write
+  // Stage 3: apply, count and write
   // ===========================================================================
 
-  logic                        s3_access_q;
-  seq_acc_e                    s3_reg_q;
-  logic        [CountIdxW-1:0] s3_count_idx_q;
-  seq_state_t                  s3_state_q;
-  seq_counts_t                 s3_counts_q;
-  seq_cls_e                    s3_cls_q;
-  logic                        s3_timeout_q;
-  logic        [ HistIdxW-1:0] s3_lost_q;
-  logic                        s3_rec_known_q;
-  logic                        s3_gen_step_q;
-  seq_counts_t                 s3_sums;
+  logic                         s3_access_q;
+  logic        [NumStreams-1:0] s3_select_q;
+  seq_acc_e                     s3_reg_q;
+  logic        [ CountIdxW-1:0] s3_count_idx_q;
+  seq_entry_t                   s3_base_q;
+  seq_ctrl_t                    s3_ctrl_q;
+  logic        [      SeqW-1:0] s3_seq_q;
+  seq_cls_e                     s3_cls_q;
+  logic        [  HistIdxW-1:0] s3_shift_q;
+  logic        [  HistIdxW-1:0] s3_slot_q;
+  logic                         s3_timeout_q;
+  logic                         s3_rec_known_q;
+  logic                         s3_gen_step_q;
+  seq_state_t                   s3_state;
+  logic        [  HistIdxW-1:0] s3_lost;
+  seq_counts_t                  s3_sums;
 
-  logic                        wb_valid_q;
-  logic        [  StreamW-1:0] wb_stream_q;
+  logic                         wb_valid_q;
+  logic        [   StreamW-1:0] wb_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      s3_valid_q  <= 1'b0;
-      s3_access_q <= 1'b0;
-      s3_cls_q    <= ClsNone;
+      s3_valid_q    <= 1'b0;
+      s3_access_q   <= 1'b0;
+      s3_select_q   <= '0;
+      s3_cls_q      <= ClsNone;
+      s3_accept_q   <= 1'b0;
+      s3_write_q    <= 1'b0;
       s3_gen_step_q <= 1'b0;
-      wb_valid_q  <= 1'b0;
+      s3_tick_q     <= 1'b0;
+      wb_valid_q    <= 1'b0;
     end else begin
-      s3_valid_q  <= s2_valid_q;
-      s3_access_q <= s2_valid_q && !s2_frame_q;
-      s3_cls_q    <= cls;
+      s3_valid_q    <= s2_valid_q;
+      s3_access_q   <= s2_valid_q && !s2_frame_q;
+      s3_select_q   <= s2_select_q;
+      s3_cls_q      <= cls;
+      s3_accept_q   <= accept;
+      s3_write_q    <= s2_write_q;
       s3_gen_step_q <= gen_step;
-      wb_valid_q <= s3_valid_q;
+      s3_tick_q     <= tick;
+      wb_valid_q    <= s3_valid_q;
     end
   end
 
@@ -308,10 +303,12 @@ module sl_seq_unit
       s3_stream_q    <= s2_stream_q;
       s3_reg_q       <= s2_reg_q;
       s3_count_idx_q <= s2_count_idx_q;
-      s3_state_q     <= next_state;
-      s3_counts_q    <= base.counts;
+      s3_base_q      <= base;
+      s3_ctrl_q      <= s2_ctrl_q;
+      s3_seq_q       <= s2_seq_q;
+      s3_shift_q     <= judged_shift;
+      s3_slot_q      <= judged_slot;
       s3_timeout_q   <= rec_known && expired;
-      s3_lost_q      <= judged_lost;
       s3_rec_known_q <= rec_known || accept;
     end
     if (s3_valid_q) begin
@@ -320,23 +317,48 @@ module sl_seq_unit
     end
   end
 
-  // The generator and the counters step here, after the decision, which keeps
-  // their adders off the judge's path
+  // The decision of stage 2 is applied here, which keeps the history shift
+  // and the adders of the generator and counters off the judge's path
   always_comb begin
-    s3_sums = s3_counts_q;
-    s3_sums[CntPassed] = s3_counts_q[CntPassed] + CountW'(cls_accepts(s3_cls_q));
-    s3_sums[CntDuplicate] = s3_counts_q[CntDuplicate] + CountW'(s3_cls_q == ClsDuplicate);
-    s3_sums[CntOutOfOrder] =
-        s3_counts_q[CntOutOfOrder] + CountW'(s3_cls_q inside {ClsAhead, ClsLate});
-    s3_sums[CntRogue] = s3_counts_q[CntRogue] + CountW'(s3_cls_q == ClsRogue);
-    s3_sums[CntLost] = s3_counts_q[CntLost] + CountW'((s3_cls_q == ClsAhead) ? s3_lost_q : '0);
-    s3_sums[CntResets] = s3_counts_q[CntResets] + CountW'((s3_cls_q == ClsReset) && s3_timeout_q);
-    s3_sums[CntDropRecovery] =
-        s3_counts_q[CntDropRecovery] + CountW'(s3_cls_q inside {ClsDuplicate, ClsRogue});
-    s3_entry.state = s3_state_q;
-    s3_entry.state.gen = s3_state_q.gen + SeqW'(s3_gen_step_q);
-    s3_entry.counts = s3_sums;
+    s3_state = s3_base_q.state;
+    unique case (s3_cls_q)
+      ClsReset: begin
+        s3_state.latest = s3_seq_q;
+        s3_state.hist   = MaxHistory'(1);
+      end
+      ClsInOrder, ClsAhead: begin
+        s3_state.latest = s3_seq_q;
+        s3_state.hist   = (s3_base_q.state.hist << s3_shift_q) | MaxHistory'(1);
+      end
+      ClsLate: s3_state.hist = s3_base_q.state.hist | (MaxHistory'(1) << s3_slot_q);
+      default: ;
+    endcase
+    s3_state.gen = s3_base_q.state.gen + SeqW'(s3_gen_step_q);
+    if (s3_write_q) begin
+      s3_state.hist_len = s3_ctrl_q.hist_len;
+      s3_state.timeout  = s3_ctrl_q.timeout;
+    end
   end
+
+  // A jump ahead by d skips d - 1 numbers
+  assign s3_lost = (s3_cls_q == ClsAhead) ? s3_shift_q - HistIdxW'(1) : '0;
+
+  always_comb begin
+    s3_sums = s3_base_q.counts;
+    s3_sums[CntPassed] = s3_base_q.counts[CntPassed] + CountW'(s3_accept_q);
+    s3_sums[CntDuplicate] = s3_base_q.counts[CntDuplicate] + CountW'(s3_cls_q == ClsDuplicate);
+    s3_sums[CntOutOfOrder] =
+        s3_base_q.counts[CntOutOfOrder] + CountW'(s3_cls_q inside {ClsAhead, ClsLate});
+    s3_sums[CntRogue] = s3_base_q.counts[CntRogue] + CountW'(s3_cls_q == ClsRogue);
+    s3_sums[CntLost] = s3_base_q.counts[CntLost] + CountW'(s3_lost);
+    s3_sums[CntResets] =
+        s3_base_q.counts[CntResets] + CountW'((s3_cls_q == ClsReset) && s3_timeout_q);
+    s3_sums[CntDropRecovery] =
+        s3_base_q.counts[CntDropRecovery] + CountW'(s3_cls_q inside {ClsDuplicate, ClsRogue});
+  end
+
+  assign s3_entry.state  = s3_state;
+  assign s3_entry.counts = s3_sums;
 
   sl_ram_1r1w #(
       .Width(EntryW),
@@ -351,22 +373,51 @@ module sl_seq_unit
       .rdata_o(ram_rdata)
   );
 
-  // Read data of an access. A read changes nothing, so its counters are those
+  // Per-stream flops. An accepted frame restarts the age, which has counted
+  // the ticks of its own cycle and this one since. A SEQ_CTRL write forgets
+  // the history, so the next frame starts a new one.
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    logic here;
+    logic saturated;
+
+    assign here      = s3_select_q[s];
+    assign saturated = age_q[s] == '1;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        age_q[s]       <= '0;
+        rec_known_q[s] <= 1'b0;
+      end else begin
+        if (here && s3_accept_q) begin
+          age_q[s] <= AgeW'(s3_tick_q) + AgeW'(tick);
+        end else if (tick && !saturated) begin
+          age_q[s] <= age_q[s] + AgeW'(1);
+        end
+        if (here && s3_accept_q) begin
+          rec_known_q[s] <= 1'b1;
+        end else if (here && s3_write_q) begin
+          rec_known_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Read data of an access. A read changes nothing, so its values are those
   // taken from the bypass.
   always_comb begin
     rd_data = '0;
     unique case (s3_reg_q)
       AccCtrl: begin
-        rd_data[CtrlLenLsb+:HistLenW]     = s3_state_q.hist_len;
-        rd_data[CtrlTimeoutLsb+:TimeoutW] = s3_state_q.timeout;
+        rd_data[CtrlLenLsb+:HistLenW]     = s3_base_q.state.hist_len;
+        rd_data[CtrlTimeoutLsb+:TimeoutW] = s3_base_q.state.timeout;
       end
       AccStatus: begin
-        rd_data[StatusGenLsb+:SeqW] = s3_state_q.gen;
-        rd_data[StatusLatestLsb+:SeqW] = s3_rec_known_q ? s3_state_q.latest : '0;
+        rd_data[StatusGenLsb+:SeqW]    = s3_base_q.state.gen;
+        rd_data[StatusLatestLsb+:SeqW] = s3_rec_known_q ? s3_base_q.state.latest : '0;
       end
       AccCount: begin
         for (int i = 0; i < NumCounters; i++) begin
-          if (s3_count_idx_q == CountIdxW'(i)) rd_data = s3_counts_q[i];
+          if (s3_count_idx_q == CountIdxW'(i)) rd_data = s3_base_q.counts[i];
         end
       end
       default: rd_data = '0;
@@ -384,16 +435,17 @@ module sl_seq_unit
   `SL_ASSERT_KNOWN(a_write_known, s3_valid_q ? s3_entry : '0, clk_i, rst_n_i)
   `SL_ASSERT(a_select_onehot, $onehot0(s2_select_q) && (s2_valid_q == (s2_select_q != '0)), clk_i,
              rst_n_i)
+  `SL_ASSERT(a_fwd_onehot, s2_valid_q |-> $onehot0(s2_fwd_q[0]), clk_i, rst_n_i)
   `SL_ASSERT(a_fwd_stage3,
-             s2_valid_q && s2_fwd_q[0] == FwdStage3 |-> s3_valid_q && s3_stream_q == s2_stream_q,
-             clk_i, rst_n_i)
+             s2_valid_q && s2_fwd_q[0].stage3 |-> s3_valid_q && s3_stream_q == s2_stream_q, clk_i,
+             rst_n_i)
   `SL_ASSERT(a_fwd_write_back,
-             s2_valid_q && s2_fwd_q[0] == FwdWriteBack |-> wb_valid_q && wb_stream_q == s2_stream_q,
+             s2_valid_q && s2_fwd_q[0].write_back |-> wb_valid_q && wb_stream_q == s2_stream_q,
              clk_i, rst_n_i)
   `SL_ASSERT(a_hist_len, s2_valid_q |-> base.state.hist_len <= HistLenW'(MaxHistory), clk_i,
              rst_n_i)
-  `SL_ASSERT(a_accept_latest, s2_valid_q && accept |=> s3_state_q.hist[0] && s3_rec_known_q, clk_i,
-             rst_n_i)
+  `SL_ASSERT(a_accept_latest,
+             s3_valid_q && s3_accept_q |-> s3_entry.state.hist[0] && s3_rec_known_q, clk_i, rst_n_i)
   `SL_ASSERT(a_discard_judged, discard_o |-> s2_frame_q && s2_recover_q && !restart, clk_i, rst_n_i)
   `SL_ASSERT(a_access_slot, acc_taken |-> !s1_frame, clk_i, rst_n_i)
 
