@@ -989,6 +989,46 @@ module tb_seq_unit;
     cls_log.delete();
   endtask
 
+  // A SEQ_CTRL write that meets frames of its stream in the pipeline. Frames
+  // ahead of its slot are judged on the old state, and the first one behind
+  // it starts a new history under the new length.
+  task automatic test_ctrl_meet();
+    int s;
+    s = 13;
+    honor_hold = 0;
+    for (int slot = 0; slot < 5; slot++) begin
+      int       base;
+      ref_cls_e want [$];
+      base = 1000 * (slot + 1);
+      set_ctrl(s, 8, 0);
+      send(rec_frame(s, base));
+      settle();
+      cls_log.delete();
+      cfg(ctrl_reg(s), 1, 32'(4));
+      // The number just ahead of the first frame behind the write is a probe.
+      // The new history has not seen it, so it is accepted once more.
+      for (int i = 0; i < 8; i++) begin
+        if (i == slot && slot > 0) idle(1);
+        send(rec_frame(s, base + 1 + i));
+        want.push_back((i == slot && slot > 0) ? RefReset : RefInOrder);
+        if (i == slot && slot > 0) begin
+          send(rec_frame(s, base + i));
+          want.push_back(RefLate);
+        end
+      end
+      // with no free cycle among them, the write waits for the gap after them
+      if (slot == 0) idle(1);
+      send(rec_frame(s, base + 9));
+      want.push_back((slot == 0) ? RefReset : RefInOrder);
+      send(rec_frame(s, base + 8));
+      want.push_back((slot == 0) ? RefLate : RefDuplicate);
+      settle();
+      expect_log(want, $sformatf("SEQ_CTRL write in slot %0d", slot));
+      check_stream(s);
+    end
+    honor_hold = 100;
+  endtask
+
   // Register map, reset values and refused accesses
   task automatic test_regs();
     cfg(TickReg, 0, 0);
@@ -1197,6 +1237,7 @@ module tb_seq_unit;
       "rogue":      test_rogue();
       "port_reset": test_port_reset();
       "counters":   test_counters();
+      "ctrl_meet":  test_ctrl_meet();
       "regs":       test_regs();
       "random":     test_random(nframes);
       default:      fail($sformatf("unknown test %s", test_name));
