@@ -283,10 +283,13 @@ module tb_seq_unit;
     if (st2_frame) begin
       if (st2.recover && st2.has_tag) cls = sref.judge(st2.stream, st2.seq);
       exp_discard = ref_discards(cls);
+      // A discarded frame is shown the number without taking it
+      exp_gen = st2.gen;
       if (st2.gen && !exp_discard) begin
-        exp_gen = 1'b1;
         exp_number = sref.take_number(st2.stream);
         n_numbers++;
+      end else if (st2.gen) begin
+        exp_number = sref.gen[st2.stream];
       end
       n_cls[cls]++;
       last_cls = cls;

@@ -249,6 +249,8 @@ module sl_qm_enqueue
       .cfg_rsp_o      (seq_cfg_rsp_o)
   );
 
+  // A discarded frame also takes the generator's number into its descriptor,
+  // which no ring ever receives
   always_comb begin
     s2_reason = (s2_reason_q == DropNone && seq_discard) ? DropRecovery : s2_reason_q;
     s2_desc   = s2_desc_q;

@@ -234,8 +234,11 @@ module sl_seq_unit
     gen_step = s2_frame_q && s2_gen_q && !(cls inside {ClsDuplicate, ClsRogue});
   end
 
+  // The number is given for every frame of a generating stream, so that the
+  // descriptor's select does not wait for the decision. A discarded frame
+  // leaves its number unused.
   assign discard_o   = cls inside {ClsDuplicate, ClsRogue};
-  assign gen_valid_o = gen_step;
+  assign gen_valid_o = s2_frame_q && s2_gen_q;
   assign gen_seq_o   = base.state.gen;
 
   // Entries written since reset. A RAM read of the stream in the same cycle
@@ -267,6 +270,7 @@ module sl_seq_unit
   logic                         s3_timeout_q;
   logic                         s3_rec_known_q;
   logic                         s3_gen_step_q;
+  logic                         s3_take_seq_q;
   seq_state_t                   s3_state;
   logic        [  HistIdxW-1:0] s3_lost;
   seq_counts_t                  s3_sums;
@@ -283,6 +287,7 @@ module sl_seq_unit
       s3_accept_q   <= 1'b0;
       s3_write_q    <= 1'b0;
       s3_gen_step_q <= 1'b0;
+      s3_take_seq_q <= 1'b0;
       s3_tick_q     <= 1'b0;
       wb_valid_q    <= 1'b0;
     end else begin
@@ -293,6 +298,7 @@ module sl_seq_unit
       s3_accept_q   <= accept;
       s3_write_q    <= s2_write_q;
       s3_gen_step_q <= gen_step;
+      s3_take_seq_q <= cls inside {ClsReset, ClsInOrder, ClsAhead};
       s3_tick_q     <= tick;
       wb_valid_q    <= s3_valid_q;
     end
@@ -321,17 +327,14 @@ module sl_seq_unit
   // and the adders of the generator and counters off the judge's path
   always_comb begin
     s3_state = s3_base_q.state;
+    if (s3_take_seq_q) s3_state.latest = s3_seq_q;
     unique case (s3_cls_q)
-      ClsReset: begin
-        s3_state.latest = s3_seq_q;
-        s3_state.hist   = MaxHistory'(1);
-      end
+      ClsReset: s3_state.hist = MaxHistory'(1);
       ClsInOrder, ClsAhead: begin
-        s3_state.latest = s3_seq_q;
-        s3_state.hist   = (s3_base_q.state.hist << s3_shift_q) | MaxHistory'(1);
+        s3_state.hist = (s3_base_q.state.hist << s3_shift_q) | MaxHistory'(1);
       end
-      ClsLate: s3_state.hist = s3_base_q.state.hist | (MaxHistory'(1) << s3_slot_q);
-      default: ;
+      ClsLate:  s3_state.hist = s3_base_q.state.hist | (MaxHistory'(1) << s3_slot_q);
+      default:  ;
     endcase
     s3_state.gen = s3_base_q.state.gen + SeqW'(s3_gen_step_q);
     if (s3_write_q) begin
