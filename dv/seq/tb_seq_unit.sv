@@ -705,9 +705,13 @@ module tb_seq_unit;
     f = rec_frame(g, 0);
     f.gen = 1;
     send(f);
+    // SEQ_PASSED passes 65535 here, and is read in the gap behind it
+    cfg(count_reg(g, RefPassed), 0, 0);
+    idle(1);
     f.seq = 1;
     send(f);
     settle();
+    if (read_log[$] !== 32'd65536) fail($sformatf("SEQ_PASSED 0x%08h at 65536", read_log[$]));
     expect_log('{RefReset, RefInOrder}, "generator wrap at a timeout");
     if (sref.gen[g] != 1) fail($sformatf("generator at %0d after the wrap", sref.gen[g]));
     check_stream(g);

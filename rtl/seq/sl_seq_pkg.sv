@@ -15,6 +15,8 @@ package sl_seq_pkg;
   localparam int unsigned TimeoutW = 16;
   localparam int unsigned AgeW = TimeoutW;
   localparam int unsigned CountW = 32;
+  localparam int unsigned CountHalfW = CountW / 2;
+  localparam int unsigned IncW = 5;
   localparam int unsigned NumCounters = 7;
   localparam int unsigned CountIdxW = 3;
 
@@ -48,7 +50,19 @@ package sl_seq_pkg;
     logic [MaxHistory-1:0] hist;
   } seq_state_t;
 
-  typedef logic [NumCounters-1:0][CountW-1:0] seq_counts_t;
+  // A counter holds the carry out of its low half apart and adds it into the
+  // high half at its next update, so no update needs a 32-bit carry chain
+  typedef struct packed {
+    logic [CountHalfW-1:0] high;
+    logic                  carry;
+    logic [CountHalfW-1:0] low;
+  } seq_count_t;
+
+  typedef seq_count_t [NumCounters-1:0] seq_counts_t;
+
+  function automatic logic [CountW-1:0] count_value(seq_count_t count);
+    return {count.high + CountHalfW'(count.carry), count.low};
+  endfunction
 
   typedef struct packed {
     seq_state_t  state;

@@ -180,6 +180,7 @@ module sl_seq_unit
   seq_cls_e                  cls;
   logic                      accept;
   logic                      gen_step;
+  logic       [    IncW-1:0] inc            [NumCounters];
 
   logic                      s3_accept_q;
   logic                      s3_write_q;
@@ -234,6 +235,18 @@ module sl_seq_unit
     gen_step = s2_frame_q && s2_gen_q && !(cls inside {ClsDuplicate, ClsRogue});
   end
 
+  // Counter steps. A jump ahead by d skips d - 1 numbers.
+  always_comb begin
+    inc                  = '{default: '0};
+    inc[CntPassed]       = IncW'(accept);
+    inc[CntDuplicate]    = IncW'(cls == ClsDuplicate);
+    inc[CntOutOfOrder]   = IncW'(cls inside {ClsAhead, ClsLate});
+    inc[CntRogue]        = IncW'(cls == ClsRogue);
+    inc[CntLost]         = (cls == ClsAhead) ? judged_shift - IncW'(1) : '0;
+    inc[CntResets]       = IncW'((cls == ClsReset) && rec_known && expired);
+    inc[CntDropRecovery] = IncW'(cls inside {ClsDuplicate, ClsRogue});
+  end
+
   // The number is given for every frame of a generating stream, so that the
   // descriptor's select does not wait for the decision. A discarded frame
   // leaves its number unused.
@@ -267,12 +280,11 @@ module sl_seq_unit
   seq_cls_e                     s3_cls_q;
   logic        [  HistIdxW-1:0] s3_shift_q;
   logic        [  HistIdxW-1:0] s3_slot_q;
-  logic                         s3_timeout_q;
   logic                         s3_rec_known_q;
   logic                         s3_gen_step_q;
   logic                         s3_take_seq_q;
   seq_state_t                   s3_state;
-  logic        [  HistIdxW-1:0] s3_lost;
+  logic        [      IncW-1:0] s3_inc_q       [NumCounters];
   seq_counts_t                  s3_sums;
 
   logic                         wb_valid_q;
@@ -314,7 +326,7 @@ module sl_seq_unit
       s3_seq_q       <= s2_seq_q;
       s3_shift_q     <= judged_shift;
       s3_slot_q      <= judged_slot;
-      s3_timeout_q   <= rec_known && expired;
+      s3_inc_q       <= inc;
       s3_rec_known_q <= rec_known || accept;
     end
     if (s3_valid_q) begin
@@ -343,21 +355,14 @@ module sl_seq_unit
     end
   end
 
-  // A jump ahead by d skips d - 1 numbers
-  assign s3_lost = (s3_cls_q == ClsAhead) ? s3_shift_q - HistIdxW'(1) : '0;
-
   always_comb begin
-    s3_sums = s3_base_q.counts;
-    s3_sums[CntPassed] = s3_base_q.counts[CntPassed] + CountW'(s3_accept_q);
-    s3_sums[CntDuplicate] = s3_base_q.counts[CntDuplicate] + CountW'(s3_cls_q == ClsDuplicate);
-    s3_sums[CntOutOfOrder] =
-        s3_base_q.counts[CntOutOfOrder] + CountW'(s3_cls_q inside {ClsAhead, ClsLate});
-    s3_sums[CntRogue] = s3_base_q.counts[CntRogue] + CountW'(s3_cls_q == ClsRogue);
-    s3_sums[CntLost] = s3_base_q.counts[CntLost] + CountW'(s3_lost);
-    s3_sums[CntResets] =
-        s3_base_q.counts[CntResets] + CountW'((s3_cls_q == ClsReset) && s3_timeout_q);
-    s3_sums[CntDropRecovery] =
-        s3_base_q.counts[CntDropRecovery] + CountW'(s3_cls_q inside {ClsDuplicate, ClsRogue});
+    for (int i = 0; i < NumCounters; i++) begin
+      logic [CountHalfW:0] low_sum;
+      low_sum = (CountHalfW + 1)'(s3_base_q.counts[i].low) + (CountHalfW + 1)'(s3_inc_q[i]);
+      s3_sums[i].low = low_sum[CountHalfW-1:0];
+      s3_sums[i].carry = low_sum[CountHalfW];
+      s3_sums[i].high = s3_base_q.counts[i].high + CountHalfW'(s3_base_q.counts[i].carry);
+    end
   end
 
   assign s3_entry.state  = s3_state;
@@ -420,7 +425,7 @@ module sl_seq_unit
       end
       AccCount: begin
         for (int i = 0; i < NumCounters; i++) begin
-          if (s3_count_idx_q == CountIdxW'(i)) rd_data = s3_base_q.counts[i];
+          if (s3_count_idx_q == CountIdxW'(i)) rd_data = count_value(s3_base_q.counts[i]);
         end
       end
       default: rd_data = '0;
