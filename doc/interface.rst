@@ -776,9 +776,12 @@ cut.
 
 A stream with ``FWD_CTRL[8]`` set numbers its frames. Every frame of the
 stream that passes drop reasons 1 to 5 takes the next 16-bit number, which
-wraps. The transmit MAC inserts a redundancy tag with that number on every
-egress port named in the stream's tag mask, so all replicas of a frame carry
-the same number. Other streams keep the number of their received tag, or 0.
+starts at 0 after the core reset and wraps. A frame dropped later under reason
+6 or 7 keeps its number, so numbers on the wire can skip. The transmit MAC
+inserts a redundancy tag with that number on every egress port named in the
+stream's tag mask, so all replicas of a frame carry the same number. Other
+streams keep the number of their received tag, or 0. Software cannot set the
+generator, and writes of ``SEQ_CTRL`` leave it as it is.
 
 11.2 Recovery
 -------------
@@ -808,15 +811,34 @@ judged as in the table below.
    * - d <= 0, history bit clear
      - Accept and set the bit
      - ``SEQ_PASSED``, ``SEQ_OUT_OF_ORDER``
-   * - d >= 1
+   * - d = 1
+     - Accept and shift the history by 1
+     - ``SEQ_PASSED``
+   * - d > 1
      - Accept and shift the history by d
-     - ``SEQ_PASSED``, and ``SEQ_LOST`` by d - 1
+     - ``SEQ_PASSED``, ``SEQ_OUT_OF_ORDER``, and ``SEQ_LOST`` by d - 1
 
-A stream times out when it has accepted no frame for the number of ticks in
-``SEQ_CTRL[31:16]``. A frame dropped under reasons 1 to 4 passes without
-changing the state, so a corrupted replica never makes the good one a
-duplicate. Frames are judged in enqueue order, one per core cycle, including
-both replicas of a frame that complete in one cycle.
+A stream times out when its timeout in ``SEQ_CTRL[31:16]`` is not 0 and it
+has accepted no frame for that many ticks. The age of a stream counts ticks,
+saturates at 65,535 and is cleared only by an accepted frame. A frame is
+judged on the age before the tick of its own cycle. The tick period is
+max(1, floor((2 x ``SEQ_TICK`` + 2) / 5)) core cycles, and a write of
+``SEQ_TICK`` restarts it. ``SEQ_RESETS`` counts histories restarted by a
+timeout, not the first frame after the core reset or a ``SEQ_CTRL`` write.
+
+A frame dropped under reasons 1 to 4 passes without changing the state, so a
+corrupted replica never makes the good one a duplicate. A frame without a
+redundancy tag on a recovery stream passes without a decision, changes no
+state and counts in no sequence counter. Frames are judged in enqueue order,
+one per core cycle, including both replicas of a frame that complete in one
+cycle. ``DROP_RECOVERY`` equals ``SEQ_DUPLICATE`` plus ``SEQ_ROGUE``. A frame
+dropped under reason 5 still counts in ``RX_FRAMES`` of its ingress port.
+
+The reset value of ``SEQ_CTRL`` gives a history of one number and no timeout,
+with which a recovery stream discards every frame after its first as rogue.
+Software must write ``SEQ_CTRL`` before it sets ``FWD_CTRL[9]``. Clearing and
+setting ``FWD_CTRL[8]`` or ``FWD_CTRL[9]`` keeps the generator, history and
+age.
 
 The rules were checked in the recovery model (``doc/protocols.rst``,
 section 3).
@@ -1410,7 +1432,9 @@ state, so its next frame is accepted, and leaves its generator as it is.
    * - 0x3C
      - ``SEQ_STATUS``
      - RO
-     - [15:0] next generated number, [31:16] latest accepted number
+     - [15:0] next generated number, [31:16] latest accepted number (0 until
+       the first frame accepted after the core reset or a ``SEQ_CTRL``
+       write)
 
 13.10 Gate registers
 --------------------
