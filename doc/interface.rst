@@ -250,8 +250,8 @@ byte order of the FCS, so its first two bytes on the wire are those of the FCS
 inverted and its last two are those of the FCS. The last fragment ends with
 the normal FCS of the whole frame. Every fragment except the last holds at
 least 64 bytes counting its mCRC, and the last holds at least 64 bytes
-counting its FCS, so a frame shorter than 128 bytes is never split. The
-minimum fragment is fixed at 64 bytes.
+counting its FCS, so a frame shorter than 124 bytes on the wire is never
+split. The minimum fragment is fixed at 64 bytes.
 
 The transmit MAC sends every preemptable frame with a start delimiter, split
 or not. It cuts a fragment only after a whole 8-byte word of the frame
@@ -316,8 +316,32 @@ of the whole frame ends it. A fragment whose trailer matches the running mCRC
 is followed by more fragments. The full rule table, with its outcome for every
 fragment out of place, is in the protocol models (``doc/protocols.rst``,
 section 2.4). A frame that the rules count is dropped under reason 1, and a
-reassembly has no timeout. The length checks of section 5.1 apply to the
-whole frame.
+reassembly has no timeout. The receiver rules that the models leave open are
+listed below.
+
+* When the port's link drops, as at a reset, the receiver resynchronizes.
+  Express frames never change its state.
+* A start fragment whose DA equals ``ESTOP_DA`` is an ordinary preemptable
+  frame, never an emergency stop.
+* A continuation whose preamble byte 6 is not a fragment count code has an
+  unexpected count, and is also an XGMII error.
+* A fragment shorter than 64 bytes with its mCRC or FCS is a fragment error,
+  except a start fragment that ends with the FCS, which is a whole frame and
+  falls under the runt rule.
+* ``MAX_FRAME_LEN`` applies to the running wire length of the frame, from the
+  DA to the trailer without the mCRCs. A frame that exceeds it at an mCRC is
+  counted there as oversize.
+* The frame end of a frame that ends with an error carries the first of
+  XGMII error, CRC error (a trailer that matches neither form), runt,
+  oversize and fragment error (a frame abandoned by a start fragment or a
+  count mismatch, an orphan continuation, a short fragment) that applies.
+
+A reassembled frame has one header record, sent from its start fragment, and
+is stored as one frame whose length is the sum of its fragments' stored
+bytes. Continuations produce no record. A continuation that the rules drop
+without a count reaches the core as nothing at all. A start fragment needs
+two free slots in the receive cell crossing at its first word, and a frame
+that finds no room is not taken.
 
 5.3 Timestamps
 --------------
