@@ -13,6 +13,7 @@ module sl_tx_frame
     input  logic                         word_valid_i,
     input  sl_tx_word_t                  word_i,
     output logic                         word_ready_o,
+    output logic                         slot_o,
     output logic        [XgmiiDataW-1:0] xgmii_txd_o,
     output logic        [ XgmiiCtlW-1:0] xgmii_txc_o
 );
@@ -31,8 +32,6 @@ module sl_tx_frame
   localparam logic [XgmiiDataW-1:0] IdleWord = {XgmiiLanes{XgmiiIdle}};
   localparam logic [HalfW-1:0] IdleHalf = {(XgmiiLanes / 2) {XgmiiIdle}};
 
-  // Start, six preamble bytes and the delimiter, lane 0 first
-  localparam logic [XgmiiDataW-1:0] PreambleWord = {SfdExpress, {6{PreambleByte}}, XgmiiStart};
   localparam logic [XgmiiCtlW-1:0] PreambleCtl = 8'h01;
 
   typedef enum logic [1:0] {
@@ -90,6 +89,9 @@ module sl_tx_frame
   logic                    round_up;
   logic   [  DeficitW-1:0] plan;
   logic   [      GapW-1:0] gap_plan;
+  logic   [           7:0] delimiter;
+  logic   [           7:0] preamble6;
+  logic   [XgmiiDataW-1:0] preamble_word;
 
   assign start = (state_q == FrIdle) && word_valid_i && word_i.sof && (gap_q <= GapW'(1));
   assign start_lane4 = (gap_q == GapW'(1));
@@ -99,7 +101,33 @@ module sl_tx_frame
   assign n = word_i.nbytes;
   assign crc_in = crc_q[word_i.preemptable];
   assign crc_next = (n == '0) ? crc_in : sl_crc_pkg::crc32_step(crc_in, word_i.data, n);
-  assign fcs = word_i.bad ? crc_next : ~crc_next;
+
+  // Trailer: FCS, mCRC, or the complemented FCS of a frame that went wrong
+  always_comb begin
+    if (word_i.bad) begin
+      fcs = crc_next;
+    end else if (word_i.mcrc) begin
+      fcs = ~crc_next ^ McrcXor;
+    end else begin
+      fcs = ~crc_next;
+    end
+  end
+
+  // Delimiters of express frames, start fragments and continuations
+  always_comb begin
+    if (!word_i.preemptable) begin
+      delimiter = SfdExpress;
+      preamble6 = PreambleByte;
+    end else if (word_i.cont) begin
+      delimiter = SmdCont[word_i.frame_count];
+      preamble6 = FragCount[word_i.frag_count];
+    end else begin
+      delimiter = SmdStart[word_i.frame_count];
+      preamble6 = PreambleByte;
+    end
+  end
+
+  assign preamble_word = {delimiter, preamble6, {5{PreambleByte}}, XgmiiStart};
 
   // Data, FCS, Terminate and Idle over this word and the tail word
   always_comb begin
@@ -160,11 +188,13 @@ module sl_tx_frame
     w_ctl          = '1;
 
     if (start) begin
-      w_data = PreambleWord;
+      w_data = preamble_word;
       w_ctl = PreambleCtl;
       state_d = FrData;
       deficit_d = late_q ? '0 : deficit_plan_q;
-      crc_d[word_i.preemptable] = CrcInit;
+      if (!word_i.cont) begin
+        crc_d[word_i.preemptable] = CrcInit;
+      end
     end else begin
       unique case (state_q)
         FrData: begin
@@ -196,6 +226,9 @@ module sl_tx_frame
       endcase
     end
   end
+
+  // A first word offered now starts in the next cycle
+  assign slot_o = (state_d == FrIdle) && (gap_d <= GapW'(1));
 
   // Frames starting in lane 4 run half a word behind
   always_comb begin
@@ -266,6 +299,8 @@ module sl_tx_frame
   `SL_ASSERT(a_pending_idle, start && !start_lane4 |-> pend_data_q == IdleHalf && pend_ctl_q == '1,
              clk_i, rst_n_i)
   `SL_ASSERT(a_gap_bound, gap_q <= GapW'(4), clk_i, rst_n_i)
+  `SL_ASSERT(a_start_at_once, word_valid_i && word_i.sof && state_q == FrIdle |-> start, clk_i,
+             rst_n_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -26,17 +26,34 @@ module sl_tx_mac
     output logic                            underrun_o
 );
 
-  // Hold belongs to preemption and the port settings to the emergency-stop
-  // path, neither of which is built yet.
+  // The port settings belong to the receive side of the emergency-stop path
   /* verilator lint_off UNUSEDSIGNAL */
-  sl_port_cfg_t                cfg_unused;
-  logic                        hold_unused;
-  logic         [FifoCntW-1:0] estop_count_unused;
+  sl_port_cfg_t cfg_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_unused         = cfg_i;
-  assign hold_unused        = hold_i;
-  assign estop_count_unused = estop_count_i;
+  assign cfg_unused = cfg_i;
+
+  // ===========================================================================
+  // Emergency-stop look-ahead
+  // ===========================================================================
+
+  logic           stop_valid;
+  sl_estop_word_t stop_word;
+  logic           stop_ready;
+  logic           stop_start_ok;
+
+  sl_tx_stop_buf u_stop_buf (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .in_valid_i  (estop_valid_i),
+      .in_i        (estop_i),
+      .in_ready_o  (estop_ready_o),
+      .in_count_i  (estop_count_i),
+      .head_valid_o(stop_valid),
+      .head_o      (stop_word),
+      .head_ready_i(stop_ready),
+      .start_ok_o  (stop_start_ok)
+  );
 
   // ===========================================================================
   // Source and framer
@@ -45,6 +62,7 @@ module sl_tx_mac
   logic        word_valid;
   sl_tx_word_t word;
   logic        word_ready;
+  logic        slot;
 
   sl_tx_src u_src (
       .clk_i           (clk_i),
@@ -54,9 +72,12 @@ module sl_tx_mac
       .cell_ready_o    (cell_ready_o),
       .cell_count_i    (cell_count_i),
       .cell_connected_i(cell_connected_i),
-      .estop_valid_i   (estop_valid_i),
-      .estop_i         (estop_i),
-      .estop_ready_o   (estop_ready_o),
+      .estop_valid_i   (stop_valid),
+      .estop_i         (stop_word),
+      .estop_ready_o   (stop_ready),
+      .estop_start_ok_i(stop_start_ok),
+      .hold_i          (hold_i),
+      .slot_i          (slot),
       .word_valid_o    (word_valid),
       .word_o          (word),
       .word_ready_i    (word_ready),
@@ -69,6 +90,7 @@ module sl_tx_mac
       .word_valid_i(word_valid),
       .word_i      (word),
       .word_ready_o(word_ready),
+      .slot_o      (slot),
       .xgmii_txd_o (xgmii_txd_o),
       .xgmii_txc_o (xgmii_txc_o)
   );

@@ -10,9 +10,12 @@ package sl_tx_pkg;
   localparam int unsigned WordByteW = $clog2(WordBytes) + 1;
   localparam int unsigned CellWords = CellBytes / WordBytes;
   localparam int unsigned CellWordW = $clog2(CellWords);
+  localparam int unsigned CountW = 2;
 
   // Frame bytes on their way to the framer. A last word may carry no byte,
-  // which ends the frame right after the previous word.
+  // which ends the frame right after the previous word. The first word of a
+  // fragment carries its counts, and its last word says whether it ends with
+  // the mCRC.
   typedef struct packed {
     logic [XgmiiDataW-1:0] data;
     logic [WordByteW-1:0]  nbytes;
@@ -20,6 +23,10 @@ package sl_tx_pkg;
     logic                  eof;
     logic                  bad;
     logic                  preemptable;
+    logic                  cont;
+    logic                  mcrc;
+    logic [CountW-1:0]     frame_count;
+    logic [CountW-1:0]     frag_count;
   } sl_tx_word_t;
 
 endpackage

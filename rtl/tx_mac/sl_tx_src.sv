@@ -18,6 +18,9 @@ module sl_tx_src
     input  logic                            estop_valid_i,
     input  sl_estop_word_t                  estop_i,
     output logic                            estop_ready_o,
+    input  logic                            estop_start_ok_i,
+    input  logic                            hold_i,
+    input  logic                            slot_i,
     output logic                            word_valid_o,
     output sl_tx_word_t                     word_o,
     input  logic                            word_ready_i,
@@ -39,6 +42,16 @@ module sl_tx_src
   localparam logic [WordByteW-1:0] FullWord = WordByteW'(WordBytes);
   localparam logic [CellByteW-1:0] FullCell = CellByteW'(CellBytes);
   localparam logic [FifoCntW-1:0] StartCells = FifoCntW'(2);
+
+  // Fragment limits in frame bytes, the trailer left out. A fragment is cut
+  // after a whole word, so it needs eight words, and the word that ends it
+  // must leave at least 60 bytes behind it.
+  localparam int unsigned FragMinData = MinFragBytes - FcsBytes;
+  localparam int unsigned FragMinWords = (FragMinData + WordBytes - 1) / WordBytes;
+  localparam int unsigned FragWordW = $clog2(FragMinWords + 1);
+  localparam logic [LenW-1:0] CutLeftMin = LenW'(FragMinData + WordBytes);
+  localparam logic [LenW-1:0] PadLen = LenW'(MinPayloadBytes);
+  localparam logic [LenW-1:0] TagLen = LenW'(RtagBytes);
 
   typedef enum logic [1:0] {
     PhIdle,
@@ -83,8 +96,8 @@ module sl_tx_src
   // ===========================================================================
 
   logic                         run_q;
-  unpack_t                      ctx_q       [NumClasses];
-  unpack_t                      ctx_d       [NumClasses];
+  unpack_t                      ctx_q         [NumClasses];
+  unpack_t                      ctx_d         [NumClasses];
   source_e                      active_q;
   source_e                      active_d;
   logic                         out_valid_q;
@@ -95,6 +108,22 @@ module sl_tx_src
   logic                         underrun_d;
   logic        [NumClasses-1:0] cell_ready;
   logic                         estop_ready;
+
+  // The preemptable frame in progress: paused between fragments, its frame
+  // count, the fragment count of its next continuation, the wire bytes not
+  // yet read and the words of its current fragment
+  logic                         pause_q;
+  logic                         pause_d;
+  logic        [    CountW-1:0] next_count_q;
+  logic        [    CountW-1:0] next_count_d;
+  logic        [    CountW-1:0] frame_count_q;
+  logic        [    CountW-1:0] frame_count_d;
+  logic        [    CountW-1:0] frag_count_q;
+  logic        [    CountW-1:0] frag_count_d;
+  logic        [      LenW-1:0] left_q;
+  logic        [      LenW-1:0] left_d;
+  logic        [ FragWordW-1:0] frag_words_q;
+  logic        [ FragWordW-1:0] frag_words_d;
 
   // ===========================================================================
   // Frame starts
@@ -115,8 +144,24 @@ module sl_tx_src
                            && (!cell_i[c].first || cell_i[c].aborted);
   end
 
-  assign estop_start = (ctx_q[ClassExpress].phase == PhIdle) && estop_valid_i && estop_i.first;
+  assign estop_start = (ctx_q[ClassExpress].phase == PhIdle) && estop_valid_i && estop_i.first
+                       && estop_start_ok_i;
   assign estop_stray = (ctx_q[ClassExpress].phase == PhIdle) && estop_valid_i && !estop_i.first;
+
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+
+  // An express frame or a stop ready to start, or hold, ends the preemptable
+  // fragment at its next legal cut. Hold also keeps preemptable traffic from
+  // starting or resuming.
+  logic preempt_req;
+  logic pre_resume;
+  logic pre_start;
+
+  assign preempt_req = estop_start || cell_start[ClassExpress] || hold_i;
+  assign pre_resume  = pause_q && !hold_i;
+  assign pre_start   = cell_start[ClassPreempt] && !hold_i;
 
   // ===========================================================================
   // Source disconnects
@@ -159,17 +204,28 @@ module sl_tx_src
   logic                         finish;
   logic        [XgmiiDataW-1:0] data_w;
   logic        [ WordByteW-1:0] n_w;
+  logic                         resuming;
+  logic        [      LenW-1:0] tagged_len;
+  logic        [      LenW-1:0] wire_len;
+  logic        [      LenW-1:0] left_now;
+  logic        [ FragWordW-1:0] frag_words_now;
+  logic                         cut_legal;
 
   assign adv = run_q && (!out_valid_q || word_ready_i);
 
+  // A frame or fragment is offered only when the framer can start it in the
+  // next cycle, so that nothing waits in the output register while a stop or
+  // an express frame becomes ready.
   always_comb begin
     if (active_q != SrcNone) begin
       src = active_q;
+    end else if (!slot_i) begin
+      src = SrcNone;
     end else if (estop_start) begin
       src = SrcEstop;
     end else if (cell_start[ClassExpress]) begin
       src = SrcExpress;
-    end else if (cell_start[ClassPreempt]) begin
+    end else if (pre_resume || pre_start) begin
       src = SrcPreempt;
     end else begin
       src = SrcNone;
@@ -185,7 +241,7 @@ module sl_tx_src
     rem = head_cell.nbytes - {ctx_q[cls].word_idx, 3'b000};
     last_in_cell = (rem <= CellByteW'(WordBytes));
     if (src == SrcEstop) begin
-      fetch_valid = estop_valid_i;
+      fetch_valid = estop_valid_i && (starting || !estop_i.first);
       orig = estop_i.data;
       orig_n = estop_i.nbytes;
       frame_last = estop_i.last || estop_i.bad;
@@ -202,19 +258,34 @@ module sl_tx_src
     vlan = (orig[39:32] == EtherTypeVlan[15:8]) && (orig[47:40] == EtherTypeVlan[7:0]);
   end
 
+  // Fragment position of the word read now. The frame's wire length is its
+  // stored length with the tag, padded to 60 bytes.
+  assign resuming = starting && cls && pause_q;
+  assign tagged_len = head_cell.meta.len + (head_cell.meta.insert_tag ? TagLen : '0);
+  assign wire_len = (tagged_len < PadLen) ? PadLen : tagged_len;
+  assign left_now = (starting && !resuming) ? wire_len : left_q;
+  assign frag_words_now = starting ? '0 : frag_words_q;
+  assign cut_legal = (frag_words_now >= FragWordW'(FragMinWords - 1)) && (left_now >= CutLeftMin);
+
   always_comb begin
-    ctx_d       = ctx_q;
-    active_d    = active_q;
-    out_valid_d = out_valid_q && !word_ready_i;
-    out_d       = out_q;
-    underrun_d  = 1'b0;
-    cell_ready  = '0;
-    estop_ready = 1'b0;
-    cx          = ctx_q[cls];
-    data_w      = '0;
-    n_w         = '0;
-    extra       = 1'b0;
-    finish      = 1'b0;
+    ctx_d         = ctx_q;
+    active_d      = active_q;
+    out_valid_d   = out_valid_q && !word_ready_i;
+    out_d         = out_q;
+    underrun_d    = 1'b0;
+    cell_ready    = '0;
+    estop_ready   = 1'b0;
+    cx            = ctx_q[cls];
+    data_w        = '0;
+    n_w           = '0;
+    extra         = 1'b0;
+    finish        = 1'b0;
+    pause_d       = pause_q;
+    next_count_d  = next_count_q;
+    frame_count_d = frame_count_q;
+    frag_count_d  = frag_count_q;
+    left_d        = left_q;
+    frag_words_d  = frag_words_q;
 
     // Leftover cells of an ended frame
     for (int c = 0; c < NumClasses; c++) begin
@@ -235,7 +306,7 @@ module sl_tx_src
     cx.cut = cx.cut || cell_cut[cls];
 
     if (adv && src != SrcNone) begin
-      if (starting) begin
+      if (starting && !resuming) begin
         cx.phase = PhData;
         cx.estop = (src == SrcEstop);
         cx.cut = 1'b0;
@@ -260,6 +331,21 @@ module sl_tx_src
       out_d             = '0;
       out_d.sof         = starting;
       out_d.preemptable = cls;
+
+      // Counts of a new frame or a continuation
+      if (starting && cls) begin
+        if (resuming) begin
+          pause_d      = 1'b0;
+          frag_count_d = frag_count_q + 1'b1;
+        end else begin
+          frame_count_d = next_count_q;
+          next_count_d  = next_count_q + 1'b1;
+          frag_count_d  = CountW'(1);
+        end
+      end
+      out_d.cont        = resuming;
+      out_d.frame_count = resuming ? frame_count_q : next_count_q;
+      out_d.frag_count  = frag_count_q;
 
       unique case (cx.phase)
         PhData: begin
@@ -311,9 +397,12 @@ module sl_tx_src
               cx.phase   = PhExtra;
               cx.extra_n = orig_n - WordByteW'(2);
             end else if (frame_last && bad_word) begin
-              out_d.eof = 1'b1;
-              out_d.bad = 1'b1;
-              cx.phase  = PhIdle;
+              // A stop the ingress gave up on keeps its bytes and is not padded
+              out_d.data   = keep_bytes(data_w, n_w);
+              out_d.nbytes = n_w;
+              out_d.eof    = 1'b1;
+              out_d.bad    = 1'b1;
+              cx.phase     = PhIdle;
             end else begin
               finish = frame_last;
             end
@@ -358,6 +447,19 @@ module sl_tx_src
         cx.out_words = cx.out_words + 1'b1;
       end
 
+      // Earliest legal cut: end the fragment with its mCRC after this word
+      if (cls) begin
+        left_d = (left_now > LenW'(out_d.nbytes)) ? left_now - LenW'(out_d.nbytes) : '0;
+        frag_words_d = (frag_words_now == FragWordW'(FragMinWords)) ? frag_words_now
+                                                                    : frag_words_now + 1'b1;
+        if (preempt_req && cut_legal && cx.phase == PhData && !out_d.eof
+            && out_d.nbytes == FullWord) begin
+          out_d.eof  = 1'b1;
+          out_d.mcrc = 1'b1;
+          pause_d    = 1'b1;
+        end
+      end
+
       // An underrun or abort can end a frame inside a cell. Clear the unpacking
       // state then, because the next frame's first word is read at word_idx.
       if (cx.phase == PhIdle) begin
@@ -376,21 +478,33 @@ module sl_tx_src
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      run_q       <= 1'b0;
-      active_q    <= SrcNone;
-      out_valid_q <= 1'b0;
-      out_q       <= '0;
-      underrun_q  <= 1'b0;
+      run_q         <= 1'b0;
+      active_q      <= SrcNone;
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
+      underrun_q    <= 1'b0;
+      pause_q       <= 1'b0;
+      next_count_q  <= '0;
+      frame_count_q <= '0;
+      frag_count_q  <= '0;
+      left_q        <= '0;
+      frag_words_q  <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         ctx_q[c] <= '0;
       end
     end else begin
-      run_q       <= 1'b1;
-      active_q    <= active_d;
-      out_valid_q <= out_valid_d;
-      out_q       <= out_d;
-      underrun_q  <= underrun_d;
-      ctx_q       <= ctx_d;
+      run_q         <= 1'b1;
+      active_q      <= active_d;
+      out_valid_q   <= out_valid_d;
+      out_q         <= out_d;
+      underrun_q    <= underrun_d;
+      pause_q       <= pause_d;
+      next_count_q  <= next_count_d;
+      frame_count_q <= frame_count_d;
+      frag_count_q  <= frag_count_d;
+      left_q        <= left_d;
+      frag_words_q  <= frag_words_d;
+      ctx_q         <= ctx_d;
     end
   end
 
@@ -450,6 +564,36 @@ module sl_tx_src
                ctx_q[c].phase == PhIdle |-> ctx_q[c].word_idx == '0 && !ctx_q[c].cut, clk_i,
                rst_n_i)
   end
+
+  // Preemptable words read while an express frame or a stop is ready. The
+  // tail that cannot be split holds at most 127 bytes with its FCS.
+  localparam int unsigned TailMaxWords = (2 * MinFragBytes - 1 - FcsBytes + WordBytes - 1)
+                                         / WordBytes;
+  localparam int unsigned TailCntW = $clog2(TailMaxWords + 2);
+
+  logic [TailCntW-1:0] tail_words_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      tail_words_q <= '0;
+    end else if (!(estop_start || cell_start[ClassExpress])) begin
+      tail_words_q <= '0;
+    end else if (adv && active_q == SrcPreempt && tail_words_q != '1) begin
+      tail_words_q <= tail_words_q + 1'b1;
+    end
+  end
+
+  `SL_ASSERT(a_tail_bound, tail_words_q <= TailCntW'(TailMaxWords), clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_mcrc_cut,
+      word_valid_o && word_o.mcrc |-> word_o.preemptable && word_o.eof && !word_o.bad && word_o.nbytes == FullWord,
+      clk_i, rst_n_i)
+  `SL_ASSERT(a_cont_preemptable, word_valid_o && word_o.sof && word_o.cont |-> word_o.preemptable,
+             clk_i, rst_n_i)
+  `SL_ASSERT(a_pause_idle,
+             pause_q |-> active_q != SrcPreempt && ctx_q[ClassPreempt].phase == PhData, clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_hold_no_start, hold_i && starting |-> src != SrcPreempt, clk_i, rst_n_i)
 
   `SL_ASSERT(a_estop_taken_valid, estop_ready_o |-> estop_valid_i, clk_i, rst_n_i)
   `SL_ASSERT(a_estop_size, estop_valid_i |-> estop_i.nbytes != '0 && estop_i.nbytes <= FullWord,
