@@ -11,8 +11,11 @@ module tb_tx_mac;
   // ===========================================================================
 
   localparam real ClkHalf = 3.2;
-  localparam int unsigned MaxCycles = 2_000_000;
+  localparam real NsPerByte = 0.8;
+  localparam int unsigned MaxCycles = 6_000_000;
   localparam int unsigned NumSources = 3;
+  localparam int unsigned SrcExpress = 0;
+  localparam int unsigned SrcPreempt = 1;
   localparam int unsigned SrcEstop = 2;
 
   localparam int unsigned ErrNone = 0;
@@ -20,10 +23,34 @@ module tb_tx_mac;
   localparam int unsigned ErrAbortMid = 2;
   localparam int unsigned ErrAbortLast = 3;
   localparam int unsigned ErrAbortFirst = 4;
+  localparam int unsigned ErrStopBad = 5;
 
   localparam int unsigned ModeNone = 0;
   localparam int unsigned ModeTag = 1;
   localparam int unsigned ModeTagVlan = 2;
+
+  // ===========================================================================
+  // Figures of the specification
+  // ===========================================================================
+
+  // Delimiter codes, indexed by frame count or fragment count
+  localparam byte unsigned CodeExpress = 8'hD5;
+  localparam byte unsigned CodePreamble = 8'h55;
+  localparam byte unsigned CodeStart[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
+  localparam byte unsigned CodeCont[4] = '{8'h61, 8'h52, 8'h9E, 8'h2A};
+  localparam byte unsigned CodeFrag[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
+
+  localparam logic [31:0] McrcMask = 32'h0000_FFFF;
+  localparam int TrailerBytes = 4;
+  localparam int MinFrag = 64;
+  localparam int TailMax = 127;
+  localparam int GapMin = 9;
+  localparam int GapMax = 15;
+  localparam int StopStartWords = 4;
+
+  // Longest wait of an express frame or a stop behind preemptable traffic:
+  // the tail that cannot be split, its mCRC and one gap
+  localparam int WaitBound = TailMax + TrailerBytes + GapMax;
 
   // ===========================================================================
   // Expected frames
@@ -58,6 +85,8 @@ module tb_tx_mac;
   logic                            estop_valid;
   sl_estop_word_t                  estop;
   logic                            estop_ready;
+  logic           [  FifoCntW-1:0] estop_count;
+  logic                            hold;
   logic           [XgmiiDataW-1:0] txd;
   logic           [ XgmiiCtlW-1:0] txc;
   logic                            underrun;
@@ -76,8 +105,8 @@ module tb_tx_mac;
       .estop_valid_i   (estop_valid),
       .estop_i         (estop),
       .estop_ready_o   (estop_ready),
-      .estop_count_i   (FifoCntW'(EstopFifoDepth)),
-      .hold_i          (1'b0),
+      .estop_count_i   (estop_count),
+      .hold_i          (hold),
       .xgmii_txd_o     (txd),
       .xgmii_txc_o     (txc),
       .underrun_o      (underrun)
@@ -94,6 +123,7 @@ module tb_tx_mac;
     if (errors == 0) first_error = msg;
     errors++;
     $display("ERROR at %0t: %s", $time, msg);
+    if (errors >= 100) $fatal(1, "stopped after 100 errors");
   endfunction
 
   // ===========================================================================
@@ -105,14 +135,24 @@ module tb_tx_mac;
   int                              pend_wait         [NumClasses] [$];
   sl_estop_word_t                  estop_fifo        [         $];
   sl_estop_word_t                  estop_pend        [         $];
+  int                              estop_fifo_id     [         $];
+  int                              estop_pend_id     [         $];
   bit                              flush_req = 1'b0;
   int                              cycle = 0;
+
+  // Cells or stop words still allowed into a crossing, or -1 for no limit
+  int                              cell_allow        [NumClasses];
+  int                              estop_allow;
 
   // Frame number of every cell, and the frame left open by the cells taken
   int                              fifo_id           [NumClasses] [$];
   int                              pend_id           [NumClasses] [$];
   int                              taken_id          [NumClasses];
   bit                              taken_open        [NumClasses];
+
+  // Words of each stop, and those that have entered the crossing
+  int                              stop_words        [int];
+  int                              stop_pushed       [int];
 
   // A disconnect loses every cell queued for its class and shows no cell until
   // it ends. Cells queued during it appear with the reconnect, as they do when
@@ -121,6 +161,10 @@ module tb_tx_mac;
   logic           [NumClasses-1:0] disconnected = '0;
   int                              cuts_expected = 0;
   int                              cuts_possible = 0;
+
+  // Wire position of the current cycle, and the cycle each frame was ready in
+  longint                          mon_pos = 0;
+  longint                          ready_pos         [int];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -135,6 +179,8 @@ module tb_tx_mac;
       end
       estop_fifo.delete();
       estop_pend.delete();
+      estop_fifo_id.delete();
+      estop_pend_id.delete();
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         if (cell_ready[c]) begin
@@ -155,22 +201,37 @@ module tb_tx_mac;
           pend_id[c].delete();
         end
         disconnected[c] = disconnect[c];
-        if (pend[c].size() != 0 && !disconnect[c]) begin
+        if (pend[c].size() != 0 && !disconnect[c] && cell_allow[c] != 0) begin
           if (pend_wait[c][0] > 0) begin
             pend_wait[c][0]--;
           end else if (fifo[c].size() < TxCellFifoDepth) begin
             fifo[c].push_back(pend[c].pop_front());
             fifo_id[c].push_back(pend_id[c].pop_front());
             void'(pend_wait[c].pop_front());
+            if (cell_allow[c] > 0) cell_allow[c]--;
           end
         end
       end
       if (estop_ready) begin
-        if (estop_fifo.size() == 0) fail("estop word taken from an empty FIFO");
-        else void'(estop_fifo.pop_front());
+        if (estop_fifo.size() == 0) begin
+          fail("estop word taken from an empty FIFO");
+        end else begin
+          void'(estop_fifo.pop_front());
+          void'(estop_fifo_id.pop_front());
+        end
       end
-      if (estop_pend.size() != 0 && estop_fifo.size() < EstopFifoDepth) begin
+      if (estop_pend.size() != 0 && estop_fifo.size() < EstopFifoDepth && estop_allow != 0) begin
+        int id;
+        id = estop_pend_id.pop_front();
         estop_fifo.push_back(estop_pend.pop_front());
+        estop_fifo_id.push_back(id);
+        if (estop_allow > 0) estop_allow--;
+        // A stop is ready once four words or all of them are in the crossing
+        stop_pushed[id]++;
+        if (stop_pushed[id] == ((stop_words[id] < StopStartWords) ? stop_words[id]
+                                                                   : StopStartWords)) begin
+          ready_pos[id] = mon_pos;
+        end
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
@@ -181,6 +242,7 @@ module tb_tx_mac;
     end
     estop_valid <= (estop_fifo.size() != 0);
     estop       <= (estop_fifo.size() != 0) ? estop_fifo[0] : '0;
+    estop_count <= FifoCntW'(estop_fifo.size());
   end
 
   // Expectations at a disconnect. The frame whose cells were partly taken must
@@ -237,24 +299,31 @@ module tb_tx_mac;
       cell_connected[c] = 1'b1;
       taken_id[c]       = -1;
       taken_open[c]     = 1'b0;
+      cell_allow[c]     = -1;
     end
     estop_valid = 1'b0;
     estop       = '0;
+    estop_count = '0;
+    estop_allow = -1;
   end
 
   // ===========================================================================
   // Reference model: tag insertion, padding and FCS
   // ===========================================================================
 
-  function automatic logic [31:0] ref_crc(const ref byte unsigned bytes[$], int n);
-    logic [31:0] crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < n; i++) begin
+  function automatic logic [31:0] crc_bytes(logic [31:0] crc, const ref byte unsigned bytes[$],
+                                            input int from, input int n);
+    for (int i = from; i < from + n; i++) begin
       for (int b = 0; b < 8; b++) begin
         if ((crc[0] ^ bytes[i][b]) == 1'b1) crc = (crc >> 1) ^ 32'hEDB8_8320;
         else crc = crc >> 1;
       end
     end
     return crc;
+  endfunction
+
+  function automatic logic [31:0] ref_crc(const ref byte unsigned bytes[$], input int n);
+    return crc_bytes(32'hFFFF_FFFF, bytes, 0, n);
   endfunction
 
   function automatic void build_wire(const ref byte unsigned stored[$], input bit insert,
@@ -284,7 +353,9 @@ module tb_tx_mac;
   int next_id = 0;
   int underruns_expected = 0;
 
-  // Queue one frame on a source: express 0, preemptable 1, estop 2
+  // Queue one frame on a source: express 0, preemptable 1, estop 2. For a
+  // stop, err_cell is the word that carries bad or after which the FIFO runs
+  // dry, and the words after a bad one are never sent.
   task automatic send_frame(int src, int len, int mode, int err = ErrNone, int err_cell = 2,
                             int stall = 0);
     byte unsigned stored[$];
@@ -302,7 +373,7 @@ module tb_tx_mac;
         stored[12] = 8'h08;
       end
     end
-    // frame number in the payload for the log
+    // frame number in the payload for the log and the protocol cases
     if (len > 20) begin
       stored[18] = 8'(next_id >> 8);
       stored[19] = 8'(next_id);
@@ -318,21 +389,29 @@ module tb_tx_mac;
     e.optional = 1'b0;
     build_wire(stored, (mode != ModeNone) && (src != SrcEstop), handle, seq, e.data);
     if (err == ErrUnderrun || err == ErrAbortMid || err == ErrAbortLast) begin
-      e.exact_len = 32 * err_cell;
+      e.exact_len = (src == SrcEstop) ? 8 * err_cell : 32 * err_cell;
+    end
+    if (err == ErrStopBad) begin
+      e.exact_len = (8 * (err_cell + 1) < len) ? 8 * (err_cell + 1) : len;
     end
     if (err == ErrUnderrun) underruns_expected++;
     if (err != ErrAbortFirst) expect_q[src].push_back(e);
 
     if (src == SrcEstop) begin
-      for (int w = 0; w * 8 < len; w++) begin
+      int nwords = (len + 7) / 8;
+      if (err == ErrStopBad && err_cell < nwords) nwords = err_cell + 1;
+      stop_words[e.id]  = nwords;
+      stop_pushed[e.id] = 0;
+      for (int w = 0; w < nwords; w++) begin
         sl_estop_word_t word;
         word.data   = {$urandom, $urandom};
         word.nbytes = 4'((len - 8 * w) >= 8 ? 8 : len - 8 * w);
         for (int b = 0; b < int'(word.nbytes); b++) word.data[8*b+:8] = stored[8*w+b];
         word.first = (w == 0);
-        word.last  = (8 * (w + 1) >= len);
-        word.bad   = 1'b0;
+        word.last  = (w == nwords - 1);
+        word.bad   = (err == ErrStopBad) && (w == nwords - 1);
         estop_pend.push_back(word);
+        estop_pend_id.push_back(e.id);
       end
       return;
     end
@@ -360,187 +439,10 @@ module tb_tx_mac;
   endtask
 
   // ===========================================================================
-  // XGMII monitor and gap model
+  // XGMII decoder, receiver model and scoreboard
   // ===========================================================================
 
-  bit           mon_in_frame = 0;
-  int           mon_pre = 0;
-  byte unsigned mon_bytes            [$];
-  longint       mon_pos = 0;
-  longint       mon_term_pos = 0;
-  bit           mon_have_term = 0;
-  int           mon_prev_len = 0;
-  longint       mon_first_start = -1;
-  longint       mon_last_start = -1;
-  int           mon_frames = 0;
-  int           mon_lane_count       [2] = '{0, 0};
-  int           gap_deficit = 0;
-  int           gap_exact = 0;
-  int           gap_late = 0;
-  longint       gap_sum = 0;
-  int           gap_min = 1000;
-  int           gap_max = 0;
-  int           underruns_seen = 0;
-  int           src_seq              [$];
-
-  // The first start of a test follows an idle line
-  function automatic void gap_reset_stats();
-    mon_have_term = 0;
-    gap_deficit = 0;
-    gap_exact = 0;
-    gap_late = 0;
-    gap_sum = 0;
-    gap_min = 1000;
-    gap_max = 0;
-    mon_first_start = -1;
-    mon_frames = 0;
-    mon_lane_count = '{0, 0};
-    src_seq.delete();
-  endfunction
-
-  // Expected idle gap: 12 bytes, rounded to put the next start in lane 0 or 4,
-  // rounding down while the deficit stays at 3 or below
-  function automatic void check_gap(longint start_pos);
-    int gap;
-    int t;
-    int want;
-    int next_deficit;
-    gap = int'(start_pos - mon_term_pos);
-    t   = mon_prev_len % 4;
-    if (t == 0) begin
-      want = 12;
-      next_deficit = gap_deficit;
-    end else if (gap_deficit + t <= 3) begin
-      want = 12 - t;
-      next_deficit = gap_deficit + t;
-    end else begin
-      want = 16 - t;
-      next_deficit = gap_deficit + t - 4;
-    end
-    if (gap < 5) fail($sformatf("gap of %0d bytes", gap));
-    if (gap == want) begin
-      gap_deficit = next_deficit;
-      gap_exact++;
-    end else if (gap > want) begin
-      gap_deficit = 0;
-      gap_late++;
-    end else begin
-      fail($sformatf(
-           "gap %0d bytes, model wants %0d (deficit %0d, length %0d)",
-           gap,
-           want,
-           gap_deficit,
-           mon_prev_len
-           ));
-    end
-    if (gap_deficit < 0 || gap_deficit > 3) fail("deficit out of range");
-    if (gap == want) begin
-      gap_sum += gap;
-      if (gap < gap_min) gap_min = gap;
-      if (gap > gap_max) gap_max = gap;
-    end
-  endfunction
-
-  function automatic bit match(exp_frame e, const ref byte unsigned got[$]);
-    int n;
-    logic [31:0] crc;
-    logic [31:0] fcs;
-    n = got.size() - 4;
-    if (n < 0) return 0;
-    if (!e.bad) begin
-      if (n != e.data.size()) return 0;
-    end else begin
-      if (e.exact_len >= 0 && n != e.exact_len) return 0;
-      if (n > e.data.size()) return 0;
-    end
-    for (int i = 0; i < n; i++) if (got[i] != e.data[i]) return 0;
-    crc = ref_crc(got, n);
-    fcs = {got[n+3], got[n+2], got[n+1], got[n]};
-    return e.bad ? (fcs == crc) : (fcs == ~crc);
-  endfunction
-
-  // A frame cut at a disconnect before it was started may never appear
-  function automatic void frame_done();
-    bit found = 0;
-    for (int s = 0; s < NumSources && !found; s++) begin
-      for (int i = 0; i < expect_q[s].size(); i++) begin
-        if (match(expect_q[s][i], mon_bytes)) begin
-          src_seq.push_back(s);
-          repeat (i + 1) void'(expect_q[s].pop_front());
-          found = 1;
-          break;
-        end
-        if (!expect_q[s][i].optional) break;
-      end
-    end
-    if (!found) begin
-      string heads = "";
-      for (int s = 0; s < NumSources; s++) begin
-        if (expect_q[s].size() != 0) begin
-          heads = {
-            heads,
-            $sformatf(
-                " src%0d id %0d len %0d bad %0d;",
-                s,
-                expect_q[s][0].id,
-                expect_q[s][0].data.size(),
-                expect_q[s][0].bad
-            )
-          };
-        end
-      end
-      fail($sformatf("unexpected frame of %0d bytes (expected heads:%s)", mon_bytes.size(), heads));
-    end
-  endfunction
-
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      mon_in_frame  = 0;
-      mon_have_term = 0;
-      gap_deficit   = 0;
-      if (txd != {8{XgmiiIdle}} || txc != 8'hFF) fail("output not idle in reset");
-      if (cell_ready != '0 || estop_ready) fail("input taken in reset");
-    end else begin
-      if (underrun) underruns_seen++;
-      for (int l = 0; l < XgmiiLanes; l++) begin
-        byte unsigned b;
-        bit c;
-        longint pos;
-        b   = txd[8*l+:8];
-        c   = txc[l];
-        pos = mon_pos + l;
-        if (!mon_in_frame) begin
-          if (c && b == XgmiiStart) begin
-            if (l != 0 && l != 4) fail($sformatf("start in lane %0d", l));
-            mon_lane_count[l/4]++;
-            if (mon_have_term) check_gap(pos);
-            if (mon_first_start < 0) mon_first_start = pos;
-            mon_last_start = pos;
-            mon_in_frame = 1;
-            mon_pre = 0;
-            mon_bytes.delete();
-          end else if (!(c && b == XgmiiIdle)) begin
-            fail($sformatf("byte %02x ctl %0d between frames", b, c));
-          end
-        end else if (mon_pre < 7) begin
-          if (c || b != (mon_pre == 6 ? 8'hD5 : 8'h55)) fail("bad preamble");
-          mon_pre++;
-        end else if (!c) begin
-          mon_bytes.push_back(b);
-        end else if (b == XgmiiTerminate) begin
-          mon_in_frame  = 0;
-          mon_have_term = 1;
-          mon_term_pos  = pos;
-          mon_prev_len  = mon_bytes.size();
-          mon_frames++;
-          frame_done();
-        end else begin
-          fail($sformatf("control %02x inside a frame", b));
-        end
-      end
-    end
-    mon_pos += 8;
-  end
+`include "tb_tx_mac_rx.svh"
 
   // ===========================================================================
   // Sequencing helpers
@@ -578,187 +480,17 @@ module tb_tx_mac;
     if (gap_sum > total + 3 || gap_sum + 3 < total) begin
       fail($sformatf("%s: gap sum %0d over %0d gaps, mean not 12", what, gap_sum, gap_exact));
     end
-    $display("%s: %0d frames, gaps %0d..%0d, mean %0.4f bytes, lane 0/4 starts %0d/%0d", what,
-             mon_frames, gap_min, gap_max, real'(gap_sum) / real'(gap_exact > 0 ? gap_exact : 1),
-             mon_lane_count[0], mon_lane_count[1]);
+    $display("%s: %0d fragments and frames, gaps %0d..%0d, mean %0.4f bytes, lane 0/4 starts %0d/%0d",
+             what, mon_frames, gap_min, gap_max,
+             real'(gap_sum) / real'(gap_exact > 0 ? gap_exact : 1), mon_lane_count[0],
+             mon_lane_count[1]);
   endtask
 
   // ===========================================================================
   // Tests
   // ===========================================================================
 
-  task automatic test_sweep();
-    gap_reset_stats();
-    for (int len = 60; len <= 1528; len++) send_frame((len / 3) % 2, len, len % 3);
-    wait_drain();
-    check_line_rate("sweep");
-    if (mon_lane_count[0] == 0 || mon_lane_count[1] == 0) fail("a start lane was never used");
-  endtask
-
-  task automatic test_short();
-    gap_reset_stats();
-    for (int mode = 0; mode < 3; mode++) begin
-      for (int len = 20; len <= 75; len++) send_frame(len % 2, len, mode);
-    end
-    wait_drain();
-    check_line_rate("short and padded");
-  endtask
-
-  task automatic test_line_rate();
-    int  n = 400;
-    real rate;
-    real want;
-    gap_reset_stats();
-    for (int i = 0; i < n; i++) send_frame(0, 60, ModeNone);
-    wait_drain();
-    check_line_rate("64-byte frames");
-    if (mon_last_start - mon_first_start != 84 * (n - 1)) begin
-      fail($sformatf(
-           "%0d starts span %0d bytes, want %0d", n, mon_last_start - mon_first_start, 84 * (n - 1)
-           ));
-    end
-    rate = real'(n - 1) / (real'(mon_last_start - mon_first_start) / 8.0 * 6.4e-9);
-    want = 10.0e9 / (84.0 * 8.0);
-    $display("64-byte frame rate %0.1f frames/s, theoretical %0.1f", rate, want);
-    if (rate < want * 0.999999 || rate > want * 1.000001) fail("frame rate is not line rate");
-  endtask
-
-  task automatic test_errors();
-    int frames;
-    gap_reset_stats();
-    underruns_expected = 0;
-    underruns_seen = 0;
-    for (int r = 0; r < 6; r++) begin
-      int mode = r % 3;
-      send_frame(0, 200, mode);
-      send_frame(0, 300, mode, ErrUnderrun, 2, 60);
-      send_frame(0, 100, mode);
-      send_frame(1, 250, mode, ErrUnderrun, 3, 80);
-      send_frame(0, 160, mode, ErrAbortMid, 2);
-      send_frame(1, 97, mode, ErrAbortLast, 3);
-      send_frame(0, 130, mode, ErrAbortFirst);
-      send_frame(1, 61, mode);
-    end
-    frames = next_id;
-    wait_drain();
-    if (underruns_seen != underruns_expected) begin
-      fail($sformatf("%0d underrun pulses, want %0d", underruns_seen, underruns_expected));
-    end
-    $display("errors: %0d frames on the wire, %0d underruns", mon_frames, underruns_seen);
-  endtask
-
-  task automatic test_priority();
-    gap_reset_stats();
-    for (int i = 0; i < 8; i++) send_frame(1, 60 + i, ModeNone);
-    for (int i = 0; i < 8; i++) send_frame(0, 60 + i, ModeTag);
-    wait_drain();
-    for (int i = 0; i < src_seq.size(); i++) begin
-      if (src_seq[i] != (i < 8 ? 0 : 1)) fail("preemptable frame sent ahead of an express frame");
-    end
-    if (src_seq.size() != 16) fail("priority: frames missing");
-  endtask
-
-  task automatic test_estop();
-    gap_reset_stats();
-    for (int i = 0; i < 4; i++) send_frame(1, 100 + i, ModeNone);
-    for (int i = 0; i < 4; i++) send_frame(0, 90 + i, ModeNone);
-    for (int i = 0; i < 4; i++) send_frame(SrcEstop, 40 + 17 * i, ModeNone);
-    wait_drain();
-    for (int i = 0; i < src_seq.size(); i++) begin
-      if (i < 4 && src_seq[i] != SrcEstop) fail("estop frame not sent first");
-    end
-  endtask
-
-  task automatic test_reset();
-    for (int r = 0; r < 6; r++) begin
-      for (int i = 0; i < 6; i++) send_frame(i % 2, 200 + 37 * i, i % 3);
-      // assert reset part way into a frame
-      do @(negedge clk); while (!mon_in_frame);
-      repeat (r * 3) @(negedge clk);
-      #1;
-      rst_n = 1'b0;
-      flush_req = 1'b1;
-      #0.1;
-      if (txd != {8{XgmiiIdle}} || txc != 8'hFF) fail("output not idle at once in reset");
-      for (int s = 0; s < NumSources; s++) expect_q[s].delete();
-      @(posedge clk);
-      #0.1;
-      flush_req = 1'b0;
-      // a frame waits at the FIFO head while the port is still in reset
-      send_frame(r % 2, 64 + r, r % 3);
-      repeat (4) @(negedge clk);
-      rst_n = 1'b1;
-      wait_drain();
-    end
-  endtask
-
-  // Crossings drop out part way into frames and come back at once with new
-  // frames queued, so a cut frame that missed its disconnect would carry
-  // cells of the next frame
-  task automatic test_disconnect();
-    int rounds = 80;
-    gap_reset_stats();
-    underruns_seen = 0;
-    cuts_expected  = 0;
-    cuts_possible  = 0;
-    for (int r = 0; r < rounds; r++) begin
-      int c = r % 2;
-      int mode = (r / 2) % 3;
-      int hold = (r % 4 < 2) ? 1 + $urandom % 2 : 1 + $urandom % 12;
-      logic [NumClasses-1:0] mask = (r % 5 == 4) ? '1 : NumClasses'(1 << c);
-
-      send_frame(c, 60 + $urandom % 40, mode);
-      send_frame(c, 200 + $urandom % 600, mode);
-      send_frame(c, 60 + $urandom % 100, mode);
-      send_frame(1 - c, 100 + $urandom % 200, mode);
-      do @(negedge clk); while (!mon_in_frame);
-      if (r % 4 == 1) begin
-        // the next frame waits on the idle gap at the end of this one
-        do @(negedge clk); while (!(cell_ready[c] && cell_head[c].last));
-        repeat ($urandom % 4) @(negedge clk);
-      end else begin
-        repeat ($urandom % 60) @(negedge clk);
-      end
-
-      disconnect = mask;
-      @(negedge clk);
-      for (int k = 0; k < NumClasses; k++) begin
-        if (mask[k]) begin
-          send_frame(k, 60 + $urandom % 70, mode);
-          send_frame(k, 100 + $urandom % 400, mode);
-        end
-      end
-      repeat (hold - 1) @(negedge clk);
-      disconnect = '0;
-      wait_drain();
-    end
-    if (underruns_seen < cuts_expected || underruns_seen > cuts_expected + cuts_possible) begin
-      fail($sformatf(
-           "%0d underrun pulses, want %0d to %0d",
-           underruns_seen,
-           cuts_expected,
-           cuts_expected + cuts_possible
-           ));
-    end
-    if (cuts_expected == 0) fail("no frame was cut in mid-frame");
-    $display("disconnect: %0d frames on the wire, %0d cut, %0d more may be", mon_frames,
-             cuts_expected, cuts_possible);
-  endtask
-
-  task automatic test_random();
-    gap_reset_stats();
-    for (int i = 0; i < 600; i++) begin
-      int len = 60 + ($urandom % 1469);
-      if ($urandom % 4 == 0) len = 14 + ($urandom % 60);
-      send_frame($urandom % 2, len, (len < 20) ? ModeNone : $urandom % 3);
-      if ($urandom % 8 == 0) begin
-        wait_drain();
-        repeat ($urandom % 5) @(posedge clk);
-      end
-    end
-    wait_drain();
-    $display("random: %0d exact and %0d late starts", gap_exact, gap_late);
-  endtask
+`include "tb_tx_mac_tests.svh"
 
   // ===========================================================================
   // Main
@@ -780,7 +512,17 @@ module tb_tx_mac;
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "disconnect") test_disconnect();
     if (test == "all" || test == "random") test_random();
+    if (test == "all" || test == "frag_sweep") test_frag_sweep();
+    if (test == "all" || test == "hold") test_hold();
+    if (test == "all" || test == "tail_wait") test_tail_wait();
+    if (test == "all" || test == "stop_tail") test_stop_tail();
+    if (test == "all" || test == "stop_start") test_stop_start();
+    if (test == "all" || test == "mixed_rate") test_mixed_rate();
+    if (test == "all" || test == "frag_reset") test_frag_reset();
+    if (test == "all" || test == "protocol") test_protocol();
+    if (test == "all" || test == "frag_random") test_frag_random();
 
+    report_waits(test);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
