@@ -123,7 +123,10 @@ module tb_tx_mac;
     if (errors == 0) first_error = msg;
     errors++;
     $display("ERROR at %0t: %s", $time, msg);
-    if (errors >= 100) $fatal(1, "stopped after 100 errors");
+    if (errors >= 100) begin
+      $display("TEST FAILED: %s (stopped after 100 errors)", first_error);
+      $fatal(1, "stopped after 100 errors");
+    end
   endfunction
 
   // ===========================================================================
