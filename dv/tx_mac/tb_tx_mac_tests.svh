@@ -328,6 +328,8 @@
     for (int step = 0; step < 8; step++) step_tail_race(SrcExpress, step, worst);
     $display("tail_wait: 123 bytes left, worst express wait %0d bytes (%0.1f ns)", worst,
              NsPerByte * real'(worst));
+    whole_races(SrcExpress, worst);
+    $display("tail_wait: worst express wait %0d bytes (%0.1f ns)", worst, NsPerByte * real'(worst));
   endtask
 
   // One race of an express frame or a stop against a continuation of 123
@@ -367,6 +369,48 @@
              wait_last_ok[src] ? wait_last[src] : -1);
   endtask
 
+  // A racer that becomes ready while a whole preemptable frame of 123 bytes
+  // starts. A shorter preemptable frame ahead of it moves its start lane and
+  // the deficit, and the racer's readiness is stepped over its start.
+  task automatic whole_race(input int src, input int lead, input int delay,
+                            inout longint worst);
+    int lead_id;
+    wait_drain();
+    repeat (20) @(posedge clk);
+    wait_last_ok[src] = 0;
+    if (src == SrcEstop) begin
+      estop_allow = StopStartWords - 1;
+      send_frame(SrcEstop, 80, ModeNone);
+    end else begin
+      cell_allow[SrcExpress] = 1;
+      send_frame(SrcExpress, 100, ModeNone);
+    end
+    repeat (4) @(posedge clk);
+    lead_id = next_id;
+    if (lead > 0) send_frame(SrcPreempt, lead, ModeNone);
+    send_frame(SrcPreempt, 123, ModeNone);
+    if (lead > 0) begin
+      while (!(taken_id[SrcPreempt] == lead_id && !taken_open[SrcPreempt])) @(posedge clk);
+    end
+    repeat (delay) @(posedge clk);
+    estop_allow = -1;
+    cell_allow[SrcExpress] = -1;
+    wait_drain();
+    if (wait_last_ok[src]) worst = longer(worst, wait_last[src]);
+  endtask
+
+  task automatic whole_races(input int src, inout longint worst);
+    for (int lead = 59; lead <= 67; lead++) begin
+      longint lead_worst = 0;
+      for (int delay = 0; delay < 8; delay++) begin
+        whole_race(src, (lead < 60) ? 0 : lead, delay, lead_worst);
+      end
+      $display("whole frame after a preemptable frame of %0d bytes: %s waited up to %0d bytes",
+               (lead < 60) ? 0 : lead, (src == SrcEstop) ? "stop" : "express", lead_worst);
+      worst = longer(worst, lead_worst);
+    end
+  endtask
+
   // A stop that becomes ready during the tail that cannot be split: behind
   // a continuation of 123 bytes, and behind a whole preemptable frame of 123
   // bytes that has just started
@@ -375,21 +419,7 @@
     calibrate();
     gap_reset_stats();
     for (int step = 0; step < 8; step++) step_tail_race(SrcEstop, step, worst);
-    for (int delay = 0; delay < 8; delay++) begin
-      wait_drain();
-      repeat (20) @(posedge clk);
-      wait_last_ok[SrcEstop] = 0;
-      estop_allow = StopStartWords - 1;
-      send_frame(SrcEstop, 80, ModeNone);
-      repeat (4) @(posedge clk);
-      send_frame(SrcPreempt, 123, ModeNone);
-      repeat (delay) @(posedge clk);
-      estop_allow = -1;
-      wait_drain();
-      if (wait_last_ok[SrcEstop]) worst = longer(worst, wait_last[SrcEstop]);
-      $display("whole frame, delay %0d: stop waited %0d bytes", delay,
-               wait_last_ok[SrcEstop] ? wait_last[SrcEstop] : -1);
-    end
+    whole_races(SrcEstop, worst);
     $display("stop_tail: worst stop wait %0d bytes (%0.1f ns)", worst, NsPerByte * real'(worst));
   endtask
 
