@@ -24,7 +24,6 @@
     byte unsigned data      [$];
     logic  [31:0] trailer;
     bit           err;
-    longint       start_pos;
   endclass
 
   // ===========================================================================
@@ -376,7 +375,7 @@
   int           rx_counts = 0;
 
   function automatic int frame_id(const ref byte unsigned got[$]);
-    return (got.size() > 19) ? {got[18], got[19]} : -1;
+    return (got.size() > 19) ? int'({got[18], got[19]}) : -1;
   endfunction
 
   function automatic void rx_deliver(byte unsigned got[$]);
@@ -528,7 +527,6 @@
     frag_rec f;
     int n;
     f = new();
-    f.start_pos = mon_start_pos;
     f.err = err;
     f.kind = (mon_pre < 7) ? KindBad : classify(f.frame_count, f.frag_count);
     n = mon_bytes.size();
@@ -560,8 +558,10 @@
     tx_check(f);
     frag_index++;
     if (fault_at.exists(frag_index - 1)) begin
+      int middle;
       if (fault_at[frag_index-1] == FaultLose) return;
-      f.data[f.data.size()/2] ^= 8'h01;
+      middle = f.data.size() / 2;
+      f.data[middle] = f.data[middle] ^ 8'h01;
     end
     rx_fragment(f);
   endfunction
