@@ -521,6 +521,7 @@ module tb_tx_mac;
     if (test == "all" || test == "stop_tail") test_stop_tail();
     if (test == "all" || test == "stop_start") test_stop_start();
     if (test == "all" || test == "mixed_rate") test_mixed_rate();
+    if (test == "all" || test == "linerate_mixed") test_linerate_mixed();
     if (test == "all" || test == "frag_reset") test_frag_reset();
     if (test == "all" || test == "protocol") test_protocol();
     if (test == "all" || test == "frag_random") test_frag_random();

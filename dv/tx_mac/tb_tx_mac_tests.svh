@@ -520,6 +520,36 @@
     if (frag_split_frames - split_base < n_exp / 4) fail("mixed_rate: too few frames split");
   endtask
 
+  // 64-byte frames of both classes: preemptable frames always waiting and an
+  // express frame arriving every 17 cycles must still fill the line
+  task automatic test_linerate_mixed();
+    int  n_pre = 600;
+    int  n_exp = 250;
+    int  n;
+    real rate;
+    real want;
+    gap_reset_stats();
+    for (int i = 0; i < n_pre; i++) send_frame(SrcPreempt, 60, ModeNone);
+    for (int i = 0; i < n_exp; i++) begin
+      send_frame(SrcExpress, 60, ModeNone);
+      repeat (17) @(posedge clk);
+    end
+    if (pend[SrcPreempt].size() == 0) fail("linerate_mixed: preemptable backlog ran out");
+    wait_drain();
+    n = n_pre + n_exp;
+    check_line_rate("linerate_mixed");
+    if (mon_last_start - mon_first_start != 84 * (n - 1)) begin
+      fail($sformatf(
+           "%0d starts span %0d bytes, want %0d", n, mon_last_start - mon_first_start, 84 * (n - 1)
+           ));
+    end
+    rate = real'(n - 1) / (real'(mon_last_start - mon_first_start) * NsPerByte * 1.0e-9);
+    want = 10.0e9 / (84.0 * 8.0);
+    $display("linerate_mixed: %0d express and %0d preemptable 64-byte frames at %0.1f frames/s, theoretical %0.1f",
+             n_exp, n_pre, rate, want);
+    if (rate < want * 0.999999 || rate > want * 1.000001) fail("frame rate is not line rate");
+  endtask
+
   // Reset of the MAC in mid-fragment and between fragments
   task automatic test_frag_reset();
     int trunc_base;
