@@ -19,15 +19,39 @@ module sl_rx_crc
     output sl_rx_check_t check_o
 );
 
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Last four bytes before the end of the word, reaching into the previous
+  // word when the last one holds fewer than four
+  function automatic logic [31:0] trailer_bytes(
+      logic [XgmiiDataW-1:0] data, logic [XgmiiDataW-1:0] prev, logic [WordByteW-1:0] nbytes);
+    logic [2*XgmiiDataW-1:0] window;
+    logic [31:0] result;
+    window = {data, prev};
+    result = '0;
+    for (int count = 0; count <= WordBytes; count++) begin
+      if (nbytes == WordByteW'(count)) begin
+        result = window[8*(count+WordBytes-4)+:32];
+      end
+    end
+    return result;
+  endfunction
+
   logic         [    31:0] crc_q;
   logic         [    31:0] crc_base;
   logic         [    31:0] crc_d;
+  logic         [    31:0] seed_q;
+  logic         [    31:0] seed_d;
+  logic         [    31:0] trailer;
+  logic                    pre_q;
+  logic                    pre_d;
   logic         [LenW-1:0] len_q;
   logic         [  LenW:0] len_sum;
   logic         [LenW-1:0] len_d;
   logic                    err_q;
   logic                    err_d;
-
   logic                    valid_q;
   sl_rx_word_t             word_q;
   sl_rx_start_t            start_q;
@@ -37,8 +61,31 @@ module sl_rx_crc
   // Running values
   // ===========================================================================
 
-  assign crc_base = word_i.first ? sl_crc_pkg::CrcInit : crc_q;
-  assign crc_d    = sl_crc_pkg::crc32_step(crc_base, word_i.data, 4'(word_i.nbytes));
+  // A continuation goes on from the register that the last preemptable
+  // fragment left before its trailer
+  always_comb begin
+    if (!word_i.first) begin
+      crc_base = crc_q;
+    end else if (start_i.kind == FramePreCont) begin
+      crc_base = seed_q;
+    end else begin
+      crc_base = sl_crc_pkg::CrcInit;
+    end
+  end
+
+  assign crc_d   = sl_crc_pkg::crc32_step(crc_base, word_i.data, 4'(word_i.nbytes));
+
+  // ===========================================================================
+  // Seed of the next continuation
+  // ===========================================================================
+
+  // The register before the trailer is recovered from the trailer itself,
+  // which is valid whenever the mCRC matched. The seed is taken from every
+  // preemptable fragment, because only a continuation of a frame whose last
+  // fragment matched is ever appended.
+  assign trailer = trailer_bytes(word_i.data, word_q.data, word_i.nbytes);
+  assign seed_d  = ~trailer ^ McrcXor;
+  assign pre_d   = word_i.first ? (start_i.kind != FrameExpress) : pre_q;
 
   // The length saturates, which is enough for the oversize check
   assign len_sum = {1'b0, (word_i.first ? '0 : len_q)} + (LenW + 1)'(word_i.nbytes);
@@ -58,12 +105,17 @@ module sl_rx_crc
       crc_q             <= crc_d;
       len_q             <= len_d;
       err_q             <= err_d;
+      pre_q             <= pre_d;
       word_q            <= word_i;
       check_q.xgmii_err <= err_d;
-      check_q.crc_err   <= (crc_d != sl_crc_pkg::CrcResidue);
+      check_q.fcs_ok    <= (crc_d == sl_crc_pkg::CrcResidue);
+      check_q.mcrc_ok   <= (crc_d == McrcResidue);
       check_q.wire_len  <= len_d;
       if (word_i.first) begin
         start_q <= start_i;
+      end
+      if (word_i.last && pre_d) begin
+        seed_q <= seed_d;
       end
     end
   end

@@ -39,6 +39,9 @@ module sl_rx_decode
 
   typedef struct packed {
     sl_frame_kind_e kind;
+    logic [1:0]     frame_count;
+    logic [1:0]     fragment_count;
+    logic           fragment_count_ok;
     logic           ok;
   } sfd_t;
 
@@ -72,21 +75,26 @@ module sl_rx_decode
   // Delimiter byte and the preamble byte before it
   function automatic sfd_t sfd_decode(logic [7:0] sfd, logic [7:0] pos6, logic ctl);
     sfd_t result;
-    logic pos6_count;
-    pos6_count = 1'b0;
+    result                   = '0;
+    result.kind              = FrameExpress;
+    result.fragment_count_ok = 1'b0;
     for (int c = 0; c < 4; c++) begin
-      pos6_count |= (pos6 == FragCount[c]);
+      if (pos6 == FragCount[c]) begin
+        result.fragment_count    = 2'(c);
+        result.fragment_count_ok = 1'b1;
+      end
     end
-    result.kind = FrameExpress;
-    result.ok   = (sfd == SfdExpress) && (pos6 == PreambleByte);
+    result.ok = (sfd == SfdExpress) && (pos6 == PreambleByte);
     for (int c = 0; c < 4; c++) begin
       if (sfd == SmdStart[c]) begin
-        result.kind = FramePreStart;
-        result.ok   = (pos6 == PreambleByte);
+        result.kind        = FramePreStart;
+        result.frame_count = 2'(c);
+        result.ok          = (pos6 == PreambleByte);
       end
       if (sfd == SmdCont[c]) begin
-        result.kind = FramePreCont;
-        result.ok   = pos6_count;
+        result.kind        = FramePreCont;
+        result.frame_count = 2'(c);
+        result.ok          = result.fragment_count_ok;
       end
     end
     result.ok &= !ctl;
@@ -171,13 +179,19 @@ module sl_rx_decode
     fresh.ts.locked = time_q.locked;
     fresh.ts.stamp  = time_q.stamp + $bits(sl_time_t)'(sfd_frac);
     if (state_q == DecPre4) begin
-      fresh.kind    = sfd_lane3.kind;
-      fresh.lane4   = 1'b1;
-      fresh.pre_err = !(pre_hi_ok_q && lane_pre[0] && lane_pre[1] && sfd_lane3.ok);
+      fresh.kind              = sfd_lane3.kind;
+      fresh.frame_count       = sfd_lane3.frame_count;
+      fresh.fragment_count    = sfd_lane3.fragment_count;
+      fresh.fragment_count_ok = sfd_lane3.fragment_count_ok;
+      fresh.lane4             = 1'b1;
+      fresh.pre_err           = !(pre_hi_ok_q && lane_pre[0] && lane_pre[1] && sfd_lane3.ok);
     end else begin
-      fresh.kind    = sfd_lane7.kind;
-      fresh.lane4   = 1'b0;
-      fresh.pre_err = !((&lane_pre[5:1]) && sfd_lane7.ok);
+      fresh.kind              = sfd_lane7.kind;
+      fresh.frame_count       = sfd_lane7.frame_count;
+      fresh.fragment_count    = sfd_lane7.fragment_count;
+      fresh.fragment_count_ok = sfd_lane7.fragment_count_ok;
+      fresh.lane4             = 1'b0;
+      fresh.pre_err           = !((&lane_pre[5:1]) && sfd_lane7.ok);
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// sl_rx_fcs.sv: FCS removal from the word stream
+// sl_rx_fcs.sv: FCS and mCRC removal from the word stream
 // =============================================================================
 
 `include "sl_assert.svh"
@@ -61,11 +61,12 @@ module sl_rx_fcs
     if (follow) begin
       out_valid = 1'b1;
       if (in_beat.last && (in_beat.nbytes <= Fcs)) begin
-        out_beat.last     = 1'b1;
-        out_beat.nbytes   = FullWord - Fcs + in_beat.nbytes;
-        out_beat.err      = in_beat.err;
-        out_beat.hdr_lost = in_beat.hdr_lost;
-        held_valid_d      = 1'b0;
+        out_beat.last      = 1'b1;
+        out_beat.nbytes    = FullWord - Fcs + in_beat.nbytes;
+        out_beat.frag.more = in_beat.frag.more;
+        out_beat.err       = in_beat.err;
+        out_beat.hdr_lost  = in_beat.hdr_lost;
+        held_valid_d       = 1'b0;
       end else if (in_beat.last) begin
         held_d        = in_beat;
         held_d.nbytes = in_beat.nbytes - Fcs;

@@ -8,24 +8,32 @@ module sl_rx_hdr
   import sl_pkg::*;
   import sl_rx_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_n_i,
-    input  sl_port_cfg_t cfg_i,
-    input  logic         link_up_i,
-    input  logic         word_valid_i,
-    // Word and preamble errors arrive folded into the check record
+    input  logic               clk_i,
+    input  logic               rst_n_i,
+    // The length limit is read by the fragment rules
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_rx_word_t  word_i,
-    input  sl_rx_start_t start_i,
+    input  sl_port_cfg_t       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sl_rx_check_t check_i,
-    input  logic         cell_room_i,
-    output logic         reserve_o,
-    output logic         beat_valid_o,
-    output sl_rx_beat_t  beat_o,
-    output logic         hdr_valid_o,
-    output sl_hdr_rec_t  hdr_o,
-    input  logic         hdr_ready_i
+    input  logic               link_up_i,
+    input  logic               word_valid_i,
+    // The word error and the start fields used by the rules arrive as the plan
+    // and the error
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sl_rx_word_t        word_i,
+    input  sl_rx_start_t       start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sl_rx_plan_e        plan_i,
+    input  logic               close_i,
+    input  logic               more_i,
+    input  sl_rx_err_e         err_i,
+    input  logic               cell_room_i,
+    input  logic               cell_room_pair_i,
+    output logic         [1:0] reserve_o,
+    output logic               beat_valid_o,
+    output sl_rx_beat_t        beat_o,
+    output logic               hdr_valid_o,
+    output sl_hdr_rec_t        hdr_o,
+    input  logic               hdr_ready_i
 );
 
   localparam int unsigned DaBytes = 6;
@@ -39,11 +47,19 @@ module sl_rx_hdr
   // Routing at the first word
   // ===========================================================================
 
+  // Express frames, start fragments and counted orphan continuations are new
+  // frames with a number of their own. A start fragment reserves a second
+  // cell slot so that its first cell is never cut, because the cell crossing
+  // numbers frames in the order of their first cells.
   logic         [         47:0] first_da;
   logic                         estop_hit;
+  logic                         new_frame;
+  logic                         room;
   sl_rx_route_t                 route_q;
   sl_rx_route_t                 route_new;
   sl_rx_route_t                 route_cur;
+  sl_rx_route_t                 open_route_q;
+  logic                         open_hdr_lost_q;
   logic         [FrameNumW-1:0] frame_num_q;
   logic                         take;
 
@@ -53,19 +69,32 @@ module sl_rx_hdr
     end
   end
 
-  assign estop_hit = cfg_i.estop_enable && (word_i.nbytes >= WordByteW'(DaBytes)) &&
-      (first_da == cfg_i.estop_da);
+  assign estop_hit = cfg_i.estop_enable && (plan_i == PlanExpress) &&
+      (word_i.nbytes >= WordByteW'(DaBytes)) && (first_da == cfg_i.estop_da);
   assign take = word_valid_i && word_i.first && link_up_i;
+  assign new_frame = (plan_i == PlanExpress) || (plan_i == PlanStart) || (plan_i == PlanOrphan);
+  assign room = (plan_i == PlanStart) ? cell_room_pair_i : cell_room_i;
 
   always_comb begin
-    route_new.estop       = link_up_i && estop_hit;
-    route_new.to_cell     = link_up_i && !estop_hit && cell_room_i;
-    route_new.preemptable = (start_i.kind != FrameExpress);
-    route_new.frame_num   = frame_num_q;
+    route_new = '0;
+    route_new.preemptable = (plan_i != PlanExpress);
+    if (plan_i == PlanAppend) begin
+      route_new = open_route_q;
+    end else if (new_frame) begin
+      route_new.estop     = link_up_i && estop_hit;
+      route_new.to_cell   = link_up_i && !estop_hit && room;
+      route_new.frame_num = frame_num_q;
+    end
   end
 
   assign route_cur = route_gate(word_i.first ? route_new : route_q, link_up_i);
-  assign reserve_o = take && route_new.to_cell;
+
+  always_comb begin
+    reserve_o = '0;
+    if (take && new_frame && route_new.to_cell) begin
+      reserve_o = (plan_i == PlanStart) ? 2'd2 : 2'd1;
+    end
+  end
 
   // ===========================================================================
   // Header fields
@@ -91,20 +120,31 @@ module sl_rx_hdr
   logic        [           1:0] idx_cur;
   logic                         done_cur;
 
+  // Continuations carry no header. An orphan continuation gets a void record.
+  logic                         header_bytes;
+
+  assign header_bytes = (plan_i == PlanExpress) || (plan_i == PlanStart);
   assign idx_cur = word_i.first ? '0 : idx_q;
-  assign done_cur = !word_i.first && hdr_done_q;
+  assign done_cur = word_i.first ? !new_frame : hdr_done_q;
   assign bytes0 = (idx_cur == IdxWord0) ? word_i.data : word0_q;
   assign bytes1 = (idx_cur == IdxWord1) ? word_i.data : word1_q;
 
-  assign hdr_full = word_valid_i && route_cur.to_cell && !done_cur && (idx_cur == IdxHeader) &&
-      (word_i.nbytes >= HeaderTailBytes);
+  assign hdr_full = word_valid_i && route_cur.to_cell && !done_cur && header_bytes &&
+      (idx_cur == IdxHeader) && (word_i.nbytes >= HeaderTailBytes);
   assign hdr_void = word_valid_i && route_cur.to_cell && !done_cur && word_i.last && !hdr_full;
   assign hdr_room = !hdr_valid_o || hdr_ready_i;
   assign hdr_push = (hdr_full || hdr_void) && hdr_room;
   assign hdr_lost_now = (hdr_full || hdr_void) && !hdr_room;
-  assign hdr_lost_frame = (!word_i.first && hdr_lost_q) || hdr_lost_now;
 
-  assign is_vlan = (field16(bytes1, 4) == EtherTypeVlan);
+  always_comb begin
+    if (word_i.first) begin
+      hdr_lost_frame = (plan_i == PlanAppend) ? open_hdr_lost_q : hdr_lost_now;
+    end else begin
+      hdr_lost_frame = hdr_lost_q || hdr_lost_now;
+    end
+  end
+
+  assign is_vlan   = (field16(bytes1, 4) == EtherTypeVlan);
   assign rtag_at12 = (field16(bytes1, 4) == EtherTypeRtag);
   assign rtag_at16 = is_vlan && (field16(word_i.data, 0) == EtherTypeRtag);
 
@@ -134,25 +174,16 @@ module sl_rx_hdr
   end
 
   // ===========================================================================
-  // Frame errors in order of precedence, overflow added later
+  // Fragment flags
   // ===========================================================================
 
-  sl_rx_err_e frame_err;
+  sl_rx_frag_t frag;
 
   always_comb begin
-    if (check_i.xgmii_err) begin
-      frame_err = RxErrXgmii;
-    end else if (check_i.crc_err) begin
-      frame_err = RxErrCrc;
-    end else if (check_i.wire_len < LenW'(MinFrameBytes)) begin
-      frame_err = RxErrRunt;
-    end else if (check_i.wire_len > cfg_i.max_frame_len) begin
-      frame_err = RxErrOversize;
-    end else if (route_cur.preemptable) begin
-      frame_err = RxErrFragment;
-    end else begin
-      frame_err = RxErrNone;
-    end
+    frag.cont   = (start_i.kind == FramePreCont);
+    frag.append = (plan_i == PlanAppend);
+    frag.close  = word_i.first && close_i;
+    frag.more   = word_i.last && more_i;
   end
 
   // ===========================================================================
@@ -166,13 +197,15 @@ module sl_rx_hdr
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      route_q      <= '0;
-      frame_num_q  <= '0;
-      idx_q        <= '0;
-      hdr_done_q   <= 1'b0;
-      hdr_lost_q   <= 1'b0;
-      beat_valid_q <= 1'b0;
-      hdr_valid_q  <= 1'b0;
+      route_q         <= '0;
+      open_route_q    <= '0;
+      open_hdr_lost_q <= 1'b0;
+      frame_num_q     <= '0;
+      idx_q           <= '0;
+      hdr_done_q      <= 1'b0;
+      hdr_lost_q      <= 1'b0;
+      beat_valid_q    <= 1'b0;
+      hdr_valid_q     <= 1'b0;
     end else begin
       beat_valid_q <= word_valid_i;
       if (word_valid_i) begin
@@ -183,7 +216,13 @@ module sl_rx_hdr
       end else begin
         route_q <= route_gate(route_q, link_up_i);
       end
-      if (reserve_o) begin
+      if (word_valid_i && word_i.last && more_i) begin
+        open_route_q    <= route_cur;
+        open_hdr_lost_q <= hdr_lost_frame;
+      end else begin
+        open_route_q <= route_gate(open_route_q, link_up_i);
+      end
+      if (reserve_o != '0) begin
         frame_num_q <= frame_num_q + 1'b1;
       end
       if (!link_up_i) begin
@@ -209,7 +248,8 @@ module sl_rx_hdr
       beat_q.nbytes   <= word_i.nbytes;
       beat_q.data     <= word_i.data;
       beat_q.route    <= route_cur;
-      beat_q.err      <= frame_err;
+      beat_q.frag     <= frag;
+      beat_q.err      <= err_i;
       beat_q.hdr_lost <= hdr_lost_frame;
     end
     if (hdr_push) begin

@@ -74,30 +74,60 @@ module sl_rx_mac
   );
 
   // ===========================================================================
+  // Fragment rules
+  // ===========================================================================
+
+  sl_rx_plan_e plan;
+  logic        close;
+  logic        more;
+  sl_rx_err_e  frame_err;
+
+  sl_rx_frag u_frag (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .max_frame_len_i(cfg_i.max_frame_len),
+      .link_up_i      (link_up_i),
+      .word_valid_i   (chk_valid),
+      .first_i        (chk_word.first),
+      .last_i         (chk_word.last),
+      .start_i        (chk_start),
+      .check_i        (chk_check),
+      .plan_o         (plan),
+      .close_o        (close),
+      .more_o         (more),
+      .err_o          (frame_err)
+  );
+
+  // ===========================================================================
   // Routing and header records
   // ===========================================================================
 
-  logic        cell_room;
-  logic        reserve;
-  logic        hdr_beat_valid;
-  sl_rx_beat_t hdr_beat;
+  logic              cell_room;
+  logic              cell_room_pair;
+  logic        [1:0] reserve;
+  logic              hdr_beat_valid;
+  sl_rx_beat_t       hdr_beat;
 
   sl_rx_hdr u_hdr (
-      .clk_i       (clk_i),
-      .rst_n_i     (rst_n_i),
-      .cfg_i       (cfg_i),
-      .link_up_i   (link_up_i),
-      .word_valid_i(chk_valid),
-      .word_i      (chk_word),
-      .start_i     (chk_start),
-      .check_i     (chk_check),
-      .cell_room_i (cell_room),
-      .reserve_o   (reserve),
-      .beat_valid_o(hdr_beat_valid),
-      .beat_o      (hdr_beat),
-      .hdr_valid_o (hdr_valid_o),
-      .hdr_o       (hdr_o),
-      .hdr_ready_i (hdr_ready_i)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .cfg_i           (cfg_i),
+      .link_up_i       (link_up_i),
+      .word_valid_i    (chk_valid),
+      .word_i          (chk_word),
+      .start_i         (chk_start),
+      .plan_i          (plan),
+      .close_i         (close),
+      .more_i          (more),
+      .err_i           (frame_err),
+      .cell_room_i     (cell_room),
+      .cell_room_pair_i(cell_room_pair),
+      .reserve_o       (reserve),
+      .beat_valid_o    (hdr_beat_valid),
+      .beat_o          (hdr_beat),
+      .hdr_valid_o     (hdr_valid_o),
+      .hdr_o           (hdr_o),
+      .hdr_ready_i     (hdr_ready_i)
   );
 
   // ===========================================================================
@@ -131,24 +161,45 @@ module sl_rx_mac
   );
 
   // ===========================================================================
+  // Fragment join
+  // ===========================================================================
+
+  logic        join_valid;
+  sl_rx_beat_t join_beat;
+  sl_rx_rest_t join_rest;
+
+  sl_rx_join u_join (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .link_up_i   (link_up_i),
+      .beat_valid_i(fcs_valid),
+      .beat_i      (fcs_beat),
+      .beat_valid_o(join_valid),
+      .beat_o      (join_beat),
+      .rest_o      (join_rest)
+  );
+
+  // ===========================================================================
   // Cells and emergency-stop words
   // ===========================================================================
 
   sl_rx_pack u_pack (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .link_up_i    (link_up_i),
-      .beat_valid_i (fcs_valid),
-      .beat_i       (fcs_beat),
-      .reserve_i    (reserve),
-      .cell_room_o  (cell_room),
-      .cell_valid_o (cell_valid_o),
-      .cell_o       (cell_o),
-      .cell_ready_i (cell_ready_i),
-      .cell_free_i  (cell_free_i),
-      .estop_valid_o(estop_valid_o),
-      .estop_o      (estop_o),
-      .estop_ready_i(estop_ready_i)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .link_up_i       (link_up_i),
+      .beat_valid_i    (join_valid),
+      .beat_i          (join_beat),
+      .rest_i          (join_rest),
+      .reserve_i       (reserve),
+      .cell_room_o     (cell_room),
+      .cell_room_pair_o(cell_room_pair),
+      .cell_valid_o    (cell_valid_o),
+      .cell_o          (cell_o),
+      .cell_ready_i    (cell_ready_i),
+      .cell_free_i     (cell_free_i),
+      .estop_valid_o   (estop_valid_o),
+      .estop_o         (estop_o),
+      .estop_ready_i   (estop_ready_i)
   );
 
   // ===========================================================================

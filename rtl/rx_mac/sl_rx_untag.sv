@@ -47,6 +47,7 @@ module sl_rx_untag
 
   sl_rx_beat_t                 in_beat;
   logic                        follow;
+  logic                        no_tag;
   logic                        tag_at12;
   logic                        tag_at16;
   logic                        shift_now;
@@ -61,10 +62,11 @@ module sl_rx_untag
 
   assign follow = held_valid_q && !held_done_q && beat_valid_i;
 
-  assign tag_at12 = (idx_q == IdxVlan) && !held_q.route.estop && (field16(
+  assign no_tag = held_q.route.estop || held_q.frag.cont;
+  assign tag_at12 = (idx_q == IdxVlan) && !no_tag && (field16(
       held_q.data, 4
   ) == EtherTypeRtag) && (in_beat.nbytes >= TagInWord2);
-  assign tag_at16 = (idx_q == IdxVlan) && !held_q.route.estop && (field16(
+  assign tag_at16 = (idx_q == IdxVlan) && !no_tag && (field16(
       held_q.data, 4
   ) == EtherTypeVlan) && (field16(
       in_beat.data, 0
@@ -108,10 +110,11 @@ module sl_rx_untag
       out_beat.nbytes = shift_now ? WordByteW'(WordBytes - RtagBytes) + take_bytes : FullWord;
 
       if (in_beat.last && (rem_bytes == '0)) begin
-        out_beat.last     = 1'b1;
-        out_beat.err      = in_beat.err;
-        out_beat.hdr_lost = in_beat.hdr_lost;
-        held_valid_d      = 1'b0;
+        out_beat.last      = 1'b1;
+        out_beat.frag.more = in_beat.frag.more;
+        out_beat.err       = in_beat.err;
+        out_beat.hdr_lost  = in_beat.hdr_lost;
+        held_valid_d       = 1'b0;
       end else if (in_beat.last) begin
         held_d        = in_beat;
         held_d.first  = 1'b0;
