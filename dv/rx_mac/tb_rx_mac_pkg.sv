@@ -70,6 +70,12 @@ package tb_rx_mac_pkg;
     bit sfd_seen;
     sl_tstamp_t sfd_time;
 
+    // Fragments: the bytes on the wire are given, not built
+    bit given;
+    int plant_at[$];
+    int frame_id;
+    int index;
+
     // Expected results
     tb_fate_e cell_fate;
     tb_fate_e estop_fate;
@@ -81,6 +87,14 @@ package tb_rx_mac_pkg;
     bit tag_at12;
     bit tag_at16;
     bit vlan;
+    bit xgmii;
+    bit count_ok;
+
+    // Expected frame of a preemptable frame: the fragment that gives its
+    // header record and stamp, and whether that record is void
+    tb_frame hdr_src;
+    bit void_hdr;
+    bit ended;
 
     function new(int id);
       this.id     = id;
@@ -92,12 +106,18 @@ package tb_rx_mac_pkg;
       cell_fate   = FateNone;
       estop_fate  = FateNone;
       ethertype   = 16'h0800;
+      frame_id    = -1;
+      hdr_src     = this;
     endfunction
 
     function void build();
       byte unsigned content[$];
       bit [31:0] fcs;
       int body;
+      if (given) begin
+        place_faults();
+        return;
+      end
       content = {};
       for (int b = 5; b >= 0; b--) content.push_back(da[8*b+:8]);
       for (int b = 5; b >= 0; b--) content.push_back(sa[8*b+:8]);
@@ -120,6 +140,20 @@ package tb_rx_mac_pkg;
       body = len - 4;
       while (content.size() < body) content.push_back(8'($urandom));
       while (content.size() > 0 && content.size() > body) void'(content.pop_back());
+      // Tag EtherTypes where a continuation would hold them if it were a frame
+      foreach (plant_at[i]) begin
+        int at;
+        at = plant_at[i] + 12;
+        if (at + 5 < body) begin
+          if ($urandom_range(1)) begin
+            content[at]   = 8'h81;
+            content[at+1] = 8'h00;
+            at += VlanBytes;
+          end
+          content[at]   = 8'h88;
+          content[at+1] = 8'hB5;
+        end
+      end
       fcs = ~ref_crc_register(content);
       if (bad_crc) fcs[$urandom_range(31)] ^= 1'b1;
       wbytes = content;
@@ -128,6 +162,10 @@ package tb_rx_mac_pkg;
         wbytes = {};
         for (int b = 0; b < len; b++) wbytes.push_back(fcs[8*b+:8]);
       end
+      place_faults();
+    endfunction
+
+    function void place_faults();
       if (fe_pos >= 0 && fe_pos < wbytes.size()) wbytes[fe_pos] = XgmiiError;
       // An idle inside the data ends the frame there, the rest is noise
       drive_bytes = wbytes;
@@ -138,21 +176,24 @@ package tb_rx_mac_pkg;
       end
     endfunction
 
-    // Reference behaviour of the ingress MAC for this frame
+    // Reference behaviour of the ingress MAC for this frame. For a fragment
+    // it gives the header fields and the stored bytes of this fragment, and
+    // the model of the receiver rules decides the rest.
     function void predict(sl_port_cfg_t cfg);
       int L;
-      bit xgmii;
       bit crc_ok;
       byte unsigned tmp[$];
       L = wbytes.size();
       xgmii = (pre_bad_pos >= 0) || bad_sfd || (fe_pos >= 0 && fe_pos < L) || (ctl_pos >= 0);
+      count_ok = !(pre_bad_pos == 6);
+      if (bad_sfd) kind = FrameExpress;
       crc_ok = (ref_crc_register(wbytes) == RefResidue);
-      estop = cfg.estop_enable && L >= 6 &&
+      estop = (kind == FrameExpress) && cfg.estop_enable && L >= 6 &&
           {wbytes[0], wbytes[1], wbytes[2], wbytes[3], wbytes[4], wbytes[5]} == cfg.estop_da;
       vlan = 0;
       tag_at12 = 0;
       tag_at16 = 0;
-      if (L >= 22) begin
+      if (L >= 22 && kind != FramePreCont) begin
         vlan = ({wbytes[12], wbytes[13]} == 16'h8100);
         if (!estop) begin
           tag_at16 = vlan && ({wbytes[16], wbytes[17]} == 16'h88B5);
@@ -172,11 +213,23 @@ package tb_rx_mac_pkg;
       else if (!crc_ok) err = RxErrCrc;
       else if (L < 64) err = RxErrRunt;
       else if (L > int'(cfg.max_frame_len)) err = RxErrOversize;
-      else if (kind != FrameExpress) err = RxErrFragment;
       else err = RxErrNone;
     endfunction
 
     function string describe();
+      if (frame_id >= 0)
+        return $sformatf(
+            "fragment %0d (frame %0d part %0d) len %0d lane4 %0d kind %0d count %0d/%0d err %0d",
+            id,
+            frame_id,
+            index,
+            wbytes.size(),
+            actual_lane4,
+            kind,
+            smd_code,
+            frag_code,
+            err
+        );
       return $sformatf(
           "frame %0d len %0d lane4 %0d kind %0d err %0d vlan %0d rtag %0d estop %0d",
           id,
@@ -188,6 +241,289 @@ package tb_rx_mac_pkg;
           has_rtag,
           estop
       );
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Preemptable frames and their fragments
+  // ===========================================================================
+
+  function automatic bit [31:0] ref_mcrc(const ref byte unsigned bytes[$]);
+    return ~ref_crc_register(bytes) ^ 32'h0000_FFFF;
+  endfunction
+
+  function automatic bit [31:0] trailer_of(const ref byte unsigned bytes[$]);
+    int n;
+    n = bytes.size();
+    return {bytes[n-1], bytes[n-2], bytes[n-3], bytes[n-4]};
+  endfunction
+
+  // Cut points of a frame of len wire bytes: every fragment but the last
+  // holds at least 60 frame bytes and its mCRC, and the last at least 64
+  // bytes with the FCS. An empty list leaves the frame whole.
+  function automatic void random_cuts(int len, int max_frags, output int cuts[$]);
+    int pos;
+    cuts = {};
+    pos  = 0;
+    if ($urandom_range(7) == 0) return;
+    while (cuts.size() + 1 < max_frags && len - pos >= 60 + 64) begin
+      int room;
+      int step;
+      room = len - pos - 64;
+      case ($urandom_range(
+          3
+      ))
+        0: step = 60;
+        1: step = 60 + $urandom_range((room - 60 < 16) ? room - 60 : 16);
+        default: step = $urandom_range(room, 60);
+      endcase
+      pos += step;
+      cuts.push_back(pos);
+      if ($urandom_range(5) == 0) break;
+    end
+  endfunction
+
+  // Cuts that ignore the 64-byte minimum, as a faulty transmitter would make
+  function automatic void short_cuts(int len, int max_frags, output int cuts[$]);
+    int pos;
+    cuts = {};
+    pos  = 0;
+    while (cuts.size() + 1 < max_frags) begin
+      pos += $urandom_range(90, 1);
+      if (pos >= len) break;
+      cuts.push_back(pos);
+    end
+  endfunction
+
+  // Fragments of one preemptable frame, with correct delimiters and mCRCs
+  class tb_pframe;
+    int id;
+    tb_frame whole;
+    int frame_count;
+    int cuts[$];
+    tb_frame frags[$];
+
+    function new(int id, tb_frame whole, int frame_count);
+      this.id          = id;
+      this.whole       = whole;
+      this.frame_count = frame_count;
+    endfunction
+
+    // Cuts the built frame and gives each fragment the next id from next_id
+    function void cut(const ref int cuts_in[$], ref int next_id);
+      int bounds[$];
+      cuts   = cuts_in;
+      bounds = {0};
+      foreach (cuts[i]) bounds.push_back(cuts[i]);
+      bounds.push_back(whole.wbytes.size());
+      frags = {};
+      for (int i = 0; i + 1 < bounds.size(); i++) begin
+        tb_frame f;
+        byte unsigned sofar[$];
+        f           = new(next_id++);
+        f.given     = 1'b1;
+        f.frame_id  = id;
+        f.index     = i;
+        f.kind      = (i == 0) ? FramePreStart : FramePreCont;
+        f.smd_code  = frame_count % 4;
+        f.frag_code = i % 4;
+        f.lane4     = $urandom_range(1);
+        f.gap       = $urandom_range(1) ? 0 : $urandom_range(16);
+        for (int b = bounds[i]; b < bounds[i+1]; b++) f.wbytes.push_back(whole.wbytes[b]);
+        if (i + 2 < bounds.size()) begin
+          bit [31:0] mcrc;
+          sofar = {};
+          for (int b = 0; b < bounds[i+1]; b++) sofar.push_back(whole.wbytes[b]);
+          mcrc = ref_mcrc(sofar);
+          for (int b = 0; b < 4; b++) f.wbytes.push_back(mcrc[8*b+:8]);
+        end
+        f.len = f.wbytes.size();
+        frags.push_back(f);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Receiver rules of the fragment protocol
+  // ===========================================================================
+
+  typedef enum int {
+    RxResync,
+    RxIdle,
+    RxOpen,
+    RxDiscard
+  } tb_rx_state_e;
+
+  // Written from the action table of the receiver rules. Each call takes the
+  // next item on the wire and returns the frames that it opens or ends.
+  class tb_rx_model;
+    tb_rx_state_e state;
+    int frame_count;
+    int expect_count;
+    tb_frame open;
+    byte unsigned open_data[$];
+    int next_num;
+    int next_id;
+    sl_port_cfg_t cfg;
+    tb_frame ends[$];
+    tb_frame news[$];
+    tb_frame by_frame[int][$];
+
+    // Counts of what the rules did, for coverage
+    int delivered;
+    int counted;
+    int closed;
+    int orphans;
+    int silent;
+    int appended;
+    int short_frags;
+
+    function new();
+      state    = RxResync;
+      next_num = 0;
+      next_id  = 1_000_000;
+    endfunction
+
+    function void reset();
+      state = RxResync;
+      open = null;
+      next_num = 0;
+    endfunction
+
+    // The link went down: an open frame never ends
+    function void link_down();
+      state = RxResync;
+      open  = null;
+    endfunction
+
+    function tb_frame new_frame(tb_frame src, bit orphan);
+      tb_frame e;
+      e           = new(next_id++);
+      e.kind      = FramePreStart;
+      e.hdr_src   = src;
+      e.void_hdr  = orphan || (src.wbytes.size() < HeaderBytes);
+      e.frame_num = next_num++;
+      e.frame_id  = src.frame_id;
+      e.len       = src.wbytes.size();
+      e.cell_fate = FateMust;
+      e.err       = RxErrNone;
+      e.stored    = {};
+      news.push_back(e);
+      by_frame[src.frame_id].push_back(e);
+      return e;
+    endfunction
+
+    function void finish(tb_frame e, sl_rx_err_e err);
+      e.err   = err;
+      e.ended = 1'b1;
+      ends.push_back(e);
+      if (err == RxErrNone) delivered++;
+      else counted++;
+    endfunction
+
+    function void close_open();
+      finish(open, RxErrFragment);
+      closed++;
+      open = null;
+    endfunction
+
+    function void add_stored(tb_frame e, tb_frame f);
+      foreach (f.stored[i]) e.stored.push_back(f.stored[i]);
+    endfunction
+
+    // Start or appended continuation: the trailer decides. The trailer is the
+    // last four frame bytes received, which reach into the earlier fragments
+    // when this one is shorter.
+    function void judge(tb_frame e, tb_frame f, bit start);
+      byte unsigned data[$];
+      byte unsigned stream[$];
+      bit [31:0] crc;
+      bit fcs_ok;
+      bit mcrc_ok;
+      int n;
+      int total;
+      n = f.wbytes.size();
+      if (start) open_data = {};
+      stream = open_data;
+      foreach (f.wbytes[b]) stream.push_back(f.wbytes[b]);
+      data = stream;
+      for (int b = 0; b < 4 && data.size() > 0; b++) void'(data.pop_back());
+      crc = ref_crc_register(data);
+      fcs_ok = (stream.size() >= 4) && (trailer_of(stream) == ~crc);
+      mcrc_ok = (stream.size() >= 4) && (trailer_of(stream) == (~crc ^ 32'h0000_FFFF));
+      data = open_data;
+      for (int b = 0; b < n - 4; b++) data.push_back(f.wbytes[b]);
+      total = open_data.size() + n;
+      if (start) total = n;
+      if (total > 4095) total = 4095;
+      add_stored(e, f);
+      e.len = total;
+      open  = null;
+      if (f.xgmii) begin
+        finish(e, RxErrXgmii);
+        state = RxDiscard;
+      end else if (fcs_ok) begin
+        if (total < MinFrameBytes) finish(e, RxErrRunt);
+        else if (total > int'(cfg.max_frame_len)) finish(e, RxErrOversize);
+        else if (!start && n < MinFragBytes) finish(e, RxErrFragment);
+        else finish(e, RxErrNone);
+        state = RxIdle;
+      end else if (!mcrc_ok) begin
+        finish(e, RxErrCrc);
+        state = RxDiscard;
+      end else if (total > int'(cfg.max_frame_len)) begin
+        finish(e, RxErrOversize);
+        state = RxDiscard;
+      end else if (n < MinFragBytes) begin
+        short_frags++;
+        finish(e, RxErrFragment);
+        state = RxDiscard;
+      end else begin
+        state        = RxOpen;
+        open         = e;
+        open_data    = data;
+        expect_count = start ? 1 : (f.frag_code + 1) % 4;
+      end
+      frame_count = f.smd_code;
+    endfunction
+
+    function void orphan(tb_frame f);
+      tb_frame e;
+      e = new_frame(f, 1'b1);
+      add_stored(e, f);
+      finish(e, RxErrFragment);
+      orphans++;
+    endfunction
+
+    function void fragment(tb_frame f);
+      ends = {};
+      news = {};
+      if (f.kind == FramePreStart) begin
+        tb_frame e;
+        if (state == RxOpen) close_open();
+        e = new_frame(f, 1'b0);
+        judge(e, f, 1'b1);
+        return;
+      end
+      unique case (state)
+        RxOpen: begin
+          if (f.smd_code == frame_count && f.count_ok && f.frag_code == expect_count) begin
+            appended++;
+            judge(open, f, 1'b0);
+            return;
+          end
+          close_open();
+          if (f.smd_code != frame_count) orphan(f);
+        end
+        RxIdle:  orphan(f);
+        RxDiscard: begin
+          if (f.smd_code != frame_count) orphan(f);
+          else silent++;
+        end
+        default: silent++;
+      endcase
+      state       = RxDiscard;
+      frame_count = f.smd_code;
     endfunction
   endclass
 
@@ -310,6 +646,8 @@ package tb_rx_mac_pkg;
     sl_frame_end_t fend;
     bit preemptable;
     int ncells;
+    int first_num;
+    int last_nbytes;
   endclass
 
   class tb_estop_frame;
