@@ -1,5 +1,5 @@
 // =============================================================================
-// sl_rx_crc.sv: FCS check, wire length and error collection
+// sl_rx_crc.sv: FCS and mCRC checks, wire length and errors
 // =============================================================================
 
 `include "sl_assert.svh"

@@ -70,8 +70,9 @@ package sl_rx_pkg;
     PlanDrop
   } sl_rx_plan_e;
 
-  // Fragment flags of a word. cont, append and close hold for the whole
-  // fragment and close acts before its first word; more holds with the last.
+  // Fragment flags of a word. cont and append hold for the whole fragment,
+  // close comes with its first word and acts before it, and more comes with
+  // its last word.
   typedef struct packed {
     logic cont;
     logic append;
