@@ -240,6 +240,7 @@ module sl_estop
   endfunction
 
   logic [NumPorts-1:0] bad_end;
+  logic [NumPorts-1:0] trunc_q;
   logic [    IncW-1:0] inc_forwarded_q;
   logic [    IncW-1:0] inc_injected_q;
   logic [    IncW-1:0] inc_truncated_q;
@@ -252,7 +253,8 @@ module sl_estop
     end
   end
 
-  // Increments are registered, so a counter moves one cycle after its event
+  // Increments are registered, so a counter moves up to three cycles after its
+  // event
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       inc_forwarded_q <= '0;
@@ -260,10 +262,12 @@ module sl_estop
       inc_truncated_q <= '0;
       inc_too_long_q  <= '0;
       inc_bad_end_q   <= '0;
+      trunc_q         <= '0;
     end else begin
+      trunc_q         <= trunc;
       inc_forwarded_q <= forwarded;
       inc_injected_q  <= injected;
-      inc_truncated_q <= dropped + ones(trunc);
+      inc_truncated_q <= dropped + ones(trunc_q);
       inc_too_long_q  <= ones(too_long);
       inc_bad_end_q   <= ones(bad_end);
     end

@@ -164,15 +164,34 @@ module sl_estop_entries
     end
   end
 
+  // Dropped and started copies are counted per entry first and summed a cycle
+  // later, to keep the selection and the port state out of the long sums
+  localparam int unsigned DropCntW = $clog2(NumPorts + 1);
+
+  logic [  DropCntW-1:0] drop_count_q[NumEntries];
+  logic [NumEntries-1:0] started_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      started_q <= '0;
+      for (int unsigned d = 0; d < NumEntries; d++) begin
+        drop_count_q[d] <= '0;
+      end
+    end else begin
+      started_q <= first_hit & ~sent_q;
+      for (int unsigned d = 0; d < NumEntries; d++) begin
+        drop_count_q[d] <= DropCntW'($countones(dropped[d]));
+      end
+    end
+  end
+
   always_comb begin
     dropped_o   = '0;
     forwarded_o = '0;
     injected_o  = '0;
     for (int unsigned d = 0; d < NumEntries; d++) begin
-      for (int unsigned e = 0; e < NumPorts; e++) begin
-        dropped_o += IncW'(dropped[d][e]);
-      end
-      if (first_hit[d] && !sent_q[d]) begin
+      dropped_o += IncW'(drop_count_q[d]);
+      if (started_q[d]) begin
         if (src_of(d) == GenSrc) begin
           injected_o += IncW'(1);
         end else begin
