@@ -300,7 +300,7 @@ class sl_tb_model;
       return;
     end
 
-    // Emergency stops bypass the buffer and are discarded until the path is built
+    // Emergency stops bypass the buffer and the queues
     for (int i = 0; i < 6 && i < data.size(); i++) da = {da[39:0], data[i]};
     if (estop_enable && da == estop_da && data.size() >= 6) begin
       frame.drop_reason = -2;

@@ -17,6 +17,7 @@ class sl_tb_scoreboard;
   int unsigned     delivered_uncertain[NumPorts];
   longint          delivered_bytes[NumPorts];
   int unsigned     cut_frames[NumPorts];
+  int unsigned     estop_delivered[NumPorts];
   int unsigned     missing[NumPorts][NumQueues];
   longint          missing_bytes[NumPorts];
   int unsigned     uncertain_frames;
@@ -41,6 +42,7 @@ class sl_tb_scoreboard;
       delivered_uncertain[p] = 0;
       delivered_bytes[p]     = 0;
       cut_frames[p]          = 0;
+      estop_delivered[p]     = 0;
       missing_bytes[p]       = 0;
       for (int q = 0; q < NumQueues; q++) missing[p][q] = 0;
     end
@@ -342,6 +344,15 @@ class sl_tb_scoreboard;
     end
     frame.seen[port] = 1'b1;
     entry = frame.dest[port];
+
+    // Emergency stops bypass the queues and leave on every other port
+    if (frame.drop_reason == -2) begin
+      if (port == frame.ingress)
+        sl_tb_log::error($sformatf("egress port %0d: %s left on its ingress port", port,
+                                   frame.describe()));
+      estop_delivered[port]++;
+      return;
+    end
 
     // Queues and receive crossings are cleared by a core reset
     if (frame.before_core_reset && core_release_time >= 0.0 && t_start > core_release_time)

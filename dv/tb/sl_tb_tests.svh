@@ -204,7 +204,7 @@ class sl_tb_test_smoke extends sl_tb_test;
                             20'h6_0000, reg_stream(0, 'h20), reg_port(0, 'h0A0),
                             reg_port(NumPorts - 1, 'h100), reg_port(0, 'h3FC)};
 
-  // Emergency stops are discarded and counted until their path is built
+  // Emergency stops from port 0 leave on every other port and are counted
   task estop_frames();
     bit [47:0] da = {8'h01, 8'h80, 8'hC2, 24'($urandom())};
     env.write(RegEstopDaLo, da[31:0]);
@@ -218,6 +218,12 @@ class sl_tb_test_smoke extends sl_tb_test;
       send(0, frame);
     end
     env.drain();
+    for (int p = 0; p < NumPorts; p++) begin
+      int unsigned want = (p == 0) ? 0 : 2;
+      if (env.sb.estop_delivered[p] != want)
+        sl_tb_log::error($sformatf("egress port %0d sent %0d emergency stops, want %0d", p,
+                                   env.sb.estop_delivered[p], want));
+    end
     check_irq(IrqEstop, "an emergency-stop frame");
     env.write(RegEstopCtrl, 32'h0);
   endtask
