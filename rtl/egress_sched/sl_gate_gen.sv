@@ -1,0 +1,203 @@
+// =============================================================================
+// sl_gate_gen.sv: gate list walker that fills the schedule window
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_gate_gen
+  import sl_pkg::*;
+  import sl_gate_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_n_i,
+    input  logic                       run_i,
+    input  logic                       load_i,
+    input  logic                       load_half_i,
+    input  logic        [ListLenW-1:0] load_len_i,
+    input  logic        [  CycleW-1:0] load_cycle_i,
+    input  logic        [ TimeNsW-1:0] load_start_i,
+    input  logic                       space_i,
+    output logic                       rd_req_o,
+    output logic        [RamAddrW-1:0] rd_addr_o,
+    input  gate_entry_t                rd_data_i,
+    output logic                       push_valid_o,
+    output gate_slot_t                 push_o
+);
+
+  localparam int unsigned HalfW = TimeNsW / 2;
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  logic                walk_q;
+  logic                half_q;
+  logic [  EntryW-1:0] index_q;
+  logic [  CycleW-1:0] offset_q;
+  logic [ TimeNsW-1:0] start_q;
+  logic [ListLenW-1:0] len_q;
+  logic [  CycleW-1:0] cycle_q;
+  logic                first_q;
+
+  // Start of the cycle after the walked one, settled two cycles after a
+  // change of start_q, long before the walk reaches the cycle end
+  logic [   HalfW-1:0] next_lo_q;
+  logic                next_carry_q;
+  logic [ TimeNsW-1:0] next_start;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      next_lo_q    <= '0;
+      next_carry_q <= 1'b0;
+    end else begin
+      {next_carry_q, next_lo_q} <= {1'b0, start_q[HalfW-1:0]} + {1'b0, cycle_q};
+    end
+  end
+
+  assign next_start = {start_q[TimeNsW-1:HalfW] + HalfW'(next_carry_q), next_lo_q};
+
+  // ===========================================================================
+  // Entry pipeline
+  // ===========================================================================
+
+  // One entry at a time: read, sum, clamp, low half, high half
+  logic                 issue;
+  logic                 busy;
+  logic                 read_q;
+  logic                 sum_valid_q;
+  logic                 clamp_valid_q;
+  logic                 low_valid_q;
+  logic [     CycleW:0] sum_q;
+  logic [NumQueues-1:0] gates_q;
+  logic                 hold_q;
+  logic [   CycleW-1:0] end_off_q;
+  logic                 last_q;
+  logic                 empty_q;
+  logic [    HalfW-1:0] end_lo_q;
+  logic                 end_carry_q;
+
+  assign busy = read_q || sum_valid_q || clamp_valid_q || low_valid_q;
+  assign issue = run_i && walk_q && !load_i && !busy && space_i;
+
+  assign rd_req_o = issue;
+  assign rd_addr_o = {half_q, index_q};
+
+  logic              last_entry;
+  logic              past_cycle;
+  logic [CycleW-1:0] end_off;
+
+  // An entry ends at the cycle end when it is the last one or runs past it
+  assign last_entry = ({1'b0, index_q} == ListLenW'(len_q - ListLenW'(1)));
+  assign past_cycle = (sum_q >= {1'b0, cycle_q});
+  assign end_off    = (last_entry || past_cycle) ? cycle_q : sum_q[CycleW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_q        <= 1'b0;
+      sum_valid_q   <= 1'b0;
+      clamp_valid_q <= 1'b0;
+      low_valid_q   <= 1'b0;
+      sum_q         <= '0;
+      gates_q       <= '0;
+      hold_q        <= 1'b0;
+      end_off_q     <= '0;
+      last_q        <= 1'b0;
+      empty_q       <= 1'b0;
+      end_lo_q      <= '0;
+      end_carry_q   <= 1'b0;
+    end else begin
+      read_q        <= issue;
+      sum_valid_q   <= read_q && !load_i && run_i;
+      clamp_valid_q <= sum_valid_q && !load_i && run_i;
+      low_valid_q   <= clamp_valid_q && !load_i && run_i;
+
+      // Sum of the intervals so far
+      if (read_q) begin
+        sum_q   <= {1'b0, offset_q} + {1'b0, rd_data_i.interval};
+        gates_q <= rd_data_i.gates;
+        hold_q  <= rd_data_i.hold;
+      end
+
+      // Clamp to the cycle end
+      if (sum_valid_q) begin
+        end_off_q <= end_off;
+        last_q    <= last_entry || past_cycle;
+        empty_q   <= !(last_entry || past_cycle) && (sum_q[CycleW-1:0] == offset_q);
+      end
+
+      // Absolute end, low half then high half
+      if (clamp_valid_q) begin
+        {end_carry_q, end_lo_q} <= {1'b0, start_q[HalfW-1:0]} + {1'b0, end_off_q};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Push and next entry
+  // ===========================================================================
+
+  // An entry of zero length is never shown, so it is dropped here
+  assign push_valid_o = low_valid_q && !empty_q && !load_i && run_i;
+
+  assign push_o = '{
+          end_ns: {start_q[TimeNsW-1:HalfW] + HalfW'(end_carry_q), end_lo_q},
+          gates: gates_q,
+          hold: hold_q,
+          index: index_q,
+          half: half_q,
+          first: first_q,
+          endless: 1'b0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      walk_q   <= 1'b0;
+      half_q   <= 1'b0;
+      index_q  <= '0;
+      offset_q <= '0;
+      start_q  <= '0;
+      len_q    <= '0;
+      cycle_q  <= '0;
+      first_q  <= 1'b0;
+    end else if (!run_i) begin
+      walk_q  <= 1'b0;
+      first_q <= 1'b0;
+    end else if (load_i) begin
+      walk_q   <= 1'b1;
+      half_q   <= load_half_i;
+      index_q  <= '0;
+      offset_q <= '0;
+      start_q  <= load_start_i;
+      len_q    <= load_len_i;
+      cycle_q  <= load_cycle_i;
+      first_q  <= 1'b1;
+    end else if (low_valid_q) begin
+      if (last_q) begin
+        index_q  <= '0;
+        offset_q <= '0;
+        start_q  <= next_start;
+      end else begin
+        index_q  <= index_q + EntryW'(1);
+        offset_q <= end_off_q;
+      end
+      if (!empty_q) begin
+        first_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  `SL_ASSERT(a_len_range, walk_q |-> (len_q != '0) && (len_q <= ListLenW'(MaxEntries)), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_offset_in_cycle, walk_q |-> offset_q < cycle_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_index_in_list, walk_q |-> {1'b0, index_q} < len_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_read_known, read_q |-> !$isunknown(rd_data_i), clk_i, rst_n_i)
+  `SL_ASSERT(a_one_in_flight, $onehot0({read_q, sum_valid_q, clamp_valid_q, low_valid_q}), clk_i,
+             rst_n_i)
+`endif
+
+endmodule

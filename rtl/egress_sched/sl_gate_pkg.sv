@@ -1,0 +1,91 @@
+// =============================================================================
+// sl_gate_pkg.sv: gate engine sizes and types
+// =============================================================================
+
+package sl_gate_pkg;
+
+  import sl_pkg::*;
+
+  // ===========================================================================
+  // Lists
+  // ===========================================================================
+
+  localparam int unsigned MaxEntries = 64;
+  localparam int unsigned EntryW = $clog2(MaxEntries);
+  localparam int unsigned ListLenW = EntryW + 1;
+  localparam int unsigned IntervalW = 32;
+  localparam int unsigned CycleW = 32;
+  localparam int unsigned NumLists = 2;
+  localparam int unsigned RamAddrW = EntryW + 1;
+  localparam int unsigned RamDepth = NumLists * MaxEntries;
+
+  // Cycle times accepted by a change request, in ns
+  localparam logic [CycleW-1:0] MinCycleNs = 32'd1024;
+  localparam logic [CycleW-1:0] MaxCycleNs = 32'h8000_0000;
+
+  typedef struct packed {
+    logic                 hold;
+    logic [NumQueues-1:0] gates;
+    logic [IntervalW-1:0] interval;
+  } gate_entry_t;
+
+  localparam int unsigned GateWordW = $bits(gate_entry_t);
+
+  // ===========================================================================
+  // Schedule window
+  // ===========================================================================
+
+  // The current entry and the two that follow it
+  localparam int unsigned NumSlots = 3;
+
+  // An entry as placed in the window, with its absolute end time
+  typedef struct packed {
+    logic [TimeNsW-1:0]   end_ns;
+    logic [NumQueues-1:0] gates;
+    logic                 hold;
+    logic [EntryW-1:0]    index;
+    logic                 half;
+    logic                 first;
+    logic                 endless;
+  } gate_slot_t;
+
+  // Time left to a slot's end, signed and saturated. Three entries of at most
+  // one cycle each fit with room to spare.
+  localparam int unsigned RemW = 35;
+
+  // Time left after LATENCY_COMP, clamped, and five times that value
+  localparam int unsigned AvailW = 16;
+  localparam int unsigned Avail5W = AvailW + 3;
+
+  // ===========================================================================
+  // Changes
+  // ===========================================================================
+
+  // The new list starts at the first cycle start at or after the request time
+  // plus this lead, which covers the computation and the window refill
+  localparam logic [31:0] ChangeLeadNs = 32'd512;
+
+  // ===========================================================================
+  // Wire time of a frame
+  // ===========================================================================
+
+  // Bytes on the wire besides the stored frame: redundancy tag (always
+  // counted), FCS, preamble with delimiter, and the mean gap
+  localparam int unsigned WireExtraBytes = RtagBytes + FcsBytes + 8 + 12;
+
+  // A stored frame shorter than this is padded
+  localparam int unsigned PadToBytes = MinPayloadBytes - RtagBytes;
+
+  localparam int unsigned WireBytesW = LenW + 1;
+  localparam int unsigned Need4W = WireBytesW + 2;
+
+  // Four times the wire bytes, compared with five times the ns left, so that
+  // 0.8 ns per byte needs no divide
+  function automatic logic [Need4W-1:0] need4_of(logic [LenW-1:0] len);
+    logic [WireBytesW-1:0] bytes;
+    bytes = (len < LenW'(PadToBytes)) ? WireBytesW'(PadToBytes) : WireBytesW'(len);
+    bytes = bytes + WireBytesW'(WireExtraBytes);
+    return {bytes, 2'b00};
+  endfunction
+
+endpackage

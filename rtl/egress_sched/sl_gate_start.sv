@@ -1,0 +1,237 @@
+// =============================================================================
+// sl_gate_start.sv: first cycle start at or after a time
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_gate_start
+  import sl_pkg::*;
+  import sl_gate_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_n_i,
+    input  logic               start_i,
+    input  logic               abort_i,
+    input  logic [TimeNsW-1:0] now_i,
+    input  logic [TimeNsW-1:0] base_i,
+    input  logic [ CycleW-1:0] cycle_i,
+    output logic               done_o,
+    output logic [TimeNsW-1:0] time_o
+);
+
+  localparam int unsigned HalfW = TimeNsW / 2;
+  localparam int unsigned StepW = $clog2(TimeNsW + 1);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StLeadLo,
+    StLeadHi,
+    StDiffLo,
+    StDiffHi,
+    StDivide,
+    StFill,
+    StSumLo,
+    StSumHi,
+    StDone
+  } state_e;
+
+  state_e               state_q;
+  state_e               state_d;
+  logic   [TimeNsW-1:0] time_q;
+  logic   [TimeNsW-1:0] time_d;
+  logic   [TimeNsW-1:0] diff_q;
+  logic   [TimeNsW-1:0] diff_d;
+  logic   [ CycleW-1:0] rem_q;
+  logic   [ CycleW-1:0] rem_d;
+  logic   [  StepW-1:0] step_q;
+  logic   [  StepW-1:0] step_d;
+  logic                 carry_q;
+  logic                 carry_d;
+
+  // ===========================================================================
+  // Shared adder
+  // ===========================================================================
+
+  // Every step of the sequence, the division included, uses this one 32-bit
+  // adder. A subtraction feeds the inverted operand and a carry of one.
+  logic   [  HalfW-1:0] add_a;
+  logic   [  HalfW-1:0] add_b;
+  logic                 add_cin;
+  logic   [    HalfW:0] add_sum;
+  logic   [  HalfW-1:0] partial;
+
+  // The remainder stays below the cycle time, at most 2^31, so shifting in the
+  // next dividend bit still fits 32 bits
+  assign partial = {rem_q[HalfW-2:0], diff_q[TimeNsW-1]};
+
+  always_comb begin
+    add_a   = '0;
+    add_b   = '0;
+    add_cin = 1'b0;
+    unique case (state_q)
+      StLeadLo: begin
+        add_a = time_q[HalfW-1:0];
+        add_b = ChangeLeadNs;
+      end
+      StLeadHi: begin
+        add_a   = time_q[TimeNsW-1:HalfW];
+        add_cin = carry_q;
+      end
+      StDiffLo: begin
+        add_a   = time_q[HalfW-1:0];
+        add_b   = ~base_i[HalfW-1:0];
+        add_cin = 1'b1;
+      end
+      StDiffHi: begin
+        add_a   = time_q[TimeNsW-1:HalfW];
+        add_b   = ~base_i[TimeNsW-1:HalfW];
+        add_cin = carry_q;
+      end
+      StDivide: begin
+        add_a   = partial;
+        add_b   = ~cycle_i;
+        add_cin = 1'b1;
+      end
+      StFill: begin
+        add_a   = cycle_i;
+        add_b   = ~rem_q;
+        add_cin = 1'b1;
+      end
+      StSumLo: begin
+        add_a = time_q[HalfW-1:0];
+        add_b = rem_q;
+      end
+      StSumHi: begin
+        add_a   = time_q[TimeNsW-1:HalfW];
+        add_cin = carry_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign add_sum = {1'b0, add_a} + {1'b0, add_b} + (HalfW + 1)'(add_cin);
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    time_d  = time_q;
+    diff_d  = diff_q;
+    rem_d   = rem_q;
+    step_d  = step_q;
+    carry_d = carry_q;
+
+    unique case (state_q)
+      StIdle: begin
+        if (start_i) begin
+          time_d  = now_i;
+          state_d = StLeadLo;
+        end
+      end
+
+      // Target time: request time plus the lead
+      StLeadLo: begin
+        time_d[HalfW-1:0] = add_sum[HalfW-1:0];
+        carry_d = add_sum[HalfW];
+        state_d = StLeadHi;
+      end
+      StLeadHi: begin
+        time_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        state_d = StDiffLo;
+      end
+
+      // Time since the base; a base still ahead is itself the answer
+      StDiffLo: begin
+        diff_d[HalfW-1:0] = add_sum[HalfW-1:0];
+        carry_d = add_sum[HalfW];
+        state_d = StDiffHi;
+      end
+      StDiffHi: begin
+        diff_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        rem_d = '0;
+        step_d = StepW'(TimeNsW);
+        if (!add_sum[HalfW]) begin
+          time_d  = base_i;
+          state_d = StDone;
+        end else begin
+          state_d = StDivide;
+        end
+      end
+
+      // Remainder by shift and subtract, one dividend bit per cycle
+      StDivide: begin
+        rem_d  = add_sum[HalfW] ? add_sum[HalfW-1:0] : partial;
+        diff_d = {diff_q[TimeNsW-2:0], 1'b0};
+        step_d = step_q - StepW'(1);
+        if (step_q == StepW'(1)) begin
+          state_d = StFill;
+        end
+      end
+
+      // Up to the next cycle start, unless the target is one already
+      StFill: begin
+        rem_d   = add_sum[HalfW-1:0];
+        state_d = (rem_q == '0) ? StDone : StSumLo;
+      end
+      StSumLo: begin
+        time_d[HalfW-1:0] = add_sum[HalfW-1:0];
+        carry_d = add_sum[HalfW];
+        state_d = StSumHi;
+      end
+      StSumHi: begin
+        time_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        state_d = StDone;
+      end
+
+      StDone: begin
+        state_d = StIdle;
+      end
+
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+
+    if (abort_i) begin
+      state_d = StIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q <= StIdle;
+      time_q  <= '0;
+      diff_q  <= '0;
+      rem_q   <= '0;
+      step_q  <= '0;
+      carry_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      time_q  <= time_d;
+      diff_q  <= diff_d;
+      rem_q   <= rem_d;
+      step_q  <= step_d;
+      carry_q <= carry_d;
+    end
+  end
+
+  assign done_o = (state_q == StDone);
+  assign time_o = time_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  `SL_ASSERT(a_start_idle, start_i |-> state_q == StIdle, clk_i, rst_n_i)
+  `SL_ASSERT(a_cycle_range,
+             state_q != StIdle |-> (cycle_i >= MinCycleNs) && (cycle_i <= MaxCycleNs), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_inputs_stable, state_q != StIdle && state_q != StLeadLo |-> $stable
+                              ({base_i, cycle_i}), clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_below_cycle, state_q == StFill |-> rem_q < cycle_i, clk_i, rst_n_i)
+`endif
+
+endmodule

@@ -1,0 +1,388 @@
+// =============================================================================
+// sl_gate_window.sv: current gate entry, look-ahead, hold and fit check
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_gate_window
+  import sl_pkg::*;
+  import sl_gate_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_n_i,
+    input  logic                       run_i,
+    input  logic       [TimeNsW/2-1:0] now_lo_i,
+    input  logic       [TimeNsW/2-1:0] now_hi_i,
+    input  logic       [         31:0] hold_advance_i,
+    input  logic       [         31:0] latency_comp_i,
+    input  logic       [   CycleW-1:0] oper_cycle_i,
+    input  logic                       step_check_i,
+    input  logic                       freeze_i,
+    input  logic                       push_valid_i,
+    input  gate_slot_t                 push_i,
+    output logic                       space_o,
+    input  logic                       swap_armed_i,
+    input  logic                       swap_force_i,
+    input  logic       [  TimeNsW-1:0] swap_time_i,
+    output logic                       cut_o,
+    output logic                       commit_o,
+    output logic                       commit_half_o,
+    output logic                       step_o,
+    output logic       [NumQueues-1:0] gates_o,
+    output logic                       hold_o,
+    output logic       [   EntryW-1:0] index_o,
+    input  logic       [     LenW-1:0] head_len_i    [NumQueues],
+    input  logic       [NumQueues-1:0] open_all_i,
+    input  logic                       open_all_ok_i,
+    output logic       [NumQueues-1:0] fit_o
+);
+
+  localparam int unsigned HalfW = TimeNsW / 2;
+  localparam int unsigned NumPipes = NumSlots + 1;
+  localparam int unsigned SwapPipe = NumSlots;
+  localparam int unsigned DiffW = HalfW + 1;
+  localparam int unsigned PosW = $clog2(NumSlots + 1);
+
+  localparam logic signed [RemW-1:0] RemMax = {1'b0, {(RemW - 1) {1'b1}}};
+  localparam logic signed [RemW-1:0] RemMin = {1'b1, {(RemW - 1) {1'b0}}};
+
+  // An idle window holds one entry with every gate open and no end
+  localparam gate_slot_t IdleSlot = '{
+      end_ns: '0,
+      gates: '1,
+      hold: 1'b0,
+      index: '0,
+      half: 1'b0,
+      first: 1'b0,
+      endless: 1'b1
+  };
+
+  // Stage results of one slot's time arithmetic
+  typedef struct packed {
+    logic               valid_a;
+    logic [DiffW-1:0]   diff_lo;
+    logic               valid_b;
+    logic [RemW-1:0]    rem;
+    logic               valid_c;
+    logic               ended;
+    logic               in_advance;
+    logic               cut;
+    logic               ahead;
+    logic               behind;
+    logic [AvailW-1:0]  avail;
+    logic               valid_d;
+    logic [Avail5W-1:0] avail5;
+  } pipe_t;
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  gate_slot_t                slot_q   [NumSlots];
+  gate_slot_t                slot_d   [NumSlots];
+  logic       [NumSlots-1:0] used_q;
+  logic       [NumSlots-1:0] used_d;
+  pipe_t                     pipe_q   [NumPipes];
+  pipe_t                     pipe_next[NumPipes];
+  pipe_t                     pipe_d   [NumSlots];
+
+  // ===========================================================================
+  // Time left to each slot's end
+  // ===========================================================================
+
+  // Stage A takes the low halves, stage B the high halves and saturates,
+  // stage C compares, stage D scales. A slot's results move with the slot.
+  logic       [ TimeNsW-1:0] pipe_end [NumPipes];
+  logic                      pipe_inf [NumPipes];
+  logic                      pipe_live[NumPipes];
+
+  for (genvar k = 0; k < NumPipes; k++) begin : g_pipe_in
+    if (k < NumSlots) begin : g_slot
+      assign pipe_end[k]  = slot_q[k].end_ns;
+      assign pipe_inf[k]  = slot_q[k].endless;
+      assign pipe_live[k] = used_q[k];
+    end else begin : g_swap
+      assign pipe_end[k]  = swap_time_i;
+      assign pipe_inf[k]  = 1'b0;
+      assign pipe_live[k] = swap_armed_i;
+    end
+  end
+
+  function automatic logic signed [RemW-1:0] saturate(logic [HalfW-1:0] high,
+                                                      logic [HalfW-1:0] low);
+    logic signed [HalfW-1:0] high_signed;
+    high_signed = signed'(high);
+    if (high_signed > signed'(HalfW'((1 << (RemW - HalfW - 1)) - 1))) begin
+      return RemMax;
+    end else if (high_signed < -signed'(HalfW'(1 << (RemW - HalfW - 1)))) begin
+      return RemMin;
+    end
+    return {high[RemW-HalfW-1:0], low};
+  endfunction
+
+  function automatic logic [AvailW-1:0] clamp_avail(logic signed [RemW-1:0] rem,
+                                                    logic [31:0] latency);
+    logic signed [RemW:0] left;
+    left = {rem[RemW-1], rem} - signed'((RemW + 1)'(latency));
+    if (left < 0) begin
+      return '0;
+    end else if (left > signed'((RemW + 1)'({AvailW{1'b1}}))) begin
+      return '1;
+    end
+    return left[AvailW-1:0];
+  endfunction
+
+  for (genvar k = 0; k < NumPipes; k++) begin : g_pipe
+    logic [HalfW-1:0] diff_hi;
+
+    assign diff_hi = pipe_end[k][TimeNsW-1:HalfW] - now_hi_i - HalfW'(pipe_q[k].diff_lo[HalfW]);
+
+    always_comb begin
+      pipe_next[k] = pipe_q[k];
+
+      // Stage A
+      pipe_next[k].valid_a = pipe_live[k];
+      pipe_next[k].diff_lo = {1'b0, pipe_end[k][HalfW-1:0]} - {1'b0, now_lo_i};
+
+      // Stage B
+      pipe_next[k].valid_b = pipe_live[k] && pipe_q[k].valid_a;
+      pipe_next[k].rem = pipe_inf[k] ? RemMax : saturate(diff_hi, pipe_q[k].diff_lo[HalfW-1:0]);
+
+      // Stage C
+      pipe_next[k].valid_c = pipe_live[k] && pipe_q[k].valid_b;
+      pipe_next[k].ended = signed'(pipe_q[k].rem) <= 0;
+      pipe_next[k].in_advance = signed'(pipe_q[k].rem) <= signed'(RemW'(hold_advance_i));
+      pipe_next[k].cut = signed'(pipe_q[k].rem) >= signed'(pipe_q[SwapPipe].rem);
+      pipe_next[k].ahead = signed'(pipe_q[k].rem) > signed'(RemW'(oper_cycle_i));
+      pipe_next[k].behind = signed'(pipe_q[k].rem) < -signed'(RemW'(oper_cycle_i));
+      pipe_next[k].avail = clamp_avail(pipe_q[k].rem, latency_comp_i);
+
+      // Stage D
+      pipe_next[k].valid_d = pipe_live[k] && pipe_q[k].valid_c;
+      pipe_next[k].avail5 = {pipe_q[k].avail, 2'b00} + Avail5W'(pipe_q[k].avail);
+    end
+  end
+
+  // ===========================================================================
+  // Advance and cut
+  // ===========================================================================
+
+  logic            ready_to_cut;
+  logic            cut_found;
+  logic [PosW-1:0] cut_pos;
+  logic            cut;
+  logic            advance;
+  logic [PosW-1:0] count;
+  logic [PosW-1:0] push_pos;
+  logic            push;
+
+  // The first slot that ends at or after the change time is cut there. Slots
+  // are looked at in order, and a slot whose arithmetic has not settled stops
+  // the search.
+  always_comb begin
+    ready_to_cut = 1'b1;
+    cut_found    = 1'b0;
+    cut_pos      = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      if (used_q[j] && ready_to_cut && !cut_found) begin
+        if (!pipe_q[j].valid_c) begin
+          ready_to_cut = 1'b0;
+        end else if (pipe_q[j].cut) begin
+          cut_found = 1'b1;
+          cut_pos   = PosW'(j);
+        end
+      end
+    end
+    if (swap_force_i) begin
+      cut_found = used_q[0];
+      cut_pos   = '0;
+    end
+  end
+
+  assign cut = run_i && swap_armed_i && pipe_q[SwapPipe].valid_d && cut_found;
+
+  assign advance = run_i && !cut && !freeze_i && used_q[0] && used_q[1] && pipe_q[0].valid_c
+                   && pipe_q[0].ended;
+
+  always_comb begin
+    count = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      count = count + PosW'(used_q[j]);
+    end
+  end
+
+  assign space_o  = (count < PosW'(NumSlots));
+  assign push     = run_i && push_valid_i && !cut;
+  assign push_pos = advance ? count - PosW'(1) : count;
+
+  // Slot and pipeline update: shift on advance, rewrite on a cut, then add
+  // the pushed entry behind the others
+  always_comb begin
+    for (int j = 0; j < NumSlots; j++) begin
+      if (advance && j + 1 < NumSlots) begin
+        slot_d[j] = slot_q[j+1];
+        used_d[j] = used_q[j+1];
+        pipe_d[j] = pipe_next[j+1];
+      end else if (advance) begin
+        slot_d[j] = slot_q[j];
+        used_d[j] = 1'b0;
+        pipe_d[j] = '0;
+      end else begin
+        slot_d[j] = slot_q[j];
+        used_d[j] = used_q[j];
+        pipe_d[j] = pipe_next[j];
+      end
+
+      if (cut && PosW'(j) == cut_pos) begin
+        slot_d[j].end_ns  = swap_time_i;
+        slot_d[j].endless = 1'b0;
+        pipe_d[j]         = pipe_next[SwapPipe];
+      end else if (cut && PosW'(j) > cut_pos) begin
+        used_d[j] = 1'b0;
+        pipe_d[j] = '0;
+      end
+
+      if (push && PosW'(j) == push_pos) begin
+        slot_d[j] = push_i;
+        used_d[j] = 1'b1;
+        pipe_d[j] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      used_q <= 3'b001;
+      for (int j = 0; j < NumSlots; j++) begin
+        slot_q[j] <= IdleSlot;
+        pipe_q[j] <= '0;
+      end
+      pipe_q[SwapPipe] <= '0;
+    end else if (!run_i) begin
+      used_q <= 3'b001;
+      for (int j = 0; j < NumSlots; j++) begin
+        slot_q[j] <= IdleSlot;
+        pipe_q[j] <= '0;
+      end
+      pipe_q[SwapPipe] <= '0;
+    end else begin
+      used_q <= used_d;
+      for (int j = 0; j < NumSlots; j++) begin
+        slot_q[j] <= slot_d[j];
+        pipe_q[j] <= pipe_d[j];
+      end
+      pipe_q[SwapPipe] <= pipe_next[SwapPipe];
+    end
+  end
+
+  assign cut_o = cut;
+  assign commit_o = advance && slot_q[1].first;
+  assign commit_half_o = slot_q[1].half;
+
+  // A time step shows as a current entry that ended more than a cycle ago or
+  // ends more than a cycle from now
+  assign step_o = run_i && step_check_i && used_q[0] && !slot_q[0].endless && pipe_q[0].valid_c
+                  && (pipe_q[0].ahead || pipe_q[0].behind);
+
+  // ===========================================================================
+  // Gates and hold
+  // ===========================================================================
+
+  // Hold is asserted for an entry with its hold bit, and HOLD_ADVANCE ahead of
+  // the next entry when that one has it. It follows the slots as they will
+  // stand after this cycle's advance, so it changes with the gates.
+  logic hold_q;
+  logic hold_d;
+
+  always_comb begin
+    int unsigned now_slot;
+    now_slot = advance ? 1 : 0;
+    hold_d   = hold_q;
+    if (pipe_q[now_slot].valid_c || slot_q[now_slot].hold) begin
+      hold_d = slot_q[now_slot].hold;
+      if (now_slot + 1 < NumSlots && pipe_q[now_slot].valid_c && pipe_q[now_slot].in_advance) begin
+        hold_d = hold_d || (used_q[now_slot+1] && slot_q[now_slot+1].hold);
+      end
+    end
+    if (!run_i) begin
+      hold_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  assign gates_o = run_i ? slot_q[0].gates : '1;
+  assign hold_o  = run_i && hold_q;
+  assign index_o = run_i ? slot_q[0].index : '0;
+
+  // ===========================================================================
+  // Fit before the gate closes
+  // ===========================================================================
+
+  // A queue's gate closes at the end of the last slot in a row that keeps it
+  // open. A row that reaches the last slot is taken to close there, unless
+  // the queue is open in every entry of the operational list.
+  logic [ NumSlots-1:0] settled;
+  logic [NumQueues-1:0] fit_q;
+
+  for (genvar j = 0; j < NumSlots; j++) begin : g_settled
+    assign settled[j] = used_q[j] && pipe_q[j].valid_d;
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_fit
+    logic [ Need4W-1:0] need4;
+    logic [Avail5W-1:0] room;
+    logic               open_long;
+    logic               fit_d;
+
+    assign need4 = need4_of(head_len_i[q]);
+
+    always_comb begin
+      open_long = 1'b0;
+      if (!(settled[1] && slot_q[1].gates[q])) begin
+        room = pipe_q[0].avail5;
+      end else if (!(settled[2] && slot_q[2].gates[q])) begin
+        room = pipe_q[1].avail5;
+      end else begin
+        room      = pipe_q[2].avail5;
+        open_long = open_all_ok_i && open_all_i[q];
+      end
+    end
+
+    // An entry without an end never closes its gates
+    assign fit_d = slot_q[0].gates[q] && (slot_q[0].endless
+                   || (settled[0] && (open_long || (Avail5W'(need4) <= room))));
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        fit_q[q] <= 1'b0;
+      end else begin
+        fit_q[q] <= fit_d;
+      end
+    end
+  end
+
+  // A disabled engine has no schedule, so no gate ever closes
+  assign fit_o = fit_q | {NumQueues{!run_i}};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Slots are filled from the front
+  `SL_ASSERT(a_slots_packed, used_q inside {3'b000, 3'b001, 3'b011, 3'b111}, clk_i, rst_n_i)
+  `SL_ASSERT(a_current_slot, run_i |-> used_q[0], clk_i, rst_n_i)
+  `SL_ASSERT(a_push_room, push |-> count < PosW'(NumSlots) || advance, clk_i, rst_n_i)
+  `SL_ASSERT(a_one_endless, used_q[1] |-> !slot_q[1].endless, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_gates_known, {gates_o, hold_o}, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_fit_known, fit_o, clk_i, rst_n_i)
+`endif
+
+endmodule
