@@ -10,21 +10,50 @@ module tb_egress_sched;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned MaxCycles = 900_000;
   localparam int unsigned RandomCycles = 60_000;
+  localparam int unsigned GateCycles = 120_000;
   localparam int unsigned PortBase = 32'h10000;
   localparam int unsigned PortStride = 32'h400;
+  localparam int unsigned GateBase = 32'h40000;
+  localparam int unsigned GateStride = 32'h800;
   localparam int unsigned OffPreempt = 32'h040;
   localparam int unsigned OffLatency = 32'h044;
   localparam int unsigned OffHold = 32'h048;
+  localparam int unsigned OffGateCtrl = 32'h100;
+  localparam int unsigned OffGateStatus = 32'h104;
+  localparam int unsigned OffAdminBaseLo = 32'h108;
+  localparam int unsigned OffAdminBaseHi = 32'h10C;
+  localparam int unsigned OffAdminCycle = 32'h110;
+  localparam int unsigned OffAdminLen = 32'h114;
+  localparam int unsigned OffOperBaseLo = 32'h120;
+  localparam int unsigned OffOperBaseHi = 32'h124;
+  localparam int unsigned OffOperCycle = 32'h128;
+  localparam int unsigned OffOperLen = 32'h12C;
+  localparam int unsigned OffOperList = 32'h400;
   localparam int unsigned FreeMin = TxCellFifoDepth - TxDeqMaxCells;
+  localparam int unsigned MaxEntries = 64;
+
+  // Rules of the gate engine, written from its description
+  localparam longint unsigned ChangeLeadNs = 512;
+  localparam longint unsigned MinCycleNs = 1024;
+  localparam longint unsigned MaxCycleNs = 64'h8000_0000;
+  localparam longint unsigned NoEnd = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // The gate state after core clock edge m may be that of any time after the
+  // time sampled at edge m - LagEdges, and never of a later time than edge m
+  localparam int unsigned LagEdges = 5;
+
+  // Express fit check: judged with the time sampled this many edges before
+  // the decision's own edge
+  localparam int unsigned FitEdges = 5;
 
   // ===========================================================================
   // Clock, reset and design
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1.25 clk = ~clk;
 
@@ -62,6 +91,15 @@ module tb_egress_sched;
       .cfg_rsp_o        (cfg_rsp)
   );
 
+  // Gate state of each port, read from inside the design
+  logic [NumQueues-1:0] dut_gates[NumPorts];
+  logic [          5:0] dut_index[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_probe
+    assign dut_gates[p] = dut.port_gates[p];
+    assign dut_index[p] = dut.port_index[p];
+  end
+
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
@@ -73,131 +111,467 @@ module tb_egress_sched;
   function automatic void fail(string msg);
     if (errors == 0) first_error = msg;
     errors++;
-    $display("ERROR at %0t: %s", $time, msg);
+    if (errors <= 50) $display("ERROR at %0t: %s", $time, msg);
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
 
   // ===========================================================================
+  // Core time
+  // ===========================================================================
+
+  // 2.5 ns per core cycle from a start time, and the value each clock edge saw
+  longint unsigned time_start = 64'd1_000_000;
+  int unsigned     time_ticks = 0;
+  int              edge_count = 0;
+  longint unsigned edge_time                  [int];
+
+  function automatic void advance_time();
+    longint unsigned half_ns;
+    time_ticks++;
+    half_ns = longint'(time_ticks) * 5;
+    time_now.ns = time_start + half_ns / 2;
+    time_now.frac = (half_ns % 2 != 0) ? 16'h8000 : 16'h0000;
+  endfunction
+
+  function automatic longint unsigned time_at(int edge_index);
+    if (edge_index < 1) return edge_time[1];
+    return edge_time[edge_index];
+  endfunction
+
+  // ===========================================================================
+  // Gate schedule model
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned requested;
+    longint unsigned cycle;
+    int              len;
+    longint unsigned interval[MaxEntries];
+    bit [7:0]        gates[MaxEntries];
+    bit              hold[MaxEntries];
+  } sched_t;
+
+  typedef struct {
+    bit              scheduled;
+    int              index;
+    longint unsigned start;
+    longint unsigned stop;
+    bit [7:0]        gates;
+    bit              hold;
+  } entry_t;
+
+  // Operational schedules of each port in order of their start, and the
+  // administrative list as written
+  sched_t          segs          [NumPorts] [$];
+  sched_t          admin         [NumPorts];
+  bit              model_enable  [NumPorts];
+  longint unsigned model_hold_adv[NumPorts];
+  longint unsigned model_latency [NumPorts];
+
+  // Entries found lately, dropped whenever the schedules change
+  localparam int unsigned CacheSize = 4;
+  entry_t cache     [NumPorts] [CacheSize];
+  bit     cache_used[NumPorts] [CacheSize];
+  int     cache_next[NumPorts];
+
+  function automatic void cache_clear(int p);
+    for (int i = 0; i < CacheSize; i++) cache_used[p][i] = 0;
+  endfunction
+
+  function automatic entry_t entry_at(int p, longint unsigned t);
+    entry_t e;
+    for (int i = 0; i < CacheSize; i++) begin
+      if (cache_used[p][i] && cache[p][i].start <= t && t < cache[p][i].stop) return cache[p][i];
+    end
+    e = entry_find(p, t);
+    cache[p][cache_next[p]] = e;
+    cache_used[p][cache_next[p]] = 1;
+    cache_next[p] = (cache_next[p] + 1) % CacheSize;
+    return e;
+  endfunction
+
+  // Entry in effect at time t
+  function automatic entry_t entry_find(int p, longint unsigned t);
+    entry_t          e;
+    int              s = -1;
+    longint unsigned n;
+    longint unsigned c;
+    longint unsigned off;
+    longint unsigned cum;
+    longint unsigned st;
+    longint unsigned en;
+    for (int i = 0; i < segs[p].size(); i++) if (segs[p][i].start <= t) s = i;
+    e.index = 0;
+    e.gates = '1;
+    e.hold  = 0;
+    e.start = 0;
+    if (s < 0) begin
+      e.scheduled = 0;
+      e.stop = (segs[p].size() > 0) ? segs[p][0].start : NoEnd;
+      return e;
+    end
+    e.scheduled = 1;
+    n = (t - segs[p][s].start) / segs[p][s].cycle;
+    c = segs[p][s].start + n * segs[p][s].cycle;
+    off = t - c;
+    cum = 0;
+    st = 0;
+    for (int i = 0; i < segs[p][s].len; i++) begin
+      cum += segs[p][s].interval[i];
+      en = (i == segs[p][s].len - 1 || cum >= segs[p][s].cycle) ? segs[p][s].cycle : cum;
+      if (off >= st && off < en) begin
+        e.index = i;
+        e.start = c + st;
+        e.stop  = c + en;
+        e.gates = segs[p][s].gates[i];
+        e.hold  = segs[p][s].hold[i];
+        break;
+      end
+      st = en;
+    end
+    if (s + 1 < segs[p].size() && segs[p][s+1].start < e.stop) e.stop = segs[p][s+1].start;
+    return e;
+  endfunction
+
+  function automatic bit hold_at(int p, longint unsigned t);
+    entry_t e;
+    entry_t n;
+    e = entry_at(p, t);
+    if (e.hold) return 1;
+    if (e.stop == NoEnd) return 0;
+    n = entry_at(p, e.stop);
+    return n.hold && (t + model_hold_adv[p] >= e.stop);
+  endfunction
+
+  // First cycle start of a schedule at or after the request time plus the lead
+  function automatic longint unsigned swap_time(longint unsigned request, longint unsigned base,
+                                                longint unsigned cycle_ns);
+    longint unsigned target;
+    longint unsigned r;
+    target = request + ChangeLeadNs;
+    if (target <= base) return base;
+    r = (target - base) % cycle_ns;
+    return (r == 0) ? target : target + cycle_ns - r;
+  endfunction
+
+  // ===========================================================================
+  // Gate and hold check
+  // ===========================================================================
+
+  int n_gate_checks = 0;
+  int n_gate_changes = 0;
+  int n_hold_cycles = 0;
+  int n_hold_rises = 0;
+  bit [7:0] last_gates[NumPorts];
+  bit last_hold[NumPorts];
+
+  // The design's state after edge m must be one the model passes through
+  // between the times of edges m - LagEdges (exclusive) and m (inclusive)
+  function automatic void check_gates(int m);
+    for (int p = 0; p < NumPorts; p++) begin
+      longint unsigned lo;
+      longint unsigned hi;
+      entry_t          e;
+      bit              gate_ok = 0;
+      bit              hold_seen   [2];
+      longint unsigned points      [$];
+      lo = time_at(m - LagEdges) + 1;
+      hi = time_at(m);
+      hold_seen[0] = 0;
+      hold_seen[1] = 0;
+      e = entry_at(p, lo);
+      points.push_back(lo);
+      forever begin
+        if (e.gates == dut_gates[p] && (!e.scheduled || e.index == int'(dut_index[p]))) begin
+          gate_ok = 1;
+        end
+        if (e.stop != NoEnd && e.stop >= model_hold_adv[p] && e.stop - model_hold_adv[p] > lo &&
+            e.stop - model_hold_adv[p] <= hi) begin
+          points.push_back(e.stop - model_hold_adv[p]);
+        end
+        if (e.stop == NoEnd || e.stop > hi) break;
+        points.push_back(e.stop);
+        e = entry_at(p, e.stop);
+      end
+      foreach (points[i]) hold_seen[hold_at(p, points[i])] = 1;
+      n_gate_checks++;
+      if (!gate_ok) begin
+        entry_t want;
+        want = entry_at(p, time_at(m - LagEdges + 1));
+        fail($sformatf(
+             "port %0d at %0d ns: gates %02h entry %0d, model gates %02h entry %0d (%0d to %0d)",
+             p,
+             hi,
+             dut_gates[p],
+             dut_index[p],
+             want.gates,
+             want.index,
+             want.start,
+             want.stop
+             ));
+      end
+      if (hold[p] !== 1'b0 && hold[p] !== 1'b1) begin
+        fail($sformatf("port %0d: hold unknown", p));
+      end else if (!hold_seen[hold[p]]) begin
+        fail($sformatf(
+             "port %0d at %0d ns: hold %0d, model %0d",
+             p,
+             hi,
+             hold[p],
+             hold_at(
+                 p, time_at(m - LagEdges + 1)
+             )
+             ));
+      end
+      if (dut_gates[p] != last_gates[p]) n_gate_changes++;
+      if (hold[p]) n_hold_cycles++;
+      if (hold[p] && !last_hold[p]) n_hold_rises++;
+      last_gates[p] = dut_gates[p];
+      last_hold[p]  = hold[p];
+    end
+  endfunction
+
+  // ===========================================================================
   // Queue manager, reader and FIFO model
   // ===========================================================================
 
-  int                   q_frames         [  NumPorts] [ NumQueues];
-  int                   start_wait       [  NumPorts] [NumClasses];  // -1: none scheduled
-  int                   start_queue      [  NumPorts] [NumClasses];
-  int                   busy             [    NumCtx];
-  int                   fifo_level       [    NumCtx];
-  bit                   traffic = 0;
-  int                   enqueue_pct = 20;
-  int                   queue_cap = 0;  // frames per queue, 0: no cap
-  int                   idle_pct = 0;
-  int                   low_free_pct = 0;
-  int                   down_pct = 0;
+  int q_len[NumPorts][NumQueues][$];
+  int start_wait[NumPorts][NumClasses];  // -1: none scheduled
+  int start_queue[NumPorts][NumClasses];
+  int busy[NumCtx];
+  int fifo_level[NumCtx];
+  bit traffic = 0;
+  int enqueue_pct = 20;
+  int queue_cap = 0;  // frames per queue, 0: no cap
+  int idle_pct = 0;
+  int low_free_pct = 0;
+  int down_pct = 0;
+  int len_min = 64;
+  int len_max = 1528;
 
-  // Reference decision state
-  logic [NumQueues-1:0] model_preempt    [  NumPorts];
-  bit                   model_flight     [    NumCtx];
-  int                   model_fqueue     [    NumCtx];
-  bit                   want_valid       [  NumPorts];
-  int                   want_queue       [  NumPorts];
-  bit                   want_pre         [  NumPorts];
+  // Reference decision state, following the design's dequeues
+  logic [NumQueues-1:0] model_preempt[NumPorts];
+  bit model_flight[NumCtx];
+  int model_fqueue[NumCtx];
+  logic [NumQueues-1:0] nonempty_prev[NumPorts];
+  int len_prev[NumPorts][NumQueues];
+
+  // Expected dequeue for this cycle: a class, and the queues it may take.
+  // Queues whose fit is uncertain widen the set.
+  bit exp_must[NumPorts];
+  bit exp_may[NumPorts][NumClasses];
+  bit [NumQueues-1:0] exp_set[NumPorts][NumClasses];
+  bit exp_pre_first[NumPorts];
 
   // Scenario counters
-  int                   n_deq            [NumClasses];
-  int                   n_both;
-  int                   n_blocked_idle;
-  int                   n_blocked_free;
-  int                   n_blocked_flight;
-  int                   n_down_with_work;
-  int                   n_top_queue;
+  int n_deq[NumClasses];
+  int n_deq_port[NumPorts][NumClasses];
+  int n_both;
+  int n_blocked_idle;
+  int n_blocked_free;
+  int n_blocked_flight;
+  int n_down_with_work;
+  int n_top_queue;
+  int n_pre_beside_express;
+  int n_held_back;
+  int n_fit_blocked;
+  int n_fit_uncertain;
 
   function automatic int ctx(int p, int c);
     return p * NumClasses + c;
   endfunction
 
-  // Independent selection: highest eligible queue of each class, express first
-  function automatic void decide();
+  function automatic int wire_bytes(int len);
+    return ((len < 54) ? 54 : len) + 30;
+  endfunction
+
+  // Fit of an express head frame: 0, 1, or 2 when the rules leave it open
+  function automatic int fit_of(int p, int q, int len, longint unsigned t);
+    entry_t          run          [$];
+    entry_t          e;
+    longint unsigned closes       [$];
+    longint unsigned horizon;
+    int              verdict = -1;
+    e = entry_at(p, t);
+    if (!e.gates[q]) return 0;
+    // the row of entries that keep the gate open, as far as any frame reaches
+    horizon = t + model_latency[p] + (4 * wire_bytes(len) + 4) / 5 + 1;
+    run.push_back(e);
+    while (run[$].stop < horizon) begin
+      entry_t n;
+      n = entry_at(p, run[$].stop);
+      if (!n.gates[q]) break;
+      run.push_back(n);
+    end
+    // exact close, and the closes of a shorter look-ahead
+    closes.push_back((run[$].stop >= horizon) ? NoEnd : run[$].stop);
+    if (run.size() >= 3) closes.push_back(run[2].stop);
+    if (run[0].start + 75 > t || !run[0].scheduled) begin
+      closes.push_back(run[0].stop);
+      if (run.size() >= 2) closes.push_back(run[1].stop);
+    end
+    // an entry boundary right at the judging time
+    if (run[0].start + 4 > t || run[0].stop <= t + 4) return 2;
+    // a change the engine has not yet taken into its window
+    for (int i = 0; i < segs[p].size(); i++) begin
+      if (segs[p][i].requested + 400 > t && segs[p][i].start > t) return 2;
+    end
+    foreach (closes[i]) begin
+      longint signed room;
+      int            fits;
+      room = (closes[i] == NoEnd) ? 64'sd1_000_000 :
+          longint'(closes[i]) - longint'(t) - longint'(model_latency[p]);
+      fits = (4 * longint'(wire_bytes(len)) <= 5 * room) ? 1 : 0;
+      if (verdict < 0) verdict = fits;
+      else if (verdict != fits) verdict = 2;
+    end
+    return verdict;
+  endfunction
+
+  // Dequeue expectations for the decision the design makes in this cycle
+  function automatic void decide(int m);
     for (int p = 0; p < NumPorts; p++) begin
-      int pick[NumClasses];
-      bit can [NumClasses];
-      bit has [NumClasses];
-      want_valid[p] = 0;
-      want_queue[p] = 0;
-      want_pre[p]   = 0;
+      int def_pick[NumClasses];
+      bit can     [NumClasses];
+      bit has_def [NumClasses];
+      bit has_any [NumClasses];
       for (int c = 0; c < NumClasses; c++) begin
         int other;
-        other   = ctx(p, 1 - c);
-        pick[c] = -1;
-        for (int q = NumQueues - 1; q >= 0 && pick[c] < 0; q--) begin
+        other = ctx(p, 1 - c);
+        def_pick[c] = -1;
+        has_def[c] = 0;
+        has_any[c] = 0;
+        exp_set[p][c] = '0;
+        for (int q = NumQueues - 1; q >= 0; q--) begin
+          int elig;
+          elig = 0;
           if (q_nonempty[p][q] && model_preempt[p][q] == c
-              && !(model_flight[other] && model_fqueue[other] == q)) begin
-            pick[c] = q;
+              && !(model_flight[other] && model_fqueue[other] == q) && dut_gates[p][q]) begin
+            elig = 1;
+            if (c == ClassExpress) begin
+              if (!nonempty_prev[p][q]) begin
+                elig = 0;
+              end else begin
+                elig = fit_of(p, q, len_prev[p][q], time_at(m - FitEdges));
+                if (elig == 0) n_fit_blocked++;
+                if (elig == 2) n_fit_uncertain++;
+              end
+            end
+          end
+          if (elig != 0 && !has_def[c]) begin
+            exp_set[p][c][q] = 1;
+            has_any[c] = 1;
+          end
+          if (elig == 1 && !has_def[c]) begin
+            has_def[c]  = 1;
+            def_pick[c] = q;
           end
         end
-        has[c] = (pick[c] >= 0);
         can[c] = port_up[p] && rd_idle[ctx(p, c)] && eg_free[ctx(p, c)] >= FreeMin &&
             !model_flight[ctx(p, c)];
-        if (has[c] && port_up[p]) begin
+        if (has_any[c] && port_up[p]) begin
           if (!rd_idle[ctx(p, c)]) n_blocked_idle++;
           else if (eg_free[ctx(p, c)] < FreeMin) n_blocked_free++;
           else if (model_flight[ctx(p, c)]) n_blocked_flight++;
         end
       end
       if (!port_up[p] && (q_nonempty[p] != '0)) n_down_with_work++;
-      if (can[0] && has[0] && can[1] && has[1]) n_both++;
-      if (can[0] && has[0]) begin
-        want_valid[p] = 1;
-        want_queue[p] = pick[0];
-        want_pre[p]   = 0;
-      end else if (can[1] && has[1] && can[0] && !has[0]) begin
-        // preemptable only while the express class is idle with nothing waiting
-        want_valid[p] = 1;
-        want_queue[p] = pick[1];
-        want_pre[p]   = 1;
+      if (can[0] && has_def[0] && can[1] && has_def[1]) n_both++;
+      // Each class on its own, express first, no new preemptable frame
+      // while hold is raised
+      exp_may[p][ClassExpress] = can[0] && has_any[0];
+      exp_may[p][ClassPreempt] = can[1] && has_any[1] && !hold[p] && !(can[0] && has_def[0]);
+      exp_must[p] = (can[0] && has_def[0]) || (can[1] && has_def[1] && !hold[p] && !exp_may[p][0]);
+      exp_pre_first[p] = 0;
+      if (can[1] && has_any[1] && hold[p]) n_held_back++;
+      if (can[1] && has_def[1] && !hold[p] && !(can[0] && has_any[0]) && q_nonempty[p] != '0
+          && (q_nonempty[p] & ~model_preempt[p]) != '0)
+        n_pre_beside_express++;
+      dbg_t[p] = time_at(m - FitEdges);
+      dbg_fit[p] = dut.port_fit[p];
+      dbg_gates[p] = dut_gates[p];
+      dbg_index[p] = dut_index[p];
+      for (int q = 0; q < NumQueues; q++) dbg_len[p][q] = len_prev[p][q];
+      for (int q = 0; q < NumQueues; q++) begin
+        len_prev[p][q] = q_head_len[p][q];
       end
-      if (want_valid[p] && want_queue[p] == NumQueues - 1) n_top_queue++;
+      nonempty_prev[p] = q_nonempty[p];
     end
   endfunction
+
+  longint unsigned dbg_t[NumPorts];
+  function automatic void debug_port(int p);
+    entry_t e;
+    e = entry_at(p, dbg_t[p]);
+    $display("  T_j %0d entry %0d gates %02h %0d..%0d lat %0d; dut fit %08b gates %08b idx %0d",
+             dbg_t[p], e.index, e.gates, e.start, e.stop, model_latency[p], dbg_fit[p],
+             dbg_gates[p], dbg_index[p]);
+    for (int q = 0; q < NumQueues; q++)
+    if (!model_preempt[p][q])
+      $display("  q%0d len %0d fit %0d", q, dbg_len[p][q], fit_of(p, q, dbg_len[p][q], dbg_t[p]));
+  endfunction
+  logic [7:0] dbg_fit[NumPorts];
+  logic [7:0] dbg_gates[NumPorts];
+  int dbg_index[NumPorts];
+  int dbg_len[NumPorts][NumQueues];
+
+  // Dequeues given after this edge, against the expectation of the last one
+  function automatic void check_outputs();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (deq_valid[p] === 1'b1) begin
+        int c;
+        c = deq_pre[p];
+        if (!port_up[p]) begin
+          fail($sformatf("port %0d: dequeue while down", p));
+        end else if (!exp_may[p][c]) begin
+          fail($sformatf(
+               "port %0d: dequeue of queue %0d class %0d, not allowed now", p, deq_queue[p], c));
+          debug_port(p);
+        end else if (!exp_set[p][c][deq_queue[p]]) begin
+          fail($sformatf(
+               "port %0d: dequeue of queue %0d class %0d, model queues %08b",
+               p,
+               deq_queue[p],
+               c,
+               exp_set[p][c]
+               ));
+        end
+        if (deq_queue[p] == NumQueues - 1) n_top_queue++;
+      end else if (deq_valid[p] !== 1'b0) begin
+        fail($sformatf("port %0d: dequeue valid unknown", p));
+      end else if (exp_must[p] && port_up[p]) begin
+        fail($sformatf(
+             "port %0d: no dequeue, model expects one (express %08b, preemptable %08b)",
+             p,
+             exp_set[p][0],
+             exp_set[p][1]
+             ));
+        debug_port(p);
+      end
+    end
+  endfunction
+
+  // In-flight state as the design holds it after this edge
+  bit           last_start_valid[NumPorts];
+  sl_rd_start_t last_start      [NumPorts];
+  bit           last_up         [NumPorts];
 
   function automatic void update_flight();
     for (int p = 0; p < NumPorts; p++) begin
       for (int c = 0; c < NumClasses; c++) begin
         bit started;
-        started = rd_start_valid[p] && (rd_start[p].preemptable == c);
-        if (!port_up[p]) begin
+        started = last_start_valid[p] && (last_start[p].preemptable == c);
+        if (!last_up[p]) begin
           model_flight[ctx(p, c)] = 0;
-        end else if (want_valid[p] && want_pre[p] == c) begin
+        end else if (deq_valid[p] && deq_pre[p] == c) begin
           model_flight[ctx(p, c)] = 1;
-          model_fqueue[ctx(p, c)] = want_queue[p];
+          model_fqueue[ctx(p, c)] = deq_queue[p];
         end else if (started) begin
           model_flight[ctx(p, c)] = 0;
         end
       end
-    end
-  endfunction
-
-  // Expected outputs for this cycle, decided on the previous cycle's inputs
-  bit exp_valid[NumPorts];
-  int exp_queue[NumPorts];
-  bit exp_pre  [NumPorts];
-
-  function automatic void check_outputs();
-    for (int p = 0; p < NumPorts; p++) begin
-      bit v;
-      v = exp_valid[p] && port_up[p];
-      if (deq_valid[p] !== v) begin
-        fail($sformatf("port %0d: dequeue valid %b, model %b", p, deq_valid[p], v));
-      end else if (v && (int'(deq_queue[p]) != exp_queue[p] || deq_pre[p] != exp_pre[p])) begin
-        fail($sformatf(
-             "port %0d: dequeue of queue %0d class %0d, model queue %0d class %0d",
-             p,
-             deq_queue[p],
-             deq_pre[p],
-             exp_queue[p],
-             exp_pre[p]
-             ));
-      end
-      if (hold[p] !== 1'b0) fail("hold raised");
     end
   endfunction
 
@@ -208,8 +582,9 @@ module tb_egress_sched;
         int c;
         c = deq_pre[p];
         n_deq[c]++;
+        n_deq_port[p][c]++;
         if (start_wait[p][c] >= 0) fail("dequeue while the class still waits for a read start");
-        if (q_frames[p][deq_queue[p]] == 0) fail("dequeue of an empty queue");
+        if (q_len[p][deq_queue[p]].size() == 0) fail("dequeue of an empty queue");
         start_wait[p][c]  = $urandom % 4;
         start_queue[p][c] = deq_queue[p];
       end
@@ -234,7 +609,7 @@ module tb_egress_sched;
           rd_start_valid[p] = 1'b1;
           rd_start[p].preemptable = 1'(c);
           rd_start[p].queue_id = QueueW'(start_queue[p][c]);
-          q_frames[p][start_queue[p][c]]--;
+          void'(q_len[p][start_queue[p][c]].pop_front());
           busy[ctx(p, c)] = 1 + $urandom % 6;
           fifo_level[ctx(p, c)] = $urandom % 4;
           start_wait[p][c] = -1;
@@ -243,12 +618,16 @@ module tb_egress_sched;
       // arrivals
       if (traffic) begin
         for (int q = 0; q < NumQueues; q++) begin
-          if (($urandom % 100) < enqueue_pct && (queue_cap == 0 || q_frames[p][q] < queue_cap)) begin
-            q_frames[p][q]++;
+          if (($urandom % 100) < enqueue_pct &&
+              (queue_cap == 0 || q_len[p][q].size() < queue_cap)) begin
+            q_len[p][q].push_back($urandom_range(len_max, len_min));
           end
         end
       end
-      for (int q = 0; q < NumQueues; q++) q_nonempty[p][q] = (q_frames[p][q] != 0);
+      for (int q = 0; q < NumQueues; q++) begin
+        q_nonempty[p][q] = (q_len[p][q].size() != 0);
+        q_head_len[p][q] = q_nonempty[p][q] ? LenW'(q_len[p][q][0]) : '0;
+      end
       // readers and egress FIFOs
       for (int c = 0; c < NumClasses; c++) begin
         int x;
@@ -259,9 +638,11 @@ module tb_egress_sched;
         eg_free[x] = FifoCntW'(TxCellFifoDepth - fifo_level[x]);
         if (($urandom % 100) < low_free_pct) eg_free[x] = FifoCntW'($urandom % FreeMin);
       end
-      for (int q = 0; q < NumQueues; q++) q_head_len[p][q] = LenW'(64 + $urandom % 1465);
+      last_start_valid[p] = rd_start_valid[p];
+      last_start[p] = rd_start[p];
+      last_up[p] = port_up[p];
     end
-    time_now.ns = time_now.ns + 2;
+    advance_time();
   endfunction
 
   // ===========================================================================
@@ -269,9 +650,25 @@ module tb_egress_sched;
   // ===========================================================================
 
   bit cfg_busy = 0;
-  bit cfg_write_preempt = 0;
-  int cfg_write_port = 0;
-  logic [31:0] cfg_write_value = '0;
+
+  // A write that the model must apply in the cycle its answer arrives
+  typedef enum {
+    PendNone,
+    PendPreempt,
+    PendGateCtrl,
+    PendLatency,
+    PendHold
+  } pend_e;
+
+  pend_e        cfg_pend = PendNone;
+  int           cfg_pend_port = 0;
+  logic  [31:0] cfg_pend_value = '0;
+  int           n_changes = 0;
+  int           n_refused_changes = 0;
+
+  function automatic int port_of(int addr);
+    return (addr - PortBase) / PortStride;
+  endfunction
 
   // One access, returns the response; the lines are driven on falling edges
   task automatic cfg_access(input bit write, input int addr, input logic [31:0] wdata,
@@ -284,11 +681,16 @@ module tb_egress_sched;
     cfg_req.write = write;
     cfg_req.addr  = CfgAddrW'(addr);
     cfg_req.wdata = wdata;
-    if (write && (addr % PortStride) == OffPreempt && addr >= PortBase
-        && (addr - PortBase) / PortStride < NumPorts) begin
-      cfg_write_preempt = 1;
-      cfg_write_port = (addr - PortBase) / PortStride;
-      cfg_write_value = wdata;
+    if (write && addr >= PortBase && addr < PortBase + NumPorts * PortStride) begin
+      cfg_pend_port  = port_of(addr);
+      cfg_pend_value = wdata;
+      case (addr % PortStride)
+        OffPreempt:  cfg_pend = PendPreempt;
+        OffGateCtrl: cfg_pend = PendGateCtrl;
+        OffLatency:  cfg_pend = PendLatency;
+        OffHold:     cfg_pend = PendHold;
+        default:     cfg_pend = PendNone;
+      endcase
     end
     do begin
       @(negedge clk);
@@ -315,27 +717,145 @@ module tb_egress_sched;
     end
   endtask
 
+  task automatic cfg_read(input int addr, output logic [31:0] rdata);
+    bit err;
+    cfg_access(0, addr, 0, err, rdata);
+    if (err) fail($sformatf("read at 0x%05x refused", addr));
+  endtask
+
+  function automatic int port_reg(int p, int off);
+    return PortBase + p * PortStride + off;
+  endfunction
+
+  function automatic int gate_reg(int p, int off);
+    return GateBase + p * GateStride + off;
+  endfunction
+
+  // A write answered now was taken at the last rising edge, whose time the
+  // engine took as the request time
+  function automatic void apply_cfg(longint unsigned edge_ns);
+    int p;
+    if (cfg_pend == PendNone || !cfg_rsp.done) return;
+    p = cfg_pend_port;
+    if (cfg_rsp.err) begin
+      if (cfg_pend == PendGateCtrl) n_refused_changes++;
+      cfg_pend = PendNone;
+      return;
+    end
+    case (cfg_pend)
+      PendPreempt: model_preempt[p] = cfg_pend_value[NumQueues-1:0];
+      PendLatency: model_latency[p] = cfg_pend_value;
+      PendHold:    model_hold_adv[p] = cfg_pend_value;
+      PendGateCtrl: begin
+        bit pending;
+        pending = dut.port_pending[p];
+        if (!cfg_pend_value[0]) begin
+          model_enable[p] = 0;
+          segs[p].delete();
+          cache_clear(p);
+        end else begin
+          model_enable[p] = 1;
+          if (cfg_pend_value[1] && !pending) begin
+            sched_t s;
+            s = admin[p];
+            s.start = swap_time(edge_ns, admin[p].start, admin[p].cycle);
+            s.requested = edge_ns;
+            // a later change replaces every schedule not yet started
+            while (segs[p].size() > 0 && segs[p][$].start >= s.start) void'(segs[p].pop_back());
+            segs[p].push_back(s);
+            cache_clear(p);
+            n_changes++;
+          end
+        end
+      end
+      default: ;
+    endcase
+    cfg_pend = PendNone;
+  endfunction
+
+  // ===========================================================================
+  // Gate list programming
+  // ===========================================================================
+
+  // Writes the administrative list and settings of port p from admin[p]
+  task automatic write_admin(int p);
+    cfg_expect(1, port_reg(p, OffAdminBaseLo), admin[p].start[31:0], 0, 0);
+    cfg_expect(1, port_reg(p, OffAdminBaseHi), admin[p].start[63:32], 0, 0);
+    cfg_expect(1, port_reg(p, OffAdminCycle), admin[p].cycle[31:0], 0, 0);
+    cfg_expect(1, port_reg(p, OffAdminLen), admin[p].len, 0, 0);
+    for (int e = 0; e < admin[p].len; e++) begin
+      cfg_expect(1, gate_reg(p, 8 * e), admin[p].interval[e][31:0], 0, 0);
+      cfg_expect(1, gate_reg(p, 8 * e + 4), {23'b0, admin[p].hold[e], admin[p].gates[e]}, 0, 0);
+    end
+  endtask
+
+  // Waits until no change of port p is pending
+  task automatic wait_settled(int p);
+    logic [31:0] status;
+    for (int i = 0; i < 20000; i++) begin
+      cfg_read(port_reg(p, OffGateStatus), status);
+      if (!status[1]) return;
+      repeat (20) @(negedge clk);
+    end
+    fail($sformatf("port %0d: change still pending", p));
+  endtask
+
+  // A random list: short and long entries, some of zero length, a cycle
+  // that cuts the list or leaves room after it
+  function automatic void random_list(int p, int max_len, bit hold_bits, bit [7:0] always_open);
+    longint unsigned total = 0;
+    admin[p].len = $urandom_range(max_len, 1);
+    for (int e = 0; e < admin[p].len; e++) begin
+      case ($urandom_range(
+          9, 0
+      ))
+        0:       admin[p].interval[e] = 0;
+        1, 2:    admin[p].interval[e] = $urandom_range(60, 20);
+        3:       admin[p].interval[e] = $urandom_range(3000, 1000);
+        default: admin[p].interval[e] = $urandom_range(600, 60);
+      endcase
+      admin[p].gates[e] = 8'($urandom) | always_open;
+      admin[p].hold[e]  = hold_bits && ($urandom_range(2, 0) == 0);
+      total += admin[p].interval[e];
+    end
+    case ($urandom_range(
+        3, 0
+    ))
+      0: admin[p].cycle = (total > MinCycleNs) ? total : MinCycleNs;
+      1: admin[p].cycle = MinCycleNs + $urandom_range(2000, 0);
+      default:
+      admin[p].cycle = ((total > MinCycleNs) ? total : MinCycleNs) + $urandom_range(800, 0);
+    endcase
+    // base in the past, near now, or a little ahead
+    case ($urandom_range(
+        2, 0
+    ))
+      0: admin[p].start = time_now.ns - $urandom_range(100000, 0);
+      1: admin[p].start = time_now.ns + $urandom_range(3000, 0);
+      default: admin[p].start = $urandom_range(5000, 0);
+    endcase
+  endfunction
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
 
+  bit check_gates_on = 1;
+
   always @(negedge clk) begin
     if (rst_n) begin
+      longint unsigned edge_ns;
+      edge_count++;
+      edge_ns = time_now.ns;
+      edge_time[edge_count] = edge_ns;
+      if (edge_count > 64) edge_time.delete(edge_count - 64);
+      apply_cfg(edge_ns);
+      if (check_gates_on && edge_count > LagEdges + 1) check_gates(edge_count);
       check_outputs();
+      update_flight();
       take_dequeues();
       drive_inputs();
-      // a write answered now was taken at the last rising edge
-      if (cfg_write_preempt && cfg_rsp.done) begin
-        model_preempt[cfg_write_port] = cfg_write_value[NumQueues-1:0];
-        cfg_write_preempt = 0;
-      end
-      decide();
-      update_flight();
-      for (int p = 0; p < NumPorts; p++) begin
-        exp_valid[p] = want_valid[p];
-        exp_queue[p] = want_queue[p];
-        exp_pre[p]   = want_pre[p];
-      end
+      decide(edge_count);
     end
   end
 
@@ -344,65 +864,180 @@ module tb_egress_sched;
   // ===========================================================================
 
   task automatic test_registers();
+    logic [31:0] value;
     // reset values
     for (int p = 0; p < NumPorts; p++) begin
-      cfg_expect(0, PortBase + p * PortStride + OffPreempt, 0, 0, 0);
-      cfg_expect(0, PortBase + p * PortStride + OffLatency, 0, 0, 0);
-      cfg_expect(0, PortBase + p * PortStride + OffHold, 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffPreempt), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffLatency), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffHold), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateCtrl), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateStatus), 0, 0, 32'h00FF_0000);
+      for (int off = OffAdminBaseLo; off <= OffAdminLen; off += 4) begin
+        cfg_expect(0, port_reg(p, off), 0, 0, 0);
+      end
+      for (int off = OffOperBaseLo; off <= OffOperLen; off += 4) begin
+        cfg_expect(0, port_reg(p, off), 0, 0, 0);
+      end
     end
     // write and read back, reserved bits read 0
     for (int p = 0; p < NumPorts; p++) begin
-      cfg_expect(1, PortBase + p * PortStride + OffPreempt, 32'hFFFF_FF00 | (p * 37), 0, 0);
-      cfg_expect(1, PortBase + p * PortStride + OffLatency, 32'h1234_0000 + p, 0, 0);
-      cfg_expect(1, PortBase + p * PortStride + OffHold, 32'hABCD_0000 + p, 0, 0);
+      cfg_expect(1, port_reg(p, OffPreempt), 32'hFFFF_FF00 | (p * 37), 0, 0);
+      cfg_expect(1, port_reg(p, OffLatency), 32'h1234_0000 + p, 0, 0);
+      cfg_expect(1, port_reg(p, OffHold), 32'hABCD_0000 + p, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminBaseLo), 32'h8765_4321 + p, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminBaseHi), 32'h0000_0100 + p, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 32'hFFFF_FFFF - p, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminLen), 32'hFFFF_FF80 | p, 0, 0);
     end
     for (int p = 0; p < NumPorts; p++) begin
-      cfg_expect(0, PortBase + p * PortStride + OffPreempt, 0, 0, (p * 37) & 8'hFF);
-      cfg_expect(0, PortBase + p * PortStride + OffLatency, 0, 0, 32'h1234_0000 + p);
-      cfg_expect(0, PortBase + p * PortStride + OffHold, 0, 0, 32'hABCD_0000 + p);
+      cfg_expect(0, port_reg(p, OffPreempt), 0, 0, (p * 37) & 8'hFF);
+      cfg_expect(0, port_reg(p, OffLatency), 0, 0, 32'h1234_0000 + p);
+      cfg_expect(0, port_reg(p, OffHold), 0, 0, 32'hABCD_0000 + p);
+      cfg_expect(0, port_reg(p, OffAdminBaseLo), 0, 0, 32'h8765_4321 + p);
+      cfg_expect(0, port_reg(p, OffAdminBaseHi), 0, 0, 32'h0000_0100 + p);
+      cfg_expect(0, port_reg(p, OffAdminCycle), 0, 0, 32'hFFFF_FFFF - p);
+      cfg_expect(0, port_reg(p, OffAdminLen), 0, 0, p);
     end
-    // offsets of the scheduler ranges that are not built
+    // read-only registers ignore writes
     for (int p = 0; p < NumPorts; p++) begin
-      int base = PortBase + p * PortStride;
-      cfg_expect(0, base + 32'h04C, 0, 1, 0);
-      cfg_expect(1, base + 32'h07C, 1, 1, 0);
-      cfg_expect(0, base + 32'h100, 0, 1, 0);
-      cfg_expect(1, base + 32'h3FC, 1, 1, 0);
+      cfg_expect(1, port_reg(p, OffGateStatus), 32'hFFFF_FFFF, 0, 0);
+      for (int off = OffOperBaseLo; off <= OffOperLen; off += 4) begin
+        cfg_expect(1, port_reg(p, off), 32'hFFFF_FFFF, 0, 0);
+        cfg_expect(0, port_reg(p, off), 0, 0, 0);
+      end
+      cfg_expect(0, port_reg(p, OffGateStatus), 0, 0, 32'h00FF_0000);
     end
-    cfg_expect(0, 32'h40000, 0, 1, 0);
-    cfg_expect(1, 32'h4FFFC, 1, 1, 0);
-    cfg_expect(0, 32'h40800, 0, 1, 0);
-    if (NumPorts < 64) cfg_expect(0, PortBase + NumPorts * PortStride + OffPreempt, 0, 1, 0);
+    // change requests: out of range, without enable, and a write of 0
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_expect(1, port_reg(p, OffAdminLen), 0, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 2000, 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminLen), 65, 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminLen), 64, 0, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 1023, 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 32'h8000_0001, 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 1024, 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 2, 1, 0);
+      cfg_expect(0, port_reg(p, OffGateCtrl), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateStatus), 0, 0, 32'h00FF_0000);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 1, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateCtrl), 0, 0, 1);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateCtrl), 0, 0, 0);
+    end
+    // list entries: administrative read and write, operational copy read-only
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int e = 0; e < MaxEntries; e += 9) begin
+        cfg_expect(1, gate_reg(p, 8 * e), 32'h0101_0000 * e + p, 0, 0);
+        cfg_expect(1, gate_reg(p, 8 * e + 4), 32'hFFFF_FE00 | (e * 5), 0, 0);
+      end
+      cfg_expect(1, gate_reg(p, OffOperList), 32'h1234, 0, 0);
+      cfg_expect(1, gate_reg(p, OffOperList + 4), 32'h1234, 0, 0);
+      for (int e = 0; e < MaxEntries; e += 9) begin
+        cfg_expect(0, gate_reg(p, 8 * e), 0, 0, 32'h0101_0000 * e + p);
+        cfg_expect(0, gate_reg(p, 8 * e + 4), 0, 0, (e * 5) & 32'h1FF);
+      end
+      cfg_expect(1, gate_reg(p, 8 * 3 + 4), 32'h155, 0, 0);
+      cfg_expect(0, gate_reg(p, 8 * 3 + 4), 0, 0, 32'h155);
+      cfg_expect(1, gate_reg(p, 8 * 3), 32'hCAFE_F00D, 0, 0);
+      cfg_expect(0, gate_reg(p, 8 * 3 + 4), 0, 0, 32'h155);
+      cfg_expect(0, gate_reg(p, 8 * 3), 0, 0, 32'hCAFE_F00D);
+    end
+    // offsets that hold no register
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_expect(0, port_reg(p, 32'h04C), 0, 1, 0);
+      cfg_expect(1, port_reg(p, 32'h07C), 1, 1, 0);
+      cfg_expect(0, port_reg(p, 32'h118), 0, 1, 0);
+      cfg_expect(1, port_reg(p, 32'h11C), 1, 1, 0);
+      cfg_expect(0, port_reg(p, 32'h130), 0, 1, 0);
+      cfg_expect(1, port_reg(p, 32'h3FC), 1, 1, 0);
+      cfg_expect(0, gate_reg(p, 32'h200), 0, 1, 0);
+      cfg_expect(1, gate_reg(p, 32'h3FC), 1, 1, 0);
+      cfg_expect(0, gate_reg(p, 32'h600), 0, 1, 0);
+      cfg_expect(1, gate_reg(p, 32'h7FC), 1, 1, 0);
+    end
+    if (NumPorts < 64) cfg_expect(0, port_reg(NumPorts, OffPreempt), 0, 1, 0);
+    if (NumPorts < 32) cfg_expect(0, gate_reg(NumPorts, 0), 0, 1, 0);
     // writes that answered err changed nothing
     for (int p = 0; p < NumPorts; p++) begin
-      cfg_expect(0, PortBase + p * PortStride + OffPreempt, 0, 0, (p * 37) & 8'hFF);
-      cfg_expect(1, PortBase + p * PortStride + OffPreempt, 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffPreempt), 0, 0, (p * 37) & 8'hFF);
+      cfg_expect(1, port_reg(p, OffPreempt), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffAdminCycle), 0, 0, 1024);
+      cfg_expect(0, port_reg(p, OffAdminLen), 0, 0, 64);
+    end
+    // a change locks the administrative list until it completes, and a
+    // second request in that time has no effect
+    for (int p = 0; p < NumPorts; p++) begin
+      admin[p].start = 0;
+      admin[p].cycle = 2048;
+      admin[p].len = 2;
+      admin[p].interval[0] = 1000;
+      admin[p].gates[0] = 8'h0F;
+      admin[p].hold[0] = 0;
+      admin[p].interval[1] = 1000;
+      admin[p].gates[1] = 8'hF0;
+      admin[p].hold[1] = 1;
+      write_admin(p);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+      cfg_read(port_reg(p, OffGateCtrl), value);
+      if (value != 3) fail($sformatf("GATE_CTRL 0x%08x while pending, want 3", value));
+      cfg_expect(1, port_reg(p, OffAdminBaseLo), 5, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminBaseHi), 5, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminCycle), 5000, 1, 0);
+      cfg_expect(1, port_reg(p, OffAdminLen), 1, 1, 0);
+      cfg_expect(1, gate_reg(p, 0), 5, 1, 0);
+      cfg_expect(1, gate_reg(p, 4), 5, 1, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+      cfg_expect(0, gate_reg(p, 0), 0, 0, 1000);
+      wait_settled(p);
+      cfg_expect(0, port_reg(p, OffGateCtrl), 0, 0, 1);
+      cfg_expect(0, port_reg(p, OffOperCycle), 0, 0, 2048);
+      cfg_expect(0, port_reg(p, OffOperLen), 0, 0, 2);
+      cfg_expect(0, port_reg(p, OffOperBaseLo), 0, 0, 0);
+      cfg_expect(0, gate_reg(p, OffOperList), 0, 0, 1000);
+      cfg_expect(0, gate_reg(p, OffOperList + 12), 0, 0, 32'h1F0);
+      cfg_expect(0, gate_reg(p, 12), 0, 0, 32'h1F0);
+      cfg_read(port_reg(p, OffGateStatus), value);
+      if (value[0] != 1 || value[1] != 0) fail($sformatf("GATE_STATUS 0x%08x", value));
+      // disabling keeps the operational registers and opens every gate
+      cfg_expect(1, port_reg(p, OffGateCtrl), 0, 0, 0);
+      cfg_expect(0, port_reg(p, OffGateStatus), 0, 0, 32'h00FF_0000);
+      cfg_expect(0, port_reg(p, OffOperCycle), 0, 0, 2048);
     end
   endtask
 
+  // Dequeue rule with every gate open: each class on its own
   task automatic test_priority();
-    // every queue of port 0 holds one frame, all express
     traffic = 0;
     repeat (4) @(negedge clk);
-    for (int q = 0; q < NumQueues; q++) q_frames[0][q] = 1;
-    for (int i = 0; i < 200; i++) @(negedge clk);
+    // every queue of port 0 holds one frame, all express
+    for (int q = 0; q < NumQueues; q++) q_len[0][q].push_back(100);
+    repeat (200) @(negedge clk);
     if (n_deq[0] != NumQueues)
       fail($sformatf("%0d express dequeues, want %0d", n_deq[0], NumQueues));
     if (n_top_queue == 0) fail("queue 7 never chosen first");
-    // queues 4..7 preemptable: both classes ready in one cycle
-    cfg_expect(1, PortBase + OffPreempt, 32'hF0, 0, 0);
-    for (int q = 0; q < NumQueues; q++) q_frames[0][q] = 2;
-    for (int i = 0; i < 300; i++) @(negedge clk);
+    // queues 4..7 preemptable: the preemptable class starts beside the
+    // express class as soon as its own reader is free
+    cfg_expect(1, port_reg(0, OffPreempt), 32'hF0, 0, 0);
+    for (int q = 0; q < NumQueues; q++) begin
+      q_len[0][q].push_back(100);
+      q_len[0][q].push_back(100);
+    end
+    repeat (300) @(negedge clk);
     if (n_deq[1] != 8) fail($sformatf("%0d preemptable dequeues, want 8", n_deq[1]));
     if (n_deq[0] != NumQueues + 8) fail("express dequeues missing");
-    if (n_both == 0) fail("both classes never ready in one cycle");
+    if (n_pre_beside_express == 0)
+      fail("the preemptable class never selected while express frames waited");
   endtask
 
   task automatic test_random();
     traffic = 1;
+    check_gates_on = 1;
     // Offered load changes with every preemption write, and the queues are
-    // capped, so that the express class drains at times and the preemptable
-    // class is served. Unbounded queues at a fixed load starve it.
+    // capped, so that the express class drains at times
     enqueue_pct = 3;
     queue_cap = 4;
     idle_pct = 15;
@@ -413,7 +1048,7 @@ module tb_egress_sched;
         for (int i = 0; i < 40; i++) begin
           int p = $urandom % NumPorts;
           repeat (RandomCycles / 50) @(negedge clk);
-          cfg_expect(1, PortBase + p * PortStride + OffPreempt, $urandom, 0, 0);
+          cfg_expect(1, port_reg(p, OffPreempt), $urandom, 0, 0);
           enqueue_pct = $urandom_range(1, 3);
         end
       end
@@ -431,6 +1066,217 @@ module tb_egress_sched;
     end
     if (n_down_with_work == 0) fail("no port went down with frames queued");
     if (n_deq[0] < 100 || n_deq[1] < 100) fail("too few dequeues in the random run");
+    if (n_pre_beside_express == 0) fail("the class rule was never exercised");
+  endtask
+
+  // Random lists on every port with traffic, changes in mid-traffic, and
+  // the occasional disable
+  task automatic test_gates();
+    traffic = 1;
+    check_gates_on = 1;
+    enqueue_pct = 4;
+    queue_cap = 3;
+    idle_pct = 10;
+    low_free_pct = 5;
+    len_min = 40;
+    len_max = 1500;
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_expect(1, port_reg(p, OffPreempt), $urandom, 0, 0);
+      cfg_expect(1, port_reg(p, OffLatency), $urandom_range(200, 0), 0, 0);
+      cfg_expect(1, port_reg(p, OffHold), $urandom_range(250, 0), 0, 0);
+    end
+    fork
+      begin
+        for (int i = 0; i < 6 * NumPorts; i++) begin
+          int p = $urandom % NumPorts;
+          random_list(p, ($urandom_range(3, 0) == 0) ? 64 : 8, 1, '0);
+          if (dut.port_pending[p]) wait_settled(p);
+          write_admin(p);
+          cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+          if ($urandom_range(5, 0) == 0) begin
+            repeat ($urandom_range(3000, 100)) @(negedge clk);
+            cfg_expect(1, port_reg(p, OffGateCtrl), 0, 0, 0);
+          end
+          if ($urandom_range(3, 0) == 0) begin
+            cfg_expect(1, port_reg(p, OffHold), $urandom_range(250, 0), 0, 0);
+          end
+          repeat (GateCycles / (6 * NumPorts)) @(negedge clk);
+        end
+      end
+      begin
+        repeat (GateCycles) @(negedge clk);
+      end
+    join
+    traffic = 0;
+    $display("gates: %0d changes (%0d refused), %0d gate changes, %0d hold rises, %0d hold cycles",
+             n_changes, n_refused_changes, n_gate_changes, n_hold_rises, n_hold_cycles);
+    $display("gates: %0d express and %0d preemptable dequeues, %0d fit refusals, %0d uncertain",
+             n_deq[0], n_deq[1], n_fit_blocked, n_fit_uncertain);
+    if (n_changes < 2 * NumPorts) fail("too few list changes");
+    if (n_hold_rises == 0) fail("hold never raised");
+    if (n_fit_blocked == 0) fail("the fit check never held a frame back");
+    if (n_held_back == 0) fail("hold never kept a preemptable frame back");
+    if (n_deq[0] < 100 || n_deq[1] < 100) fail("too few dequeues in the gate run");
+  endtask
+
+  // An administrative list replaces the running one in mid-traffic; the
+  // model check at every cycle sees that no state outside the two lists shows
+  task automatic test_swap();
+    logic [31:0] value;
+    int          seen_first[NumPorts];
+    traffic = 1;
+    check_gates_on = 1;
+    enqueue_pct = 5;
+    queue_cap = 3;
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        admin[p].len   = 4;
+        admin[p].cycle = 2400 + 100 * round;
+        for (int e = 0; e < 4; e++) begin
+          admin[p].interval[e] = 600;
+          admin[p].gates[e] = 8'(1 << (2 * e + (round % 2)));
+          admin[p].hold[e] = (e == 3);
+        end
+        admin[p].start = time_now.ns + 20000 + 37 * p;
+        write_admin(p);
+        cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+        cfg_read(port_reg(p, OffGateStatus), value);
+        if (!value[1]) fail($sformatf("port %0d: change not pending", p));
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        wait_settled(p);
+        cfg_expect(0, port_reg(p, OffOperCycle), 0, 0, 2400 + 100 * round);
+        cfg_expect(0, port_reg(p, OffOperBaseLo), 0, 0, admin[p].start[31:0]);
+        cfg_expect(0, port_reg(p, OffOperBaseHi), 0, 0, admin[p].start[63:32]);
+        for (int e = 0; e < 4; e++) begin
+          cfg_expect(0, gate_reg(p, OffOperList + 8 * e + 4), 0, 0, {
+                     23'b0, admin[p].hold[e], admin[p].gates[e]});
+          cfg_expect(0, gate_reg(p, 8 * e + 4), 0, 0, {23'b0, admin[p].hold[e], admin[p].gates[e]});
+        end
+      end
+      repeat (3000) @(negedge clk);
+    end
+    traffic = 0;
+    $display("swap: %0d changes, %0d gate changes, %0d hold rises", n_changes, n_gate_changes,
+             n_hold_rises);
+    if (n_changes != 4 * NumPorts) fail("changes missing");
+  endtask
+
+  // Hold rises HOLD_ADVANCE ahead of the first hold entry and drops when an
+  // entry without it begins; measured on port 0
+  task automatic test_hold();
+    longint unsigned rise       [$];
+    longint unsigned fall       [$];
+    longint unsigned hold_start;
+    longint unsigned hold_stop;
+    bit              prev = 0;
+    traffic = 0;
+    check_gates_on = 1;
+    cfg_expect(1, port_reg(0, OffHold), 300, 0, 0);
+    admin[0].len = 5;
+    admin[0].cycle = 6000;
+    admin[0].interval[0] = 2000;
+    admin[0].interval[1] = 1000;
+    admin[0].interval[2] = 500;
+    admin[0].interval[3] = 1500;
+    admin[0].interval[4] = 1000;
+    admin[0].gates = '{default: 8'hFF};
+    admin[0].hold = '{default: 0};
+    admin[0].hold[1] = 1;
+    admin[0].hold[2] = 1;
+    admin[0].start = 0;
+    write_admin(0);
+    cfg_expect(1, port_reg(0, OffGateCtrl), 3, 0, 0);
+    wait_settled(0);
+    for (int i = 0; i < 20000; i++) begin
+      @(negedge clk);
+      if (hold[0] && !prev) rise.push_back(time_now.ns);
+      if (!hold[0] && prev) fall.push_back(time_now.ns);
+      prev = hold[0];
+    end
+    if (rise.size() < 3 || rise.size() != fall.size() && rise.size() != fall.size() + 1)
+      fail($sformatf("hold rose %0d and fell %0d times", rise.size(), fall.size()));
+    foreach (fall[i]) begin
+      entry_t e;
+      longint signed early;
+      longint signed late;
+      e = entry_at(0, rise[i] - 20);
+      hold_start = e.stop;
+      e = entry_at(0, hold_start);
+      if (!e.hold || e.index != 1) fail("hold rose ahead of the wrong entry");
+      early = longint'(hold_start) - 300 - longint'(rise[i]);
+      e = entry_at(0, fall[i] - 20);
+      hold_stop = e.stop;
+      late = longint'(fall[i]) - longint'(hold_stop);
+      if (early > 0 || early < -20) fail($sformatf("hold rose %0d ns after its time", -early));
+      if (late < 0 || late > 20) fail($sformatf("hold fell %0d ns after its time", late));
+      if (i == 0) $display("hold: rose %0d ns late, fell %0d ns late", -early, late);
+    end
+  endtask
+
+  // A port without a schedule, and one whose express gates are open in every
+  // entry, both carry preemptable traffic and never hold
+  task automatic test_r2();
+    int pre_before[NumPorts];
+    traffic = 1;
+    check_gates_on = 1;
+    enqueue_pct = 6;
+    queue_cap = 4;
+    idle_pct = 10;
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_expect(1, port_reg(p, OffPreempt), 32'h0F, 0, 0);
+      cfg_expect(1, port_reg(p, OffHold), 200, 0, 0);
+      cfg_expect(1, port_reg(p, OffLatency), 50, 0, 0);
+    end
+    for (int p = 1; p < NumPorts; p += 2) begin
+      random_list(p, 8, 0, 8'hF0);
+      admin[p].start = 0;
+      write_admin(p);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+    end
+    for (int p = 0; p < NumPorts; p++) pre_before[p] = n_deq_port[p][ClassPreempt];
+    repeat (30000) @(negedge clk);
+    traffic = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      int got;
+      got = n_deq_port[p][ClassPreempt] - pre_before[p];
+      if (got < 50) fail($sformatf("port %0d: only %0d preemptable dequeues", p, got));
+    end
+    if (n_hold_cycles != 0) fail("hold raised without a hold entry");
+  endtask
+
+  // An express frame is dequeued only when it ends before its gate closes
+  task automatic test_fit();
+    traffic = 0;
+    check_gates_on = 1;
+    idle_pct = 0;
+    cfg_expect(1, port_reg(0, OffPreempt), 0, 0, 0);
+    cfg_expect(1, port_reg(0, OffLatency), 100, 0, 0);
+    admin[0].len = 3;
+    admin[0].cycle = 5000;
+    admin[0].interval[0] = 3000;
+    admin[0].gates[0] = 8'h80;
+    admin[0].hold[0] = 0;
+    admin[0].interval[1] = 800;
+    admin[0].gates[1] = 8'h81;
+    admin[0].hold[1] = 0;
+    admin[0].interval[2] = 1200;
+    admin[0].gates[2] = 8'h01;
+    admin[0].hold[2] = 0;
+    admin[0].start = 0;
+    write_admin(0);
+    cfg_expect(1, port_reg(0, OffGateCtrl), 3, 0, 0);
+    wait_settled(0);
+    // queue 7 always holds frames of 1000 bytes, 824 ns on the wire
+    for (int i = 0; i < 40000; i++) begin
+      @(negedge clk);
+      while (q_len[0][7].size() < 2) q_len[0][7].push_back(1000);
+      while (q_len[0][0].size() < 2) q_len[0][0].push_back($urandom_range(1500, 60));
+    end
+    $display("fit: %0d refusals, %0d uncertain, %0d express dequeues", n_fit_blocked,
+             n_fit_uncertain, n_deq[0]);
+    if (n_fit_blocked == 0) fail("no frame was held back by its gate close");
+    if (n_deq[0] < 100) fail("too few express dequeues");
   endtask
 
   // ===========================================================================
@@ -442,18 +1288,35 @@ module tb_egress_sched;
     if (!$value$plusargs("test=%s", test)) test = "all";
     cfg_req = '0;
     time_now = '0;
+    time_now.ns = time_start;
     port_up = '1;
     rd_start_valid = '0;
     rd_idle = '1;
     for (int p = 0; p < NumPorts; p++) begin
       q_nonempty[p] = '0;
+      nonempty_prev[p] = '0;
       rd_start[p] = '0;
       model_preempt[p] = '0;
-      want_valid[p] = 0;
-      exp_valid[p] = 0;
+      model_enable[p] = 0;
+      model_hold_adv[p] = 0;
+      model_latency[p] = 0;
+      cache_clear(p);
+      cache_next[p] = 0;
+      exp_must[p] = 0;
+      last_gates[p] = '1;
+      last_hold[p] = 0;
+      last_start_valid[p] = 0;
+      last_start[p] = '0;
+      last_up[p] = 1;
+      n_deq_port[p][0] = 0;
+      n_deq_port[p][1] = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        exp_may[p][c] = 0;
+        exp_set[p][c] = '0;
+      end
       for (int q = 0; q < NumQueues; q++) begin
-        q_frames[p][q]   = 0;
         q_head_len[p][q] = '0;
+        len_prev[p][q]   = 0;
       end
       for (int c = 0; c < NumClasses; c++) begin
         start_wait[p][c]  = -1;
@@ -474,7 +1337,13 @@ module tb_egress_sched;
     n_blocked_flight = 0;
     n_down_with_work = 0;
     n_top_queue = 0;
+    n_pre_beside_express = 0;
+    n_held_back = 0;
+    n_fit_blocked = 0;
+    n_fit_uncertain = 0;
 
+    // The reset falls after time zero, so that every flop sees its edge
+    #0.5 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -482,6 +1351,11 @@ module tb_egress_sched;
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "priority") test_priority();
     if (test == "all" || test == "random") test_random();
+    if (test == "all" || test == "gates") test_gates();
+    if (test == "swap") test_swap();
+    if (test == "hold") test_hold();
+    if (test == "r2") test_r2();
+    if (test == "fit") test_fit();
 
     repeat (10) @(negedge clk);
     if (errors == 0) begin
