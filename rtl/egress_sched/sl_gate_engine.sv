@@ -155,15 +155,17 @@ module sl_gate_engine
     end
   end
 
-  // First cycle start of the new list, or of the same list after a step
+  // First cycle start of the new list, or of the same list after a step. The
+  // base and cycle are first read two cycles after the start, once restart_q
+  // has settled.
   sl_gate_start u_start (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
       .start_i(begin_change || begin_restart),
       .abort_i(!enable_i),
       .now_i  (now_i),
-      .base_i (restart_q || begin_restart ? oper_base_q : admin_base_i),
-      .cycle_i(restart_q || begin_restart ? oper_cycle_q : admin_cycle_i),
+      .base_i (restart_q ? oper_base_q : admin_base_i),
+      .cycle_i(restart_q ? oper_cycle_q : admin_cycle_i),
       .done_o (start_done),
       .time_o (start_time)
   );
@@ -328,7 +330,7 @@ module sl_gate_engine
       if (phase_q != PhCopy) begin
         copy_next_q <= '0;
       end
-      if (phase_q == PhWindow) begin
+      if (phase_q == PhWindow && !restart_q) begin
         open_all_q <= '1;
       end
     end
