@@ -49,67 +49,37 @@ module sl_gate_start
   logic                 carry_d;
 
   // ===========================================================================
-  // Shared adder
+  // Adders
   // ===========================================================================
 
-  // Every step of the sequence, the division included, uses this one 32-bit
-  // adder. A subtraction feeds the inverted operand and a carry of one.
-  logic   [  HalfW-1:0] add_a;
-  logic   [  HalfW-1:0] add_b;
-  logic                 add_cin;
-  logic   [    HalfW:0] add_sum;
+  // Each step has its own adder, so that no operand passes a wide select
+  // ahead of the carry chain. A subtraction adds the inverted operand and a
+  // carry of one.
+  logic   [    HalfW:0] low_sum;
+  logic   [  HalfW-1:0] high_sum;
+  logic   [    HalfW:0] diff_low;
+  logic   [    HalfW:0] diff_high;
+  logic   [    HalfW:0] div_diff;
+  logic   [  HalfW-1:0] fill;
   logic   [  HalfW-1:0] partial;
 
   // The remainder stays below the cycle time, at most 2^31, so shifting in the
   // next dividend bit still fits 32 bits
   assign partial = {rem_q[HalfW-2:0], diff_q[TimeNsW-1]};
 
-  always_comb begin
-    add_a   = '0;
-    add_b   = '0;
-    add_cin = 1'b0;
-    unique case (state_q)
-      StLeadLo: begin
-        add_a = time_q[HalfW-1:0];
-        add_b = ChangeLeadNs;
-      end
-      StLeadHi: begin
-        add_a   = time_q[TimeNsW-1:HalfW];
-        add_cin = carry_q;
-      end
-      StDiffLo: begin
-        add_a   = time_q[HalfW-1:0];
-        add_b   = ~base_i[HalfW-1:0];
-        add_cin = 1'b1;
-      end
-      StDiffHi: begin
-        add_a   = time_q[TimeNsW-1:HalfW];
-        add_b   = ~base_i[TimeNsW-1:HalfW];
-        add_cin = carry_q;
-      end
-      StDivide: begin
-        add_a   = partial;
-        add_b   = ~cycle_i;
-        add_cin = 1'b1;
-      end
-      StFill: begin
-        add_a   = cycle_i;
-        add_b   = ~rem_q;
-        add_cin = 1'b1;
-      end
-      StSumLo: begin
-        add_a = time_q[HalfW-1:0];
-        add_b = rem_q;
-      end
-      StSumHi: begin
-        add_a   = time_q[TimeNsW-1:HalfW];
-        add_cin = carry_q;
-      end
-      default: ;
-    endcase
-  end
+  // Low half plus the lead or the fill, both held in rem_q, and high half
+  // plus the carry
+  assign low_sum = {1'b0, time_q[HalfW-1:0]} + {1'b0, rem_q};
+  assign high_sum = time_q[TimeNsW-1:HalfW] + HalfW'(carry_q);
 
-  assign add_sum = {1'b0, add_a} + {1'b0, add_b} + (HalfW + 1)'(add_cin);
+  // Target minus base
+  assign diff_low = {1'b0, time_q[HalfW-1:0]} + {1'b0, ~base_i[HalfW-1:0]} + (HalfW + 1)'(1);
+  assign diff_high = {1'b0, time_q[TimeNsW-1:HalfW]} + {1'b0, ~base_i[TimeNsW-1:HalfW]}
+                     + (HalfW + 1)'(carry_q);
+
+  // Division step and the distance to the next cycle start
+  assign div_diff = {1'b0, partial} + {1'b0, ~cycle_i} + (HalfW + 1)'(1);
+  assign fill = cycle_i - rem_q;
 
   // ===========================================================================
   // Sequence
@@ -127,32 +97,33 @@ module sl_gate_start
       StIdle: begin
         if (start_i) begin
           time_d  = now_i;
+          rem_d   = ChangeLeadNs;
           state_d = StLeadLo;
         end
       end
 
       // Target time: request time plus the lead
       StLeadLo: begin
-        time_d[HalfW-1:0] = add_sum[HalfW-1:0];
-        carry_d = add_sum[HalfW];
+        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
+        carry_d = low_sum[HalfW];
         state_d = StLeadHi;
       end
       StLeadHi: begin
-        time_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        time_d[TimeNsW-1:HalfW] = high_sum;
         state_d = StDiffLo;
       end
 
       // Time since the base; a base still ahead is itself the answer
       StDiffLo: begin
-        diff_d[HalfW-1:0] = add_sum[HalfW-1:0];
-        carry_d = add_sum[HalfW];
+        diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
+        carry_d = diff_low[HalfW];
         state_d = StDiffHi;
       end
       StDiffHi: begin
-        diff_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
         rem_d = '0;
         step_d = StepW'(TimeNsW);
-        if (!add_sum[HalfW]) begin
+        if (!diff_high[HalfW]) begin
           time_d  = base_i;
           state_d = StDone;
         end else begin
@@ -162,7 +133,7 @@ module sl_gate_start
 
       // Remainder by shift and subtract, one dividend bit per cycle
       StDivide: begin
-        rem_d  = add_sum[HalfW] ? add_sum[HalfW-1:0] : partial;
+        rem_d  = div_diff[HalfW] ? div_diff[HalfW-1:0] : partial;
         diff_d = {diff_q[TimeNsW-2:0], 1'b0};
         step_d = step_q - StepW'(1);
         if (step_q == StepW'(1)) begin
@@ -172,16 +143,16 @@ module sl_gate_start
 
       // Up to the next cycle start, unless the target is one already
       StFill: begin
-        rem_d   = add_sum[HalfW-1:0];
+        rem_d   = fill;
         state_d = (rem_q == '0) ? StDone : StSumLo;
       end
       StSumLo: begin
-        time_d[HalfW-1:0] = add_sum[HalfW-1:0];
-        carry_d = add_sum[HalfW];
+        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
+        carry_d = low_sum[HalfW];
         state_d = StSumHi;
       end
       StSumHi: begin
-        time_d[TimeNsW-1:HalfW] = add_sum[HalfW-1:0];
+        time_d[TimeNsW-1:HalfW] = high_sum;
         state_d = StDone;
       end
 
