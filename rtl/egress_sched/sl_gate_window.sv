@@ -201,8 +201,10 @@ module sl_gate_window
 
   assign cut = run_i && swap_armed_i && pipe_q[SwapPipe].valid_d && cut_found;
 
-  assign advance = run_i && !cut && !freeze_i && used_q[0] && used_q[1] && pipe_q[0].valid_c
-                   && pipe_q[0].ended;
+  // A slot cut while it ends takes the change at once, so the slot behind it
+  // is not taken
+  assign advance = run_i && !(cut && cut_pos == '0) && !freeze_i && used_q[0] && used_q[1]
+                   && pipe_q[0].valid_c && pipe_q[0].ended;
 
   always_comb begin
     count = '0;
@@ -215,29 +217,27 @@ module sl_gate_window
   assign push     = run_i && push_valid_i && !cut;
   assign push_pos = advance ? count - PosW'(1) : count;
 
-  // Slot and pipeline update: shift on advance, rewrite on a cut, then add
-  // the pushed entry behind the others
+  // Slot and pipeline update: shift on advance, rewrite the slot that a cut
+  // falls in, then add the pushed entry behind the others
   always_comb begin
     for (int j = 0; j < NumSlots; j++) begin
-      if (advance && j + 1 < NumSlots) begin
-        slot_d[j] = slot_q[j+1];
-        used_d[j] = used_q[j+1];
-        pipe_d[j] = pipe_next[j+1];
-      end else if (advance) begin
+      int unsigned source;
+      source = advance ? j + 1 : j;
+      if (source < NumSlots) begin
+        slot_d[j] = slot_q[source];
+        used_d[j] = used_q[source];
+        pipe_d[j] = pipe_next[source];
+      end else begin
         slot_d[j] = slot_q[j];
         used_d[j] = 1'b0;
         pipe_d[j] = '0;
-      end else begin
-        slot_d[j] = slot_q[j];
-        used_d[j] = used_q[j];
-        pipe_d[j] = pipe_next[j];
       end
 
-      if (cut && PosW'(j) == cut_pos) begin
+      if (cut && PosW'(source) == cut_pos) begin
         slot_d[j].end_ns  = swap_time_i;
         slot_d[j].endless = 1'b0;
         pipe_d[j]         = pipe_next[SwapPipe];
-      end else if (cut && PosW'(j) > cut_pos) begin
+      end else if (cut && PosW'(source) > cut_pos) begin
         used_d[j] = 1'b0;
         pipe_d[j] = '0;
       end
@@ -300,7 +300,8 @@ module sl_gate_window
     hold_d   = hold_q;
     if (pipe_q[now_slot].valid_c || slot_q[now_slot].hold) begin
       hold_d = slot_q[now_slot].hold;
-      if (now_slot + 1 < NumSlots && pipe_q[now_slot].valid_c && pipe_q[now_slot].in_advance) begin
+      if (now_slot + 1 < NumSlots && pipe_q[now_slot].valid_c && pipe_q[now_slot].in_advance
+          && !(cut && cut_pos <= PosW'(now_slot))) begin
         hold_d = hold_d || (used_q[now_slot+1] && slot_q[now_slot+1].hold);
       end
     end
