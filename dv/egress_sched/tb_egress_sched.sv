@@ -48,6 +48,11 @@ module tb_egress_sched;
   // the decision's own edge
   localparam int unsigned FitEdges = 5;
 
+  // An entry shorter than this, such as one cut by a change or by the cycle
+  // end, may delay the entries behind it by up to ShortSlackNs
+  localparam longint unsigned MinEntryNs = 20;
+  localparam longint unsigned ShortSlackNs = 25;
+
   // ===========================================================================
   // Clock, reset and design
   // ===========================================================================
@@ -92,12 +97,26 @@ module tb_egress_sched;
   );
 
   // Gate state of each port, read from inside the design
-  logic [NumQueues-1:0] dut_gates[NumPorts];
-  logic [          5:0] dut_index[NumPorts];
+  logic [NumQueues-1:0] dut_gates  [NumPorts];
+  logic [          5:0] dut_index  [NumPorts];
+
+  logic                 dut_restart[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_probe
-    assign dut_gates[p] = dut.port_gates[p];
-    assign dut_index[p] = dut.port_index[p];
+    assign dut_gates[p]   = dut.port_gates[p];
+    assign dut_index[p]   = dut.port_index[p];
+    assign dut_restart[p] = dut.g_engine[p].u_engine.restart_q;
+  end
+
+  // Restarts after a time step, counted per port
+  int n_restarts = 0;
+  bit last_restart[NumPorts];
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dut_restart[p] && !last_restart[p]) n_restarts++;
+      last_restart[p] = dut_restart[p];
+    end
   end
 
   // ===========================================================================
@@ -168,6 +187,8 @@ module tb_egress_sched;
   sched_t          admin         [NumPorts];
   bit              model_enable  [NumPorts];
   longint unsigned model_hold_adv[NumPorts];
+  longint unsigned hold_adv_old  [NumPorts];
+  int              hold_adv_edge [NumPorts];
   longint unsigned model_latency [NumPorts];
 
   // Entries found lately, dropped whenever the schedules change
@@ -235,14 +256,18 @@ module tb_egress_sched;
     return e;
   endfunction
 
-  function automatic bit hold_at(int p, longint unsigned t);
+  function automatic bit hold_with(int p, longint unsigned t, longint unsigned advance);
     entry_t e;
     entry_t n;
     e = entry_at(p, t);
     if (e.hold) return 1;
     if (e.stop == NoEnd) return 0;
     n = entry_at(p, e.stop);
-    return n.hold && (t + model_hold_adv[p] >= e.stop);
+    return n.hold && (t + advance >= e.stop);
+  endfunction
+
+  function automatic bit hold_at(int p, longint unsigned t);
+    return hold_with(p, t, model_hold_adv[p]);
   endfunction
 
   // First cycle start of a schedule at or after the request time plus the lead
@@ -267,6 +292,18 @@ module tb_egress_sched;
   bit [7:0] last_gates[NumPorts];
   bit last_hold[NumPorts];
 
+  // True when an entry shorter than MinEntryNs begins shortly before lo or
+  // in the window
+  function automatic bit short_entry_near(int p, longint unsigned lo, longint unsigned hi);
+    entry_t e;
+    e = entry_at(p, lo - ShortSlackNs);
+    forever begin
+      if (e.scheduled && e.stop - e.start < MinEntryNs) return 1;
+      if (e.stop == NoEnd || e.stop > hi) return 0;
+      e = entry_at(p, e.stop);
+    end
+  endfunction
+
   // The design's state after edge m must be one the model passes through
   // between the times of edges m - LagEdges (exclusive) and m (inclusive)
   function automatic void check_gates(int m);
@@ -279,6 +316,8 @@ module tb_egress_sched;
       longint unsigned points      [$];
       lo = time_at(m - LagEdges) + 1;
       hi = time_at(m);
+      // entries shorter than the walker's pace may hold up those behind them
+      if (short_entry_near(p, lo, hi)) lo = lo - ShortSlackNs;
       hold_seen[0] = 0;
       hold_seen[1] = 0;
       e = entry_at(p, lo);
@@ -296,6 +335,10 @@ module tb_egress_sched;
         e = entry_at(p, e.stop);
       end
       foreach (points[i]) hold_seen[hold_at(p, points[i])] = 1;
+      // a new HOLD_ADVANCE reaches hold through the same pipeline as the time
+      if (m <= hold_adv_edge[p] + LagEdges) begin
+        foreach (points[i]) hold_seen[hold_with(p, points[i], hold_adv_old[p])] = 1;
+      end
       n_gate_checks++;
       if (!gate_ok) begin
         entry_t want;
@@ -519,6 +562,7 @@ module tb_egress_sched;
 
   // Dequeues given after this edge, against the expectation of the last one
   function automatic void check_outputs();
+    if (!check_gates_on) return;
     for (int p = 0; p < NumPorts; p++) begin
       if (deq_valid[p] === 1'b1) begin
         int c;
@@ -745,7 +789,11 @@ module tb_egress_sched;
     case (cfg_pend)
       PendPreempt: model_preempt[p] = cfg_pend_value[NumQueues-1:0];
       PendLatency: model_latency[p] = cfg_pend_value;
-      PendHold:    model_hold_adv[p] = cfg_pend_value;
+      PendHold: begin
+        hold_adv_old[p]   = model_hold_adv[p];
+        hold_adv_edge[p]  = edge_count;
+        model_hold_adv[p] = cfg_pend_value;
+      end
       PendGateCtrl: begin
         bit pending;
         pending = dut.port_pending[p];
@@ -1279,6 +1327,45 @@ module tb_egress_sched;
     if (n_deq[0] < 100) fail("too few express dequeues");
   endtask
 
+  // A step of the core time forward and back: the engine restarts its list at
+  // the first cycle start after the step and follows the schedule again
+  task automatic test_step();
+    logic            [31:0] value;
+    longint unsigned        longest = 0;
+    traffic = 1;
+    check_gates_on = 1;
+    enqueue_pct = 4;
+    queue_cap = 3;
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_expect(1, port_reg(p, OffHold), $urandom_range(250, 0), 0, 0);
+      random_list(p, 8, 1, '0);
+      write_admin(p);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+      if (admin[p].cycle > longest) longest = admin[p].cycle;
+    end
+    for (int p = 0; p < NumPorts; p++) wait_settled(p);
+    repeat (2000) @(negedge clk);
+    for (int step = 0; step < 4; step++) begin
+      // forward by several cycles, or back
+      check_gates_on = 0;
+      if (step % 2 == 0) time_start += 50 * longest + $urandom_range(999, 0);
+      else time_start -= 30 * longest + $urandom_range(999, 0);
+      // the restart waits for the first cycle start after the lead
+      repeat (int'((longest + ChangeLeadNs + 200) * 2 / 5) + 200) @(negedge clk);
+      check_gates_on = 1;
+      repeat (4000) @(negedge clk);
+      for (int p = 0; p < NumPorts; p++) begin
+        cfg_read(port_reg(p, OffGateStatus), value);
+        if (value[1:0] != 2'b01)
+          fail($sformatf("port %0d: GATE_STATUS 0x%08x after a step", p, value));
+      end
+    end
+    traffic = 0;
+    $display("step: %0d restarts, %0d gate changes, %0d hold rises", n_restarts, n_gate_changes,
+             n_hold_rises);
+    if (n_restarts < 4 * NumPorts) fail($sformatf("%0d restarts for 4 steps", n_restarts));
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1299,6 +1386,8 @@ module tb_egress_sched;
       model_preempt[p] = '0;
       model_enable[p] = 0;
       model_hold_adv[p] = 0;
+      hold_adv_old[p] = 0;
+      hold_adv_edge[p] = -100;
       model_latency[p] = 0;
       cache_clear(p);
       cache_next[p] = 0;
@@ -1356,6 +1445,7 @@ module tb_egress_sched;
     if (test == "hold") test_hold();
     if (test == "r2") test_r2();
     if (test == "fit") test_fit();
+    if (test == "step") test_step();
 
     repeat (10) @(negedge clk);
     if (errors == 0) begin
