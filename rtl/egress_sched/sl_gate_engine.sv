@@ -156,16 +156,29 @@ module sl_gate_engine
   end
 
   // First cycle start of the new list, or of the same list after a step. The
-  // base and cycle are first read two cycles after the start, once restart_q
-  // has settled.
+  // base and cycle are first read two cycles after the start, so they are
+  // chosen a cycle ahead and kept in flops, off the adders' paths.
+  logic [TimeNsW-1:0] start_base_q;
+  logic [ CycleW-1:0] start_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      start_base_q  <= '0;
+      start_cycle_q <= MinCycleNs;
+    end else begin
+      start_base_q  <= restart_q ? oper_base_q : admin_base_i;
+      start_cycle_q <= restart_q ? oper_cycle_q : admin_cycle_i;
+    end
+  end
+
   sl_gate_start u_start (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
       .start_i(begin_change || begin_restart),
       .abort_i(!enable_i),
       .now_i  (now_i),
-      .base_i (restart_q ? oper_base_q : admin_base_i),
-      .cycle_i(restart_q ? oper_cycle_q : admin_cycle_i),
+      .base_i (start_base_q),
+      .cycle_i(start_cycle_q),
       .done_o (start_done),
       .time_o (start_time)
   );

@@ -196,12 +196,16 @@ module sl_gate_start
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The base and cycle are read from the difference on
+  logic reading;
+
+  assign reading = state_q inside {StDiffLo, StDiffHi, StDivide, StFill, StSumLo, StSumHi};
+
   `SL_ASSERT(a_start_idle, start_i |-> state_q == StIdle, clk_i, rst_n_i)
-  `SL_ASSERT(a_cycle_range,
-             state_q != StIdle |-> (cycle_i >= MinCycleNs) && (cycle_i <= MaxCycleNs), clk_i,
+  `SL_ASSERT(a_cycle_range, reading |-> (cycle_i >= MinCycleNs) && (cycle_i <= MaxCycleNs), clk_i,
              rst_n_i)
-  `SL_ASSERT(a_inputs_stable, state_q != StIdle && state_q != StLeadLo |-> $stable
-                              ({base_i, cycle_i}), clk_i, rst_n_i)
+  `SL_ASSERT(a_inputs_stable, reading && state_q != StDiffLo |-> $stable({base_i, cycle_i}), clk_i,
+             rst_n_i)
   `SL_ASSERT(a_rem_below_cycle, state_q == StFill |-> rem_q < cycle_i, clk_i, rst_n_i)
 `endif
 
