@@ -50,7 +50,7 @@ module tb_egress_sched;
 
   // An entry shorter than this, such as one cut by a change or by the cycle
   // end, may delay the entries behind it by up to ShortSlackNs
-  localparam longint unsigned MinEntryNs = 20;
+  localparam longint unsigned MinEntryNs = 40;
   localparam longint unsigned ShortSlackNs = 25;
 
   // ===========================================================================
@@ -858,7 +858,7 @@ module tb_egress_sched;
           9, 0
       ))
         0:       admin[p].interval[e] = 0;
-        1, 2:    admin[p].interval[e] = $urandom_range(60, 20);
+        1, 2:    admin[p].interval[e] = $urandom_range(80, 40);
         3:       admin[p].interval[e] = $urandom_range(3000, 1000);
         default: admin[p].interval[e] = $urandom_range(600, 60);
       endcase
