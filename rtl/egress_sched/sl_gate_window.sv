@@ -291,19 +291,25 @@ module sl_gate_window
   // Hold is asserted for an entry with its hold bit, and HOLD_ADVANCE ahead of
   // the next entry when that one has it. It follows the slots as they will
   // stand after this cycle's advance, so it changes with the gates.
+  //
+  // After a short entry the walker can fall behind, and the next entry may
+  // not be in the window yet. Hold then keeps its value until that entry
+  // arrives, because dropping it would open a gap the schedule never has.
   logic hold_q;
   logic hold_d;
 
   always_comb begin
     int unsigned now_slot;
-    now_slot = advance ? 1 : 0;
-    hold_d   = hold_q;
-    if (pipe_q[now_slot].valid_c || slot_q[now_slot].hold) begin
-      hold_d = slot_q[now_slot].hold;
-      if (now_slot + 1 < NumSlots && pipe_q[now_slot].valid_c && pipe_q[now_slot].in_advance
-          && !(cut && cut_pos <= PosW'(now_slot))) begin
-        hold_d = hold_d || (used_q[now_slot+1] && slot_q[now_slot+1].hold);
-      end
+    logic        next_known;
+    now_slot   = advance ? 1 : 0;
+    next_known = used_q[now_slot+1] && !(cut && cut_pos <= PosW'(now_slot));
+    hold_d     = hold_q;
+    if (slot_q[now_slot].hold) begin
+      hold_d = 1'b1;
+    end else if (pipe_q[now_slot].valid_c && !pipe_q[now_slot].in_advance) begin
+      hold_d = 1'b0;
+    end else if (pipe_q[now_slot].valid_c && next_known) begin
+      hold_d = slot_q[now_slot+1].hold;
     end
     if (!run_i) begin
       hold_d = 1'b0;
