@@ -22,7 +22,9 @@ module sl_gate_start
   localparam int unsigned HalfW = TimeNsW / 2;
   localparam int unsigned StepW = $clog2(TimeNsW + 1);
 
-  typedef enum logic [3:0] {
+  // States are kept one-hot, so that every step's operand select comes
+  // straight from a flop instead of a decoder ahead of the adders
+  typedef enum int unsigned {
     StIdle,
     StLeadLo,
     StLeadHi,
@@ -32,21 +34,28 @@ module sl_gate_start
     StFill,
     StSumLo,
     StSumHi,
-    StDone
+    StDone,
+    NumStates
   } state_e;
 
-  state_e               state_q;
-  state_e               state_d;
-  logic   [TimeNsW-1:0] time_q;
-  logic   [TimeNsW-1:0] time_d;
-  logic   [TimeNsW-1:0] diff_q;
-  logic   [TimeNsW-1:0] diff_d;
-  logic   [ CycleW-1:0] rem_q;
-  logic   [ CycleW-1:0] rem_d;
-  logic   [  StepW-1:0] step_q;
-  logic   [  StepW-1:0] step_d;
-  logic                 carry_q;
-  logic                 carry_d;
+  function automatic logic [NumStates-1:0] onehot(state_e state);
+    return NumStates'(1) << state;
+  endfunction
+
+  localparam logic [NumStates-1:0] IdleOneHot = onehot(StIdle);
+
+  logic   [NumStates-1:0] state_q;
+  logic   [NumStates-1:0] state_d;
+  logic   [  TimeNsW-1:0] time_q;
+  logic   [  TimeNsW-1:0] time_d;
+  logic   [  TimeNsW-1:0] diff_q;
+  logic   [  TimeNsW-1:0] diff_d;
+  logic   [   CycleW-1:0] rem_q;
+  logic   [   CycleW-1:0] rem_d;
+  logic   [    StepW-1:0] step_q;
+  logic   [    StepW-1:0] step_d;
+  logic                   carry_q;
+  logic                   carry_d;
 
   // ===========================================================================
   // Adders
@@ -93,86 +102,86 @@ module sl_gate_start
     step_d  = step_q;
     carry_d = carry_q;
 
-    unique case (state_q)
-      StIdle: begin
+    unique case (1'b1)
+      state_q[StIdle]: begin
         if (start_i) begin
           time_d  = now_i;
           rem_d   = ChangeLeadNs;
-          state_d = StLeadLo;
+          state_d = onehot(StLeadLo);
         end
       end
 
       // Target time: request time plus the lead
-      StLeadLo: begin
+      state_q[StLeadLo]: begin
         time_d[HalfW-1:0] = low_sum[HalfW-1:0];
         carry_d = low_sum[HalfW];
-        state_d = StLeadHi;
+        state_d = onehot(StLeadHi);
       end
-      StLeadHi: begin
+      state_q[StLeadHi]: begin
         time_d[TimeNsW-1:HalfW] = high_sum;
-        state_d = StDiffLo;
+        state_d = onehot(StDiffLo);
       end
 
       // Time since the base; a base still ahead is itself the answer
-      StDiffLo: begin
+      state_q[StDiffLo]: begin
         diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
         carry_d = diff_low[HalfW];
-        state_d = StDiffHi;
+        state_d = onehot(StDiffHi);
       end
-      StDiffHi: begin
+      state_q[StDiffHi]: begin
         diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
         rem_d = '0;
         step_d = StepW'(TimeNsW);
         if (!diff_high[HalfW]) begin
           time_d  = base_i;
-          state_d = StDone;
+          state_d = onehot(StDone);
         end else begin
-          state_d = StDivide;
+          state_d = onehot(StDivide);
         end
       end
 
       // Remainder by shift and subtract, one dividend bit per cycle
-      StDivide: begin
+      state_q[StDivide]: begin
         rem_d  = div_diff[HalfW] ? div_diff[HalfW-1:0] : partial;
         diff_d = {diff_q[TimeNsW-2:0], 1'b0};
         step_d = step_q - StepW'(1);
         if (step_q == StepW'(1)) begin
-          state_d = StFill;
+          state_d = onehot(StFill);
         end
       end
 
       // Up to the next cycle start, unless the target is one already
-      StFill: begin
+      state_q[StFill]: begin
         rem_d   = fill;
-        state_d = (rem_q == '0) ? StDone : StSumLo;
+        state_d = (rem_q == '0) ? onehot(StDone) : onehot(StSumLo);
       end
-      StSumLo: begin
+      state_q[StSumLo]: begin
         time_d[HalfW-1:0] = low_sum[HalfW-1:0];
         carry_d = low_sum[HalfW];
-        state_d = StSumHi;
+        state_d = onehot(StSumHi);
       end
-      StSumHi: begin
+      state_q[StSumHi]: begin
         time_d[TimeNsW-1:HalfW] = high_sum;
-        state_d = StDone;
+        state_d = onehot(StDone);
       end
 
-      StDone: begin
-        state_d = StIdle;
+      state_q[StDone]: begin
+        state_d = IdleOneHot;
       end
 
       default: begin
-        state_d = StIdle;
+        state_d = IdleOneHot;
       end
     endcase
 
     if (abort_i) begin
-      state_d = StIdle;
+      state_d = IdleOneHot;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      state_q <= StIdle;
+      state_q <= IdleOneHot;
       time_q  <= '0;
       diff_q  <= '0;
       rem_q   <= '0;
@@ -188,7 +197,7 @@ module sl_gate_start
     end
   end
 
-  assign done_o = (state_q == StDone);
+  assign done_o = state_q[StDone];
   assign time_o = time_q;
 
   // ===========================================================================
@@ -199,14 +208,17 @@ module sl_gate_start
   // The base and cycle are read from the difference on
   logic reading;
 
-  assign reading = state_q inside {StDiffLo, StDiffHi, StDivide, StFill, StSumLo, StSumHi};
+  assign reading = |(state_q & ((onehot(StDiffLo)) | (onehot(StDiffHi))
+                                | (onehot(StDivide)) | (onehot(StFill))
+                                | (onehot(StSumLo)) | (onehot(StSumHi))));
 
-  `SL_ASSERT(a_start_idle, start_i |-> state_q == StIdle, clk_i, rst_n_i)
+  `SL_ASSERT(a_start_idle, start_i |-> state_q[StIdle], clk_i, rst_n_i)
+  `SL_ASSERT(a_state_onehot, $onehot(state_q), clk_i, rst_n_i)
   `SL_ASSERT(a_cycle_range, reading |-> (cycle_i >= MinCycleNs) && (cycle_i <= MaxCycleNs), clk_i,
              rst_n_i)
-  `SL_ASSERT(a_inputs_stable, reading && state_q != StDiffLo |-> $stable({base_i, cycle_i}), clk_i,
+  `SL_ASSERT(a_inputs_stable, reading && !state_q[StDiffLo] |-> $stable({base_i, cycle_i}), clk_i,
              rst_n_i)
-  `SL_ASSERT(a_rem_below_cycle, state_q == StFill |-> rem_q < cycle_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_below_cycle, state_q[StFill] |-> rem_q < cycle_i, clk_i, rst_n_i)
 `endif
 
 endmodule
