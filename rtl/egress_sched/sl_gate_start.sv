@@ -30,6 +30,7 @@ module sl_gate_start
     StLeadHi,
     StDiffLo,
     StDiffHi,
+    StSign,
     StDivide,
     StFill,
     StSumLo,
@@ -122,7 +123,7 @@ module sl_gate_start
         state_d = onehot(StDiffLo);
       end
 
-      // Time since the base; a base still ahead is itself the answer
+      // Time since the base
       state_q[StDiffLo]: begin
         diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
         carry_d = diff_low[HalfW];
@@ -130,9 +131,16 @@ module sl_gate_start
       end
       state_q[StDiffHi]: begin
         diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
+        carry_d = diff_high[HalfW];
         rem_d = '0;
         step_d = StepW'(TimeNsW);
-        if (!diff_high[HalfW]) begin
+        state_d = onehot(StSign);
+      end
+
+      // A base still ahead is itself the answer. The borrow is taken from a
+      // flop, so that it does not select the result behind the adder.
+      state_q[StSign]: begin
+        if (!carry_q) begin
           time_d  = base_i;
           state_d = onehot(StDone);
         end else begin
@@ -208,9 +216,9 @@ module sl_gate_start
   // The base and cycle are read from the difference on
   logic reading;
 
-  assign reading = |(state_q & ((onehot(StDiffLo)) | (onehot(StDiffHi))
-                                | (onehot(StDivide)) | (onehot(StFill))
-                                | (onehot(StSumLo)) | (onehot(StSumHi))));
+  assign reading = |(state_q & (onehot(StDiffLo) | onehot(StDiffHi) | onehot(StSign)
+                               | onehot(StDivide) | onehot(StFill) | onehot(StSumLo)
+                               | onehot(StSumHi)));
 
   `SL_ASSERT(a_start_idle, start_i |-> state_q[StIdle], clk_i, rst_n_i)
   `SL_ASSERT(a_state_onehot, $onehot(state_q), clk_i, rst_n_i)
