@@ -120,13 +120,15 @@ module sl_gate_window
     return {high[RemW-HalfW-1:0], low};
   endfunction
 
+  // The clamp reads the sign and the bits above AvailW of the difference, so
+  // that no second carry chain follows the subtraction
   function automatic logic [AvailW-1:0] clamp_avail(logic signed [RemW-1:0] rem,
                                                     logic [31:0] latency);
-    logic signed [RemW:0] left;
-    left = {rem[RemW-1], rem} - signed'((RemW + 1)'(latency));
-    if (left < 0) begin
+    logic [RemW:0] left;
+    left = {rem[RemW-1], rem} - (RemW + 1)'(latency);
+    if (left[RemW]) begin
       return '0;
-    end else if (left > signed'((RemW + 1)'({AvailW{1'b1}}))) begin
+    end else if (|left[RemW-1:AvailW]) begin
       return '1;
     end
     return left[AvailW-1:0];
