@@ -81,18 +81,45 @@ module sl_egress_sched
   // Core time
   // ===========================================================================
 
-  // Registered once for every port; the engines take the low half one cycle
-  // ahead of the high half
-  logic [  TimeNsW-1:0] now_q;
-  logic [TimeNsW/2-1:0] now_hi_q;
+  // Registered once for every port. The windows take the bits above their
+  // low part one cycle after the low part.
+  localparam int unsigned UpperW = TimeNsW / 2;
+
+  logic [TimeNsW-1:0] now_q;
+  logic [ RemHiW-1:0] now_mid_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      now_q    <= '0;
-      now_hi_q <= '0;
+      now_q     <= '0;
+      now_mid_q <= '0;
     end else begin
-      now_q    <= time_i.ns;
-      now_hi_q <= now_q[TimeNsW-1:TimeNsW/2];
+      now_q     <= time_i.ns;
+      now_mid_q <= now_q[RemW-1:RemLoW];
+    end
+  end
+
+  // Upper half of the last time and its neighbours. A change time within one
+  // step of it is near enough for the windows' arithmetic, and a time whose
+  // upper half moved further than that has jumped.
+  logic [UpperW-1:0] upper_q;
+  logic [UpperW-1:0] upper_inc_q;
+  logic [UpperW-1:0] upper_dec_q;
+  logic              time_jump_q;
+  logic [UpperW-1:0] upper;
+
+  assign upper = now_q[TimeNsW-1:UpperW];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      upper_q     <= '0;
+      upper_inc_q <= UpperW'(1);
+      upper_dec_q <= '1;
+      time_jump_q <= 1'b0;
+    end else begin
+      upper_q     <= upper;
+      upper_inc_q <= upper + UpperW'(1);
+      upper_dec_q <= upper - UpperW'(1);
+      time_jump_q <= (upper != upper_q) && (upper != upper_inc_q) && (upper != upper_dec_q);
     end
   end
 
@@ -121,7 +148,11 @@ module sl_egress_sched
         .clk_i         (clk_i),
         .rst_n_i       (rst_n_i),
         .now_i         (now_q),
-        .now_hi_i      (now_hi_q),
+        .now_mid_i     (now_mid_q),
+        .upper_i       (upper_q),
+        .upper_inc_i   (upper_inc_q),
+        .upper_dec_i   (upper_dec_q),
+        .time_jump_i   (time_jump_q),
         .enable_i      (gate_enable_q[p]),
         .change_i      (change_q[p]),
         .admin_base_i  (admin_base_q[p]),

@@ -11,7 +11,11 @@ module sl_gate_engine
     input  logic                 clk_i,
     input  logic                 rst_n_i,
     input  logic [  TimeNsW-1:0] now_i,
-    input  logic [TimeNsW/2-1:0] now_hi_i,
+    input  logic [   RemHiW-1:0] now_mid_i,
+    input  logic [TimeNsW/2-1:0] upper_i,
+    input  logic [TimeNsW/2-1:0] upper_inc_i,
+    input  logic [TimeNsW/2-1:0] upper_dec_i,
+    input  logic                 time_jump_i,
     input  logic                 enable_i,
     input  logic                 change_i,
     input  logic [  TimeNsW-1:0] admin_base_i,
@@ -72,9 +76,12 @@ module sl_gate_engine
   logic                   commit_half;
   logic                   step;
   logic                   copy_done;
+  logic                   jump_q;
+  logic                   swap_near_q;
 
   assign begin_change  = enable_i && (phase_q == PhIdle) && (change_i || waiting_q);
-  assign begin_restart = enable_i && (phase_q == PhIdle) && !begin_change && active_q && step;
+  assign begin_restart = enable_i && (phase_q == PhIdle) && !begin_change && active_q
+                         && (step || jump_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -152,6 +159,31 @@ module sl_gate_engine
           phase_q <= PhIdle;
         end
       endcase
+    end
+  end
+
+  // The window's arithmetic holds only part of the change time, so the change
+  // is armed once the time's upper half is within one step of now. The value
+  // swap_time_q takes this cycle is compared, so the check is never stale.
+  logic [TimeNsW/2-1:0] swap_upper;
+
+  assign swap_upper = (phase_q == PhCompute && start_done) ? start_time[TimeNsW-1:TimeNsW/2]
+                                                           : swap_time_q[TimeNsW-1:TimeNsW/2];
+
+  // A time jump too large for the window's arithmetic restarts the list as a
+  // step would. It is kept until the restart or a change begins.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      swap_near_q <= 1'b0;
+      jump_q      <= 1'b0;
+    end else begin
+      swap_near_q <= (swap_upper == upper_i) || (swap_upper == upper_inc_i)
+                     || (swap_upper == upper_dec_i);
+      if (!enable_i || !active_q || begin_change || begin_restart) begin
+        jump_q <= 1'b0;
+      end else if (time_jump_i) begin
+        jump_q <= 1'b1;
+      end
     end
   end
 
@@ -365,7 +397,7 @@ module sl_gate_engine
       .load_half_i (restart_q ? oper_half_q : !oper_half_q),
       .load_len_i  (restart_q ? oper_len_q : admin_len_i),
       .load_cycle_i(restart_q ? oper_cycle_q : admin_cycle_i),
-      .load_start_i(swap_time_q),
+      .load_start_i(swap_time_q[EndW-1:0]),
       .space_i     (space),
       .rd_req_o    (gen_rd_req),
       .rd_addr_o   (gen_rd_addr),
@@ -378,8 +410,8 @@ module sl_gate_engine
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .run_i         (enable_i),
-      .now_lo_i      (now_i[TimeNsW/2-1:0]),
-      .now_hi_i      (now_hi_i),
+      .now_lo_i      (now_i[RemLoW-1:0]),
+      .now_hi_i      (now_mid_i),
       .hold_advance_i(hold_advance_i),
       .latency_comp_i(latency_comp_i),
       .oper_cycle_i  (oper_cycle_q),
@@ -388,9 +420,9 @@ module sl_gate_engine
       .push_valid_i  (push_valid),
       .push_i        (push),
       .space_o       (space),
-      .swap_armed_i  (phase_q == PhArmed),
+      .swap_armed_i  ((phase_q == PhArmed) && swap_near_q),
       .swap_force_i  (restart_q),
-      .swap_time_i   (swap_time_q),
+      .swap_time_i   (swap_time_q[EndW-1:0]),
       .cut_o         (cut),
       .commit_o      (commit),
       .commit_half_o (commit_half),

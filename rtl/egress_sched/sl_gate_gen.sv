@@ -15,7 +15,7 @@ module sl_gate_gen
     input  logic                       load_half_i,
     input  logic        [ListLenW-1:0] load_len_i,
     input  logic        [  CycleW-1:0] load_cycle_i,
-    input  logic        [ TimeNsW-1:0] load_start_i,
+    input  logic        [    EndW-1:0] load_start_i,
     input  logic                       space_i,
     output logic                       rd_req_o,
     output logic        [RamAddrW-1:0] rd_addr_o,
@@ -24,7 +24,10 @@ module sl_gate_gen
     output gate_slot_t                 push_o
 );
 
-  localparam int unsigned HalfW = TimeNsW / 2;
+  // Sums are split after the cycle's width, and the top bits take the carry
+  // a cycle later
+  localparam int unsigned LowW = CycleW;
+  localparam int unsigned TopW = EndW - LowW;
 
   // ===========================================================================
   // Walk state
@@ -34,27 +37,27 @@ module sl_gate_gen
   logic                half_q;
   logic [  EntryW-1:0] index_q;
   logic [  CycleW-1:0] offset_q;
-  logic [ TimeNsW-1:0] start_q;
+  logic [    EndW-1:0] start_q;
   logic [ListLenW-1:0] len_q;
   logic [  CycleW-1:0] cycle_q;
   logic                first_q;
 
   // Start of the cycle after the walked one, settled two cycles after a
   // change of start_q, long before the walk reaches the cycle end
-  logic [   HalfW-1:0] next_lo_q;
+  logic [    LowW-1:0] next_lo_q;
   logic                next_carry_q;
-  logic [ TimeNsW-1:0] next_start;
+  logic [    EndW-1:0] next_start;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       next_lo_q    <= '0;
       next_carry_q <= 1'b0;
     end else begin
-      {next_carry_q, next_lo_q} <= {1'b0, start_q[HalfW-1:0]} + {1'b0, cycle_q};
+      {next_carry_q, next_lo_q} <= {1'b0, start_q[LowW-1:0]} + {1'b0, cycle_q};
     end
   end
 
-  assign next_start = {start_q[TimeNsW-1:HalfW] + HalfW'(next_carry_q), next_lo_q};
+  assign next_start = {start_q[EndW-1:LowW] + TopW'(next_carry_q), next_lo_q};
 
   // ===========================================================================
   // Entry pipeline
@@ -73,7 +76,7 @@ module sl_gate_gen
   logic [   CycleW-1:0] end_off_q;
   logic                 last_q;
   logic                 empty_q;
-  logic [    HalfW-1:0] end_lo_q;
+  logic [     LowW-1:0] end_lo_q;
   logic                 end_carry_q;
 
   assign busy = read_q || sum_valid_q || clamp_valid_q || low_valid_q;
@@ -127,7 +130,7 @@ module sl_gate_gen
 
       // Absolute end, low half then high half
       if (clamp_valid_q) begin
-        {end_carry_q, end_lo_q} <= {1'b0, start_q[HalfW-1:0]} + {1'b0, end_off_q};
+        {end_carry_q, end_lo_q} <= {1'b0, start_q[LowW-1:0]} + {1'b0, end_off_q};
       end
     end
   end
@@ -140,7 +143,7 @@ module sl_gate_gen
   assign push_valid_o = low_valid_q && !empty_q && !load_i && run_i;
 
   assign push_o = '{
-          end_ns: {start_q[TimeNsW-1:HalfW] + HalfW'(end_carry_q), end_lo_q},
+          end_ns: {start_q[EndW-1:LowW] + TopW'(end_carry_q), end_lo_q},
           gates: gates_q,
           hold: hold_q,
           index: index_q,

@@ -38,9 +38,21 @@ package sl_gate_pkg;
   // The current entry and the two that follow it
   localparam int unsigned NumSlots = 3;
 
-  // An entry as placed in the window, with its absolute end time
+  // Time left to a slot's end, signed. Ends in the window and the change
+  // time are kept modulo 2^RemW, which is exact while the time left lies
+  // within half that range. Three entries of at most one cycle each fit with
+  // room to spare, and a time jump that could leave it is caught apart.
+  localparam int unsigned RemW = 35;
+  localparam int unsigned EndW = RemW;
+
+  // The window subtracts the low part in one cycle and the high part in the
+  // next
+  localparam int unsigned RemLoW = 18;
+  localparam int unsigned RemHiW = RemW - RemLoW;
+
+  // An entry as placed in the window, with the low bits of its end time
   typedef struct packed {
-    logic [TimeNsW-1:0]   end_ns;
+    logic [EndW-1:0]      end_ns;
     logic [NumQueues-1:0] gates;
     logic                 hold;
     logic [EntryW-1:0]    index;
@@ -48,10 +60,6 @@ package sl_gate_pkg;
     logic                 first;
     logic                 endless;
   } gate_slot_t;
-
-  // Time left to a slot's end, signed and saturated. Three entries of at most
-  // one cycle each fit with room to spare.
-  localparam int unsigned RemW = 35;
 
   // Time left after LATENCY_COMP, clamped, and five times that value
   localparam int unsigned AvailW = 16;

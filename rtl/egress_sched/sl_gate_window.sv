@@ -11,8 +11,8 @@ module sl_gate_window
     input  logic                       clk_i,
     input  logic                       rst_n_i,
     input  logic                       run_i,
-    input  logic       [TimeNsW/2-1:0] now_lo_i,
-    input  logic       [TimeNsW/2-1:0] now_hi_i,
+    input  logic       [   RemLoW-1:0] now_lo_i,
+    input  logic       [   RemHiW-1:0] now_hi_i,
     input  logic       [         31:0] hold_advance_i,
     input  logic       [         31:0] latency_comp_i,
     input  logic       [   CycleW-1:0] oper_cycle_i,
@@ -23,7 +23,7 @@ module sl_gate_window
     output logic                       space_o,
     input  logic                       swap_armed_i,
     input  logic                       swap_force_i,
-    input  logic       [  TimeNsW-1:0] swap_time_i,
+    input  logic       [     EndW-1:0] swap_time_i,
     output logic                       cut_o,
     output logic                       commit_o,
     output logic                       commit_half_o,
@@ -37,14 +37,12 @@ module sl_gate_window
     output logic       [NumQueues-1:0] fit_o
 );
 
-  localparam int unsigned HalfW = TimeNsW / 2;
   localparam int unsigned NumPipes = NumSlots + 1;
   localparam int unsigned SwapPipe = NumSlots;
-  localparam int unsigned DiffW = HalfW + 1;
+  localparam int unsigned DiffW = RemLoW + 1;
   localparam int unsigned PosW = $clog2(NumSlots + 1);
 
   localparam logic signed [RemW-1:0] RemMax = {1'b0, {(RemW - 1) {1'b1}}};
-  localparam logic signed [RemW-1:0] RemMin = {1'b1, {(RemW - 1) {1'b0}}};
 
   // An idle window holds one entry with every gate open and no end
   localparam gate_slot_t IdleSlot = '{
@@ -90,9 +88,9 @@ module sl_gate_window
   // Time left to each slot's end
   // ===========================================================================
 
-  // Stage A takes the low halves, stage B the high halves and saturates,
-  // stage C compares, stage D scales. A slot's results move with the slot.
-  logic       [ TimeNsW-1:0] pipe_end [NumPipes];
+  // Stage A takes the low bits, stage B the high bits, stage C compares,
+  // stage D scales. A slot's results move with the slot.
+  logic       [    EndW-1:0] pipe_end [NumPipes];
   logic                      pipe_inf [NumPipes];
   logic                      pipe_live[NumPipes];
 
@@ -107,18 +105,6 @@ module sl_gate_window
       assign pipe_live[k] = swap_armed_i;
     end
   end
-
-  function automatic logic signed [RemW-1:0] saturate(logic [HalfW-1:0] high,
-                                                      logic [HalfW-1:0] low);
-    logic signed [HalfW-1:0] high_signed;
-    high_signed = signed'(high);
-    if (high_signed > signed'(HalfW'((1 << (RemW - HalfW - 1)) - 1))) begin
-      return RemMax;
-    end else if (high_signed < -signed'(HalfW'(1 << (RemW - HalfW - 1)))) begin
-      return RemMin;
-    end
-    return {high[RemW-HalfW-1:0], low};
-  endfunction
 
   // The clamp reads the sign and the bits above AvailW of the difference, so
   // that no second carry chain follows the subtraction
@@ -135,20 +121,20 @@ module sl_gate_window
   endfunction
 
   for (genvar k = 0; k < NumPipes; k++) begin : g_pipe
-    logic [HalfW-1:0] diff_hi;
+    logic [RemHiW-1:0] diff_hi;
 
-    assign diff_hi = pipe_end[k][TimeNsW-1:HalfW] - now_hi_i - HalfW'(pipe_q[k].diff_lo[HalfW]);
+    assign diff_hi = pipe_end[k][RemW-1:RemLoW] - now_hi_i - RemHiW'(pipe_q[k].diff_lo[RemLoW]);
 
     always_comb begin
       pipe_next[k] = pipe_q[k];
 
       // Stage A
       pipe_next[k].valid_a = pipe_live[k];
-      pipe_next[k].diff_lo = {1'b0, pipe_end[k][HalfW-1:0]} - {1'b0, now_lo_i};
+      pipe_next[k].diff_lo = {1'b0, pipe_end[k][RemLoW-1:0]} - {1'b0, now_lo_i};
 
       // Stage B
       pipe_next[k].valid_b = pipe_live[k] && pipe_q[k].valid_a;
-      pipe_next[k].rem = pipe_inf[k] ? RemMax : saturate(diff_hi, pipe_q[k].diff_lo[HalfW-1:0]);
+      pipe_next[k].rem = pipe_inf[k] ? RemMax : {diff_hi, pipe_q[k].diff_lo[RemLoW-1:0]};
 
       // Stage C
       pipe_next[k].valid_c = pipe_live[k] && pipe_q[k].valid_b;
