@@ -106,18 +106,38 @@ module sl_gate_window
     end
   end
 
-  // The clamp reads the sign and the bits above AvailW of the difference, so
-  // that no second carry chain follows the subtraction
+  // The difference is split after AvailW bits. The upper part is taken with
+  // and without the borrow of the lower part in parallel, so that no carry
+  // chain runs the full width ahead of the clamp.
+  localparam int unsigned UpW = RemW + 1 - AvailW;
+
   function automatic logic [AvailW-1:0] clamp_avail(logic signed [RemW-1:0] rem,
                                                     logic [31:0] latency);
-    logic [RemW:0] left;
-    left = {rem[RemW-1], rem} - (RemW + 1)'(latency);
-    if (left[RemW]) begin
+    logic [AvailW:0] low;
+    logic [ UpW-1:0] up_rem;
+    logic [ UpW-1:0] up_latency;
+    logic [ UpW-1:0] up_plain;
+    logic [ UpW-1:0] up_borrow;
+    logic            neg;
+    logic            over;
+    low        = {1'b0, rem[AvailW-1:0]} - {1'b0, latency[AvailW-1:0]};
+    up_rem     = {rem[RemW-1], rem[RemW-1:AvailW]};
+    up_latency = UpW'(latency[31:AvailW]);
+    up_plain   = up_rem - up_latency;
+    up_borrow  = up_rem - up_latency - UpW'(1);
+    if (low[AvailW]) begin
+      neg  = up_borrow[UpW-1];
+      over = |up_borrow[UpW-2:0];
+    end else begin
+      neg  = up_plain[UpW-1];
+      over = |up_plain[UpW-2:0];
+    end
+    if (neg) begin
       return '0;
-    end else if (|left[RemW-1:AvailW]) begin
+    end else if (over) begin
       return '1;
     end
-    return left[AvailW-1:0];
+    return low[AvailW-1:0];
   endfunction
 
   for (genvar k = 0; k < NumPipes; k++) begin : g_pipe
