@@ -63,7 +63,6 @@ module sl_gate_engine
   logic   [  TimeNsW-1:0] oper_base_q;
   logic   [   CycleW-1:0] oper_cycle_q;
   logic   [ ListLenW-1:0] oper_len_q;
-  logic   [  TimeNsW-1:0] swap_time_q;
   logic   [NumQueues-1:0] open_all_q;
   logic                   open_all_valid_q;
 
@@ -93,7 +92,6 @@ module sl_gate_engine
       oper_base_q      <= '0;
       oper_cycle_q     <= '0;
       oper_len_q       <= '0;
-      swap_time_q      <= '0;
       open_all_valid_q <= 1'b0;
     end else if (!enable_i) begin
       // A list copy in progress finishes, so the administrative list reads
@@ -122,8 +120,7 @@ module sl_gate_engine
 
         PhCompute: begin
           if (start_done) begin
-            swap_time_q <= start_time;
-            phase_q     <= PhArmed;
+            phase_q <= PhArmed;
           end
         end
 
@@ -163,12 +160,10 @@ module sl_gate_engine
   end
 
   // The window's arithmetic holds only part of the change time, so the change
-  // is armed once the time's upper half is within one step of now. The value
-  // swap_time_q takes this cycle is compared, so the check is never stale.
+  // is armed once the time's upper half is within one step of now
   logic [TimeNsW/2-1:0] swap_upper;
 
-  assign swap_upper = (phase_q == PhCompute && start_done) ? start_time[TimeNsW-1:TimeNsW/2]
-                                                           : swap_time_q[TimeNsW-1:TimeNsW/2];
+  assign swap_upper = start_time[TimeNsW-1:TimeNsW/2];
 
   // A time jump too large for the window's arithmetic restarts the list as a
   // step would. It is kept until the restart or a change begins.
@@ -189,7 +184,9 @@ module sl_gate_engine
 
   // First cycle start of the new list, or of the same list after a step. The
   // base and cycle are first read two cycles after the start, so they are
-  // chosen a cycle ahead and kept in flops, off the adders' paths.
+  // chosen a cycle ahead and kept in flops, off the adders' paths. The result
+  // stays in the unit until the next start, which comes only after the change
+  // has been taken, so it serves as the change time.
   logic [TimeNsW-1:0] start_base_q;
   logic [ CycleW-1:0] start_cycle_q;
 
@@ -397,7 +394,7 @@ module sl_gate_engine
       .load_half_i (restart_q ? oper_half_q : !oper_half_q),
       .load_len_i  (restart_q ? oper_len_q : admin_len_i),
       .load_cycle_i(restart_q ? oper_cycle_q : admin_cycle_i),
-      .load_start_i(swap_time_q[EndW-1:0]),
+      .load_start_i(start_time[EndW-1:0]),
       .space_i     (space),
       .rd_req_o    (gen_rd_req),
       .rd_addr_o   (gen_rd_addr),
@@ -422,7 +419,7 @@ module sl_gate_engine
       .space_o       (space),
       .swap_armed_i  ((phase_q == PhArmed) && swap_near_q),
       .swap_force_i  (restart_q),
-      .swap_time_i   (swap_time_q[EndW-1:0]),
+      .swap_time_i   (start_time[EndW-1:0]),
       .cut_o         (cut),
       .commit_o      (commit),
       .commit_half_o (commit_half),
@@ -455,6 +452,7 @@ module sl_gate_engine
   `SL_ASSERT_NEVER(a_read_own_write, ram_we && ram_re && (ram_waddr == ram_raddr), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_admin_write_pending, acc_we && pending_o, clk_i, rst_n_i)
   `SL_ASSERT(a_cut_armed, cut |-> phase_q == PhArmed, clk_i, rst_n_i)
+  `SL_ASSERT(a_change_time_kept, phase_q == PhArmed |-> $stable(start_time), clk_i, rst_n_i)
   `SL_ASSERT(a_commit_window, commit |-> phase_q == PhWindow, clk_i, rst_n_i)
   `SL_ASSERT(a_acc_answer, acc_req_i && acc_state_q == AccIdle |-> ##[1:8] acc_done_o, clk_i,
              rst_n_i)
