@@ -63,7 +63,10 @@ module sl_gate_gen
   // Entry pipeline
   // ===========================================================================
 
-  // One entry at a time: read, sum, clamp, low half, high half
+  // One entry at a time: read, sum, clamp, low half, high half. With a single
+  // entry in flight, sum_q carries the interval sum, then the clamped end and
+  // then the low half of the absolute end, and the clamped end becomes the
+  // next offset at once.
   logic                 issue;
   logic                 busy;
   logic                 read_q;
@@ -73,11 +76,8 @@ module sl_gate_gen
   logic [     CycleW:0] sum_q;
   logic [NumQueues-1:0] gates_q;
   logic                 hold_q;
-  logic [   CycleW-1:0] end_off_q;
   logic                 last_q;
   logic                 empty_q;
-  logic [     LowW-1:0] end_lo_q;
-  logic                 end_carry_q;
 
   assign busy = read_q || sum_valid_q || clamp_valid_q || low_valid_q;
   assign issue = run_i && walk_q && !load_i && !busy && space_i;
@@ -87,12 +87,10 @@ module sl_gate_gen
 
   logic              last_entry;
   logic              past_cycle;
-  logic [CycleW-1:0] end_off;
 
   // An entry ends at the cycle end when it is the last one or runs past it
   assign last_entry = ({1'b0, index_q} == ListLenW'(len_q - ListLenW'(1)));
   assign past_cycle = (sum_q >= {1'b0, cycle_q});
-  assign end_off    = (last_entry || past_cycle) ? cycle_q : sum_q[CycleW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -103,11 +101,8 @@ module sl_gate_gen
       sum_q         <= '0;
       gates_q       <= '0;
       hold_q        <= 1'b0;
-      end_off_q     <= '0;
       last_q        <= 1'b0;
       empty_q       <= 1'b0;
-      end_lo_q      <= '0;
-      end_carry_q   <= 1'b0;
     end else begin
       read_q        <= issue;
       sum_valid_q   <= read_q && !load_i && run_i;
@@ -123,14 +118,14 @@ module sl_gate_gen
 
       // Clamp to the cycle end
       if (sum_valid_q) begin
-        end_off_q <= end_off;
-        last_q    <= last_entry || past_cycle;
-        empty_q   <= !(last_entry || past_cycle) && (sum_q[CycleW-1:0] == offset_q);
+        sum_q   <= (last_entry || past_cycle) ? {1'b0, cycle_q} : {1'b0, sum_q[CycleW-1:0]};
+        last_q  <= last_entry || past_cycle;
+        empty_q <= !(last_entry || past_cycle) && (sum_q[CycleW-1:0] == offset_q);
       end
 
       // Absolute end, low half then high half
       if (clamp_valid_q) begin
-        {end_carry_q, end_lo_q} <= {1'b0, start_q[LowW-1:0]} + {1'b0, end_off_q};
+        sum_q <= {1'b0, start_q[LowW-1:0]} + {1'b0, sum_q[CycleW-1:0]};
       end
     end
   end
@@ -143,7 +138,7 @@ module sl_gate_gen
   assign push_valid_o = low_valid_q && !empty_q && !load_i && run_i;
 
   assign push_o = '{
-          end_ns: {start_q[EndW-1:LowW] + TopW'(end_carry_q), end_lo_q},
+          end_ns: {start_q[EndW-1:LowW] + TopW'(sum_q[LowW]), sum_q[LowW-1:0]},
           gates: gates_q,
           hold: hold_q,
           index: index_q,
@@ -174,17 +169,20 @@ module sl_gate_gen
       len_q    <= load_len_i;
       cycle_q  <= load_cycle_i;
       first_q  <= 1'b1;
-    end else if (low_valid_q) begin
-      if (last_q) begin
-        index_q  <= '0;
-        offset_q <= '0;
-        start_q  <= next_start;
-      end else begin
-        index_q  <= index_q + EntryW'(1);
-        offset_q <= end_off_q;
+    end else begin
+      if (sum_valid_q) begin
+        offset_q <= (last_entry || past_cycle) ? '0 : sum_q[CycleW-1:0];
       end
-      if (!empty_q) begin
-        first_q <= 1'b0;
+      if (low_valid_q) begin
+        if (last_q) begin
+          index_q <= '0;
+          start_q <= next_start;
+        end else begin
+          index_q <= index_q + EntryW'(1);
+        end
+        if (!empty_q) begin
+          first_q <= 1'b0;
+        end
       end
     end
   end
