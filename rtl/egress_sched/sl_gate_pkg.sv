@@ -61,8 +61,10 @@ package sl_gate_pkg;
     logic                 endless;
   } gate_slot_t;
 
-  // Time left after LATENCY_COMP, clamped, and five times that value
-  localparam int unsigned AvailW = 16;
+  // Time left after LATENCY_COMP, clamped, and five times that value. Five
+  // times the clamp exceeds four times the wire bytes of any length that
+  // LenW holds, so the clamp never changes a fit decision.
+  localparam int unsigned AvailW = 12;
   localparam int unsigned Avail5W = AvailW + 3;
 
   // ===========================================================================

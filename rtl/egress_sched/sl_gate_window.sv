@@ -106,26 +106,27 @@ module sl_gate_window
     end
   end
 
-  // The difference is split after AvailW bits. The upper part is taken with
+  // The difference is split after SplitW bits. The upper part is taken with
   // and without the borrow of the lower part in parallel, so that no carry
   // chain runs the full width ahead of the clamp.
-  localparam int unsigned UpW = RemW + 1 - AvailW;
+  localparam int unsigned SplitW = 16;
+  localparam int unsigned UpW = RemW + 1 - SplitW;
 
   function automatic logic [AvailW-1:0] clamp_avail(logic signed [RemW-1:0] rem,
                                                     logic [31:0] latency);
-    logic [AvailW:0] low;
+    logic [SplitW:0] low;
     logic [ UpW-1:0] up_rem;
     logic [ UpW-1:0] up_latency;
     logic [ UpW-1:0] up_plain;
     logic [ UpW-1:0] up_borrow;
     logic            neg;
     logic            over;
-    low        = {1'b0, rem[AvailW-1:0]} - {1'b0, latency[AvailW-1:0]};
-    up_rem     = {rem[RemW-1], rem[RemW-1:AvailW]};
-    up_latency = UpW'(latency[31:AvailW]);
+    low        = {1'b0, rem[SplitW-1:0]} - {1'b0, latency[SplitW-1:0]};
+    up_rem     = {rem[RemW-1], rem[RemW-1:SplitW]};
+    up_latency = UpW'(latency[31:SplitW]);
     up_plain   = up_rem - up_latency;
     up_borrow  = up_rem - up_latency - UpW'(1);
-    if (low[AvailW]) begin
+    if (low[SplitW]) begin
       neg  = up_borrow[UpW-1];
       over = |up_borrow[UpW-2:0];
     end else begin
@@ -134,7 +135,7 @@ module sl_gate_window
     end
     if (neg) begin
       return '0;
-    end else if (over) begin
+    end else if (over || |low[SplitW-1:AvailW]) begin
       return '1;
     end
     return low[AvailW-1:0];
