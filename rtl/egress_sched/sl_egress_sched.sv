@@ -137,6 +137,7 @@ module sl_egress_sched
   logic [   CycleW-1:0] port_oper_cycle[NumPorts];
   logic [ ListLenW-1:0] port_oper_len  [NumPorts];
   logic [ NumPorts-1:0] acc_req_q;
+  logic [ NumPorts-1:0] acc_data;
   logic [ NumPorts-1:0] acc_done;
   logic [     RegW-1:0] acc_rdata      [NumPorts];
   logic [   EntryW-1:0] acc_entry;
@@ -166,6 +167,7 @@ module sl_egress_sched
         .acc_entry_i   (acc_entry),
         .acc_gates_i   (acc_gates),
         .acc_wdata_i   (cfg_req_i.wdata),
+        .acc_data_o    (acc_data[p]),
         .acc_done_o    (acc_done[p]),
         .acc_rdata_o   (acc_rdata[p]),
         .head_len_i    (q_head_len_i[p]),
@@ -473,13 +475,20 @@ module sl_egress_sched
     end
   end
 
-  // Responses. List accesses wait for a free cycle of the port's list RAM.
+  // Responses. List accesses wait for a free cycle of the port's list RAM,
+  // and the entry read is kept here until the answer.
+  logic [RegW-1:0] acc_rdata_q;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      cfg_rsp_q  <= '0;
-      cfg_busy_q <= 1'b0;
-      acc_req_q  <= '0;
+      cfg_rsp_q   <= '0;
+      cfg_busy_q  <= 1'b0;
+      acc_req_q   <= '0;
+      acc_rdata_q <= '0;
     end else begin
+      if (|(acc_data & acc_req_q)) begin
+        acc_rdata_q <= acc_rdata[cfg_gate_port];
+      end
       cfg_rsp_q <= '0;
       if (cfg_accept && cfg_ram) begin
         cfg_busy_q <= 1'b1;
@@ -493,7 +502,7 @@ module sl_egress_sched
         cfg_busy_q      <= 1'b0;
         acc_req_q       <= '0;
         cfg_rsp_q.done  <= 1'b1;
-        cfg_rsp_q.rdata <= cfg_req_i.write ? '0 : acc_rdata[cfg_gate_port];
+        cfg_rsp_q.rdata <= cfg_req_i.write ? '0 : acc_rdata_q;
       end
     end
   end

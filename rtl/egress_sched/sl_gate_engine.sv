@@ -29,6 +29,7 @@ module sl_gate_engine
     input  logic [   EntryW-1:0] acc_entry_i,
     input  logic                 acc_gates_i,
     input  logic [         31:0] acc_wdata_i,
+    output logic                 acc_data_o,
     output logic                 acc_done_o,
     output logic [         31:0] acc_rdata_o,
     input  logic [     LenW-1:0] head_len_i    [NumQueues],
@@ -281,9 +282,8 @@ module sl_gate_engine
     AccDone
   } acc_state_e;
 
-  acc_state_e        acc_state_q;
-  logic       [31:0] acc_rdata_q;
-  logic              acc_half;
+  acc_state_e acc_state_q;
+  logic       acc_half;
 
   // While the new list is copied back, both halves will hold it, and the
   // operational half already does
@@ -307,7 +307,6 @@ module sl_gate_engine
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       acc_state_q <= AccIdle;
-      acc_rdata_q <= '0;
     end else begin
       unique case (acc_state_q)
         AccIdle: begin
@@ -321,7 +320,6 @@ module sl_gate_engine
           end
         end
         AccData: begin
-          acc_rdata_q <= acc_gates_i ? 32'({ram_rdata.hold, ram_rdata.gates}) : ram_rdata.interval;
           acc_state_q <= AccDone;
         end
         AccDone: begin
@@ -334,8 +332,11 @@ module sl_gate_engine
     end
   end
 
+  // The read data is valid in the data cycle, and the register block holds
+  // a single copy that the ports share
+  assign acc_data_o  = (acc_state_q == AccData);
   assign acc_done_o  = (acc_state_q == AccDone);
-  assign acc_rdata_o = acc_rdata_q;
+  assign acc_rdata_o = acc_gates_i ? 32'({ram_rdata.hold, ram_rdata.gates}) : ram_rdata.interval;
 
   // ===========================================================================
   // Copy of a new operational list into the other half
