@@ -157,13 +157,20 @@ module sl_gate_window
       pipe_next[k].valid_b = pipe_live[k] && pipe_q[k].valid_a;
       pipe_next[k].rem = pipe_inf[k] ? RemMax : {diff_hi, pipe_q[k].diff_lo[RemLoW-1:0]};
 
-      // Stage C
+      // Stage C. A cut slot takes the change's results, and its step flags are
+      // not looked at before the change commits and the next entry brings
+      // its own, so the change's pipeline has none.
       pipe_next[k].valid_c = pipe_live[k] && pipe_q[k].valid_b;
       pipe_next[k].ended = signed'(pipe_q[k].rem) <= 0;
       pipe_next[k].in_advance = signed'(pipe_q[k].rem) <= signed'(RemW'(hold_advance_i));
       pipe_next[k].cut = signed'(pipe_q[k].rem) >= signed'(pipe_q[SwapPipe].rem);
-      pipe_next[k].ahead = signed'(pipe_q[k].rem) > signed'(RemW'(oper_cycle_i));
-      pipe_next[k].behind = signed'(pipe_q[k].rem) < -signed'(RemW'(oper_cycle_i));
+      if (k < NumSlots) begin
+        pipe_next[k].ahead  = signed'(pipe_q[k].rem) > signed'(RemW'(oper_cycle_i));
+        pipe_next[k].behind = signed'(pipe_q[k].rem) < -signed'(RemW'(oper_cycle_i));
+      end else begin
+        pipe_next[k].ahead  = 1'b0;
+        pipe_next[k].behind = 1'b0;
+      end
       pipe_next[k].avail = clamp_avail(pipe_q[k].rem, latency_comp_i);
 
       // Stage D
