@@ -42,23 +42,6 @@ module sl_gate_gen
   logic [  CycleW-1:0] cycle_q;
   logic                first_q;
 
-  // Start of the cycle after the walked one, settled two cycles after a
-  // change of start_q, long before the walk reaches the cycle end
-  logic [    LowW-1:0] next_lo_q;
-  logic                next_carry_q;
-  logic [    EndW-1:0] next_start;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      next_lo_q    <= '0;
-      next_carry_q <= 1'b0;
-    end else begin
-      {next_carry_q, next_lo_q} <= {1'b0, start_q[LowW-1:0]} + {1'b0, cycle_q};
-    end
-  end
-
-  assign next_start = {start_q[EndW-1:LowW] + TopW'(next_carry_q), next_lo_q};
-
   // ===========================================================================
   // Entry pipeline
   // ===========================================================================
@@ -137,8 +120,14 @@ module sl_gate_gen
   // An entry of zero length is never shown, so it is dropped here
   assign push_valid_o = low_valid_q && !empty_q && !load_i && run_i;
 
+  // The last entry of a cycle ends where the next cycle starts, so its end
+  // also becomes the walk's next start
+  logic [EndW-1:0] end_ns;
+
+  assign end_ns = {start_q[EndW-1:LowW] + TopW'(sum_q[LowW]), sum_q[LowW-1:0]};
+
   assign push_o = '{
-          end_ns: {start_q[EndW-1:LowW] + TopW'(sum_q[LowW]), sum_q[LowW-1:0]},
+          end_ns: end_ns,
           gates: gates_q,
           hold: hold_q,
           index: index_q,
@@ -176,7 +165,7 @@ module sl_gate_gen
       if (low_valid_q) begin
         if (last_q) begin
           index_q <= '0;
-          start_q <= next_start;
+          start_q <= end_ns;
         end else begin
           index_q <= index_q + EntryW'(1);
         end
@@ -197,6 +186,8 @@ module sl_gate_gen
   `SL_ASSERT(a_offset_in_cycle, walk_q |-> offset_q < cycle_q, clk_i, rst_n_i)
   `SL_ASSERT(a_index_in_list, walk_q |-> {1'b0, index_q} < len_q, clk_i, rst_n_i)
   `SL_ASSERT(a_read_known, read_q |-> !$isunknown(rd_data_i), clk_i, rst_n_i)
+  `SL_ASSERT(a_last_at_cycle_end, low_valid_q && last_q |-> sum_q[CycleW-1:0] ==
+             CycleW'(start_q[LowW-1:0] + cycle_q), clk_i, rst_n_i)
   `SL_ASSERT(a_one_in_flight, $onehot0({read_q, sum_valid_q, clamp_valid_q, low_valid_q}), clk_i,
              rst_n_i)
 `endif
