@@ -1,0 +1,232 @@
+// =============================================================================
+// sl_gate_start.sv: first cycle start at or after a time
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_gate_start
+  import sl_pkg::*;
+  import sl_gate_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_n_i,
+    input  logic               start_i,
+    input  logic               abort_i,
+    input  logic [TimeNsW-1:0] now_i,
+    input  logic [TimeNsW-1:0] base_i,
+    input  logic [ CycleW-1:0] cycle_i,
+    output logic               done_o,
+    output logic [TimeNsW-1:0] time_o
+);
+
+  localparam int unsigned HalfW = TimeNsW / 2;
+  localparam int unsigned StepW = $clog2(TimeNsW + 1);
+
+  // States are kept one-hot, so that every step's operand select comes
+  // straight from a flop instead of a decoder ahead of the adders
+  typedef enum int unsigned {
+    StIdle,
+    StLeadLo,
+    StLeadHi,
+    StDiffLo,
+    StDiffHi,
+    StSign,
+    StDivide,
+    StFill,
+    StSumLo,
+    StSumHi,
+    StDone,
+    NumStates
+  } state_e;
+
+  function automatic logic [NumStates-1:0] onehot(state_e state);
+    return NumStates'(1) << state;
+  endfunction
+
+  localparam logic [NumStates-1:0] IdleOneHot = onehot(StIdle);
+
+  logic   [NumStates-1:0] state_q;
+  logic   [NumStates-1:0] state_d;
+  logic   [  TimeNsW-1:0] time_q;
+  logic   [  TimeNsW-1:0] time_d;
+  logic   [  TimeNsW-1:0] diff_q;
+  logic   [  TimeNsW-1:0] diff_d;
+  logic   [   CycleW-1:0] rem_q;
+  logic   [   CycleW-1:0] rem_d;
+  logic   [    StepW-1:0] step_q;
+  logic   [    StepW-1:0] step_d;
+  logic                   carry_q;
+  logic                   carry_d;
+
+  // ===========================================================================
+  // Adders
+  // ===========================================================================
+
+  // Each step has its own adder, so that no operand passes a wide select
+  // ahead of the carry chain. A subtraction adds the inverted operand and a
+  // carry of one.
+  logic   [    HalfW:0] low_sum;
+  logic   [  HalfW-1:0] high_sum;
+  logic   [    HalfW:0] diff_low;
+  logic   [    HalfW:0] diff_high;
+  logic   [    HalfW:0] div_diff;
+  logic   [  HalfW-1:0] fill;
+  logic   [  HalfW-1:0] partial;
+
+  // The remainder stays below the cycle time, at most 2^31, so shifting in the
+  // next dividend bit still fits 32 bits
+  assign partial = {rem_q[HalfW-2:0], diff_q[TimeNsW-1]};
+
+  // Low half plus the lead or the fill, both held in rem_q, and high half
+  // plus the carry
+  assign low_sum = {1'b0, time_q[HalfW-1:0]} + {1'b0, rem_q};
+  assign high_sum = time_q[TimeNsW-1:HalfW] + HalfW'(carry_q);
+
+  // Target minus base
+  assign diff_low = {1'b0, time_q[HalfW-1:0]} + {1'b0, ~base_i[HalfW-1:0]} + (HalfW + 1)'(1);
+  assign diff_high = {1'b0, time_q[TimeNsW-1:HalfW]} + {1'b0, ~base_i[TimeNsW-1:HalfW]}
+                     + (HalfW + 1)'(carry_q);
+
+  // Division step and the distance to the next cycle start
+  assign div_diff = {1'b0, partial} + {1'b0, ~cycle_i} + (HalfW + 1)'(1);
+  assign fill = cycle_i - rem_q;
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    time_d  = time_q;
+    diff_d  = diff_q;
+    rem_d   = rem_q;
+    step_d  = step_q;
+    carry_d = carry_q;
+
+    unique case (1'b1)
+      state_q[StIdle]: begin
+        if (start_i) begin
+          time_d  = now_i;
+          rem_d   = ChangeLeadNs;
+          state_d = onehot(StLeadLo);
+        end
+      end
+
+      // Target time: request time plus the lead
+      state_q[StLeadLo]: begin
+        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
+        carry_d = low_sum[HalfW];
+        state_d = onehot(StLeadHi);
+      end
+      state_q[StLeadHi]: begin
+        time_d[TimeNsW-1:HalfW] = high_sum;
+        state_d = onehot(StDiffLo);
+      end
+
+      // Time since the base
+      state_q[StDiffLo]: begin
+        diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
+        carry_d = diff_low[HalfW];
+        state_d = onehot(StDiffHi);
+      end
+      state_q[StDiffHi]: begin
+        diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
+        carry_d = diff_high[HalfW];
+        rem_d = '0;
+        step_d = StepW'(TimeNsW);
+        state_d = onehot(StSign);
+      end
+
+      // A base still ahead is itself the answer. The borrow is taken from a
+      // flop, so that it does not select the result behind the adder.
+      state_q[StSign]: begin
+        if (!carry_q) begin
+          time_d  = base_i;
+          state_d = onehot(StDone);
+        end else begin
+          state_d = onehot(StDivide);
+        end
+      end
+
+      // Remainder by shift and subtract, one dividend bit per cycle
+      state_q[StDivide]: begin
+        rem_d  = div_diff[HalfW] ? div_diff[HalfW-1:0] : partial;
+        diff_d = {diff_q[TimeNsW-2:0], 1'b0};
+        step_d = step_q - StepW'(1);
+        if (step_q == StepW'(1)) begin
+          state_d = onehot(StFill);
+        end
+      end
+
+      // Up to the next cycle start, unless the target is one already
+      state_q[StFill]: begin
+        rem_d   = fill;
+        state_d = (rem_q == '0) ? onehot(StDone) : onehot(StSumLo);
+      end
+      state_q[StSumLo]: begin
+        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
+        carry_d = low_sum[HalfW];
+        state_d = onehot(StSumHi);
+      end
+      state_q[StSumHi]: begin
+        time_d[TimeNsW-1:HalfW] = high_sum;
+        state_d = onehot(StDone);
+      end
+
+      state_q[StDone]: begin
+        state_d = IdleOneHot;
+      end
+
+      default: begin
+        state_d = IdleOneHot;
+      end
+    endcase
+
+    if (abort_i) begin
+      state_d = IdleOneHot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q <= IdleOneHot;
+      time_q  <= '0;
+      diff_q  <= '0;
+      rem_q   <= '0;
+      step_q  <= '0;
+      carry_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      time_q  <= time_d;
+      diff_q  <= diff_d;
+      rem_q   <= rem_d;
+      step_q  <= step_d;
+      carry_q <= carry_d;
+    end
+  end
+
+  assign done_o = state_q[StDone];
+  assign time_o = time_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The base and cycle are read from the difference on
+  logic reading;
+
+  assign reading = |(state_q & (onehot(StDiffLo) | onehot(StDiffHi) | onehot(StSign)
+                               | onehot(StDivide) | onehot(StFill) | onehot(StSumLo)
+                               | onehot(StSumHi)));
+
+  `SL_ASSERT(a_start_idle, start_i |-> state_q[StIdle], clk_i, rst_n_i)
+  `SL_ASSERT(a_state_onehot, $onehot(state_q), clk_i, rst_n_i)
+  `SL_ASSERT(a_cycle_range, reading |-> (cycle_i >= MinCycleNs) && (cycle_i <= MaxCycleNs), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_inputs_stable, reading && !state_q[StDiffLo] |-> $stable({base_i, cycle_i}), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_rem_below_cycle, state_q[StFill] |-> rem_q < cycle_i, clk_i, rst_n_i)
+`endif
+
+endmodule
