@@ -32,18 +32,21 @@ module tb_classifier;
   // Clock, reset and the unit under test
   // ===========================================================================
 
-  logic                       clk;
-  logic                       rst_n;
-  logic        [NumPorts-1:0] port_up;
-  logic        [NumPorts-1:0] hdr_valid;
-  sl_hdr_rec_t                hdr         [NumPorts];
-  logic        [NumPorts-1:0] hdr_ready;
-  logic        [         1:0] res_valid;
-  sl_cls_out_t                res         [       2];
-  logic        [         1:0] res_ready;
-  sl_cfg_req_t                cfg_req;
-  sl_cfg_rsp_t                cfg_rsp;
-  logic                       install_err;
+  logic                          clk;
+  logic                          rst_n;
+  logic           [NumPorts-1:0] port_up;
+  logic           [NumPorts-1:0] hdr_valid;
+  sl_hdr_rec_t                   hdr         [NumPorts];
+  logic           [NumPorts-1:0] hdr_ready;
+  logic           [         1:0] res_valid;
+  sl_cls_out_t                   res         [       2];
+  logic           [         1:0] res_ready;
+  sl_cfg_req_t                   cfg_req;
+  sl_cfg_rsp_t                   cfg_rsp;
+  logic                          install_err;
+  logic           [         1:0] jq_valid;
+  sl_wd_judge_t                  jq          [       2];
+  sl_wd_verdict_t                jv          [       2];
 
   initial begin
     clk = 1'b0;
@@ -63,9 +66,9 @@ module tb_classifier;
       .cfg_req_i    (cfg_req),
       .cfg_rsp_o    (cfg_rsp),
       .install_err_o(install_err),
-      .jq_valid_o   (),
-      .jq_o         (),
-      .jv_i         ('{default: '0})
+      .jq_valid_o   (jq_valid),
+      .jq_o         (jq),
+      .jv_i         (jv)
   );
 
   // ===========================================================================
@@ -117,6 +120,60 @@ module tb_classifier;
       if (u_dut.g_lane[1].u_lookup.cmp_valid_q && u_dut.g_lane[1].u_lookup.cmp_ovf_hit_q) begin
         seen_ovf_hit++;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Watchdog stand-in
+  // ===========================================================================
+
+  // With +verdicts every judge request is answered WdJudgeLatency cycles
+  // later with a verdict made from its own port and frame number, and every
+  // result must carry the verdict of its own header
+  bit           verdicts_on;
+  sl_wd_judge_t jq_delay             [2][WdJudgeLatency];
+  logic         jq_delay_ok          [2][WdJudgeLatency];
+  longint       judge_count;
+  longint       headers_taken;
+  bit           ports_stay_up = 1'b1;
+
+  function automatic sl_wd_verdict_t verdict_for(int port, logic [FrameNumW-1:0] frame_num);
+    sl_wd_verdict_t v;
+    v.verdict = sl_verdict_e'((frame_num + 8'(port)) % 6);
+    v.pending = frame_num[0] ^ 1'(port);
+    v.window  = frame_num ^ 8'(port * 37);
+    return v;
+  endfunction
+
+  function automatic sl_cls_out_t with_verdict(sl_cls_out_t out, sl_hdr_rec_t h, int port);
+    sl_wd_verdict_t v;
+    if (!verdicts_on) return out;
+    v                     = verdict_for(port, h.frame_num);
+    out.result.verdict    = v.verdict;
+    out.result.wd_pending = v.pending;
+    out.result.wd_window  = v.window;
+    return out;
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      jv[l] = '0;
+      if (verdicts_on && jq_delay_ok[l][WdJudgeLatency-1]) begin
+        jv[l] = verdict_for(int'(jq_delay[l][WdJudgeLatency-1].port),
+                            jq_delay[l][WdJudgeLatency-1].frame_num);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      for (int i = WdJudgeLatency - 1; i > 0; i--) begin
+        jq_delay[l][i]    <= jq_delay[l][i-1];
+        jq_delay_ok[l][i] <= jq_delay_ok[l][i-1];
+      end
+      jq_delay[l][0]    <= jq[l];
+      jq_delay_ok[l][0] <= rst_n && jq_valid[l];
+      if (rst_n && jq_valid[l]) judge_count++;
     end
   end
 
@@ -179,6 +236,7 @@ module tb_classifier;
   function automatic void accept_header(int port, sl_hdr_rec_t h);
     cls_expect entry;
     if (!port_up[port]) return;
+    headers_taken++;
     entry       = new();
     entry.hdr   = h;
     entry.port  = port;
@@ -186,7 +244,7 @@ module tb_classifier;
     if (window != null) begin
       entry.window = window;
     end else begin
-      entry.result = model.cur.eval(h, port);
+      entry.result = with_verdict(model.cur.eval(h, port), h, port);
     end
     pending[port].push_back(entry);
   endfunction
@@ -197,9 +255,13 @@ module tb_classifier;
 
   function automatic bit result_matches(cls_expect entry, sl_cls_out_t out);
     if (entry.window == null) return out === entry.result;
-    if (out === entry.window.old_state.eval(entry.hdr, entry.port)) return 1;
-    if (entry.window.new_state != null && out === entry.window.new_state.eval(
-            entry.hdr, entry.port
+    if (out === with_verdict(
+            entry.window.old_state.eval(entry.hdr, entry.port), entry.hdr, entry.port
+        )) begin
+      return 1;
+    end
+    if (entry.window.new_state != null && out === with_verdict(
+            entry.window.new_state.eval(entry.hdr, entry.port), entry.hdr, entry.port
         )) begin
       return 1;
     end
@@ -702,9 +764,10 @@ module tb_classifier;
   task automatic phase_port_down(int rounds);
     int port;
     $display("phase: ports going down");
-    load_pct     = 100;
-    ready_pct[0] = 70;
-    ready_pct[1] = 70;
+    ports_stay_up = 1'b0;
+    load_pct      = 100;
+    ready_pct[0]  = 70;
+    ready_pct[1]  = 70;
     for (int i = 0; i < rounds; i++) begin
       port = $urandom_range(NumPorts - 1);
       @(posedge clk);
@@ -741,6 +804,9 @@ module tb_classifier;
       if (hdr_queue[p].size() != 0) fail($sformatf("port %0d headers not taken", p));
     end
     if (left != 0) fail($sformatf("%0d results missing", left));
+    if (ports_stay_up && judge_count != headers_taken) begin
+      fail($sformatf("%0d judge requests for %0d headers taken", judge_count, headers_taken));
+    end
     if (install_errs_seen != install_errs_expected) begin
       fail($sformatf(
            "install_err pulsed %0d times, want %0d", install_errs_seen, install_errs_expected));
@@ -754,13 +820,14 @@ module tb_classifier;
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "install";
+    verdicts_on = $test$plusargs("verdicts");
 
-    model     = new();
-    rst_n     = 1'b0;
-    port_up   = '1;
-    hdr_valid = '0;
-    res_ready = '0;
-    cfg_req   = '0;
+    model       = new();
+    rst_n       = 1'b0;
+    port_up     = '1;
+    hdr_valid   = '0;
+    res_ready   = '0;
+    cfg_req     = '0;
     for (int p = 0; p < NumPorts; p++) begin
       hdr[p]         = '0;
       frame_count[p] = '0;

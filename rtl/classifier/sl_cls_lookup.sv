@@ -375,11 +375,41 @@ module sl_cls_lookup
   assign jq_o.stream    = out_stream_q;
   assign jq_o.ts        = out_hdr_q.ts;
 
-  // The verdict joins the result once the watchdog is built
-  /* verilator lint_off UNUSEDSIGNAL */
-  sl_wd_verdict_t jv_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign jv_unused = jv_i;
+  // ===========================================================================
+  // Verdict stages
+  // ===========================================================================
+
+  // The result waits here for the verdict of its judge request, which comes
+  // back exactly WdJudgeLatency cycles after the request
+  logic        [WdJudgeLatency-1:0] wait_valid_q;
+  sl_cls_out_t                      wait_res_q   [WdJudgeLatency];
+  sl_cls_out_t                      judged;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      wait_valid_q <= '0;
+    end else begin
+      wait_valid_q <= {wait_valid_q[WdJudgeLatency-2:0], out_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q) begin
+      wait_res_q[0] <= result;
+    end
+    for (int unsigned i = 1; i < WdJudgeLatency; i++) begin
+      if (wait_valid_q[i-1]) begin
+        wait_res_q[i] <= wait_res_q[i-1];
+      end
+    end
+  end
+
+  always_comb begin
+    judged                   = wait_res_q[WdJudgeLatency-1];
+    judged.result.verdict    = jv_i.verdict;
+    judged.result.wd_pending = jv_i.pending;
+    judged.result.wd_window  = jv_i.window;
+  end
 
   // ===========================================================================
   // Result FIFO
@@ -398,8 +428,8 @@ module sl_cls_lookup
   ) u_res_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (out_valid_q),
-      .data_i (result),
+      .push_i (wait_valid_q[WdJudgeLatency-1]),
+      .data_i (judged),
       .pop_i  (fifo_pop),
       .valid_o(fifo_valid),
       .data_o (fifo_head),
@@ -431,7 +461,9 @@ module sl_cls_lookup
 
   `SL_ASSERT_HANDSHAKE(a_res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_res_known, res_valid_o ? res_o : '0, clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_push_full, out_valid_q && fifo_full && !fifo_pop, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_push_full, wait_valid_q[WdJudgeLatency-1] && fifo_full && !fifo_pop, clk_i,
+                   rst_n_i)
+  `SL_ASSERT_KNOWN(a_verdict_known, wait_valid_q[WdJudgeLatency-1] ? jv_i : '0, clk_i, rst_n_i)
   `SL_ASSERT(a_ovf_onehot, !read_lookup_q || $onehot0(ovf_hit), clk_i, rst_n_i)
   `SL_ASSERT(a_key_onehot, !(cmp_valid_q && cmp_lookup_q) || $onehot0({hit_a, hit_b, cmp_ovf_hit_q}
                                                                          ), clk_i, rst_n_i)

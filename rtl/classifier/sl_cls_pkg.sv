@@ -11,7 +11,12 @@ package sl_cls_pkg;
   // ===========================================================================
 
   localparam int unsigned NumLanes = 2;
-  localparam int unsigned ResFifoDepth = 8;
+
+  // Each lane holds its result for the watchdog verdict before the FIFO. The
+  // FIFO and its credits grow by those stages, so a lane still takes a header
+  // in every cycle while its results drain.
+  localparam int unsigned ResFifoBase = 8;
+  localparam int unsigned ResFifoDepth = ResFifoBase + WdJudgeLatency;
   localparam int unsigned ResCntW = $clog2(ResFifoDepth + 1);
 
   // Cycles an install waits for a free table port before it takes one
