@@ -6,55 +6,565 @@
 
 module sl_watchdog
   import sl_pkg::*;
+  import sl_wd_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_n_i,
-    input  sl_time_t                          ptp_time_i,
-    input  logic                              ptp_time_valid_i,
-    input  sl_time_epochs_t                   epochs_i,
-    input  logic            [           31:0] rearm_thresh_i,
-    input  logic            [   NumPorts-1:0] port_up_i,
-    input  logic            [  FrameNumW-1:0] rec_count_i     [NumPorts],
+    input  logic                             clk_i,
+    input  logic                             rst_n_i,
+    input  sl_time_t                         ptp_time_i,
+    input  logic                             ptp_time_valid_i,
+    input  sl_time_epochs_t                  epochs_i,
+    input  logic            [          31:0] rearm_thresh_i,
+    input  logic            [  NumPorts-1:0] port_up_i,
+    input  logic            [ FrameNumW-1:0] rec_count_i     [NumPorts],
     // Judge requests of the two classifier lanes and their verdicts
-    input  logic            [            1:0] jq_valid_i,
-    input  sl_wd_judge_t                      jq_i            [       2],
-    output sl_wd_verdict_t                    jv_o            [       2],
+    input  logic            [           1:0] jq_valid_i,
+    input  sl_wd_judge_t                     jq_i            [       2],
+    output sl_wd_verdict_t                   jv_o            [       2],
     // Frame outcomes from the enqueue decision
-    input  logic                              oc_valid_i,
-    input  sl_wd_outcome_t                    oc_i,
+    input  logic                             oc_valid_i,
+    input  sl_wd_outcome_t                   oc_i,
     // Events, flags and the injected-stop request
-    output logic                              event_valid_o,
-    output sl_wd_event_t                      event_o,
-    output logic                              alarm_o,
-    output logic            [ NumStreams-1:0] missing_o,
-    output logic                              inj_valid_o,
-    output sl_estop_inj_t                     inj_o,
-    input  logic                              inj_ready_i,
-    output logic                              irq_missing_o,
-    output logic                              irq_alarm_o,
-    output logic                              irq_evlog_ovf_o,
-    input  sl_cfg_req_t                       cfg_req_i,
-    output sl_cfg_rsp_t                       cfg_rsp_o
+    output logic                             event_valid_o,
+    output sl_wd_event_t                     event_o,
+    output logic                             alarm_o,
+    output logic            [NumStreams-1:0] missing_o,
+    output logic                             inj_valid_o,
+    output sl_estop_inj_t                    inj_o,
+    input  logic                             inj_ready_i,
+    output logic                             irq_missing_o,
+    output logic                             irq_alarm_o,
+    output logic                             irq_evlog_ovf_o,
+    input  sl_cfg_req_t                      cfg_req_i,
+    output sl_cfg_rsp_t                      cfg_rsp_o
 );
 
-  assign jv_o[0]         = '0;
-  assign jv_o[1]         = '0;
-  assign event_valid_o   = 1'b0;
-  assign event_o         = '0;
-  assign alarm_o         = 1'b0;
-  assign missing_o       = '0;
-  assign inj_valid_o     = 1'b0;
-  assign inj_o           = '0;
-  assign irq_missing_o   = 1'b0;
-  assign irq_alarm_o     = 1'b0;
-  assign irq_evlog_ovf_o = 1'b0;
-  assign cfg_rsp_o       = '{done: cfg_req_i.valid, err: 1'b1, rdata: '0};
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{clk_i, rst_n_i, ptp_time_i, ptp_time_valid_i, epochs_i, rearm_thresh_i, port_up_i,
-                    rec_count_i[0], jq_valid_i, jq_i[0], jq_i[1], oc_valid_i, oc_i, inj_ready_i,
-                    cfg_req_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          started;
+  logic         [   TimeNsW-1:0] engine_time;
+  logic         [   TimeNsW-1:0] gate_time;
+  logic                          step;
+  logic                          amb_valid;
+  logic         [   TimeNsW-1:0] amb_lo;
+  logic         [   TimeNsW-1:0] amb_hi;
+
+  logic         [NumStreams-1:0] enable;
+  logic         [NumStreams-1:0] critical;
+  logic         [   ThreshW-1:0] thresh          [NumStreams];
+  logic         [NumStreams-1:0] armed;
+  logic         [    WdWinW-1:0] stream_tag      [NumStreams];
+  logic                          commit_valid;
+  logic         [   StreamW-1:0] commit_stream;
+  logic                          commit_enable;
+  sl_wd_sched_t                  commit_sched;
+
+  logic                          win_we;
+  logic         [   StreamW-1:0] win_waddr;
+  sl_wd_win_t                    win_wdata;
+
+  logic         [           1:0] upd_valid;
+  logic         [   StreamW-1:0] upd_stream      [         2];
+  logic         [    WdWinW-1:0] upd_tag         [         2];
+  logic         [           1:0] taken_valid;
+  logic         [     PortW-1:0] taken_port      [         2];
+  logic         [           1:0] taken_session;
+  logic         [           1:0] lane_ev_valid;
+  sl_wd_event_t                  lane_ev         [         2];
+  logic         [           3:0] cnt_valid;
+  sl_wd_cnt_t                    cnt_step        [         4];
+  logic         [  NumPorts-1:0] session;
+
+  logic         [NumStreams-1:0] retire;
+  logic                          expire_valid;
+  logic         [   StreamW-1:0] expire_stream;
+  logic         [    WdWinW-1:0] expire_tag;
+  logic         [NumStreams-1:0] svc_late;
+  logic         [NumStreams-1:0] svc_good;
+  logic         [NumStreams-1:0] svc_rearm;
+  logic         [   StreamW-1:0] svc_stream;
+  sl_wd_end_e                    svc_end;
+  logic         [    WdWinW-1:0] svc_late_tag;
+  logic                          ack_valid;
+  logic         [   StreamW-1:0] ack_stream;
+  logic                          ack_late;
+  logic                          ack_good;
+  logic                          ack_rearm;
+  logic         [NumStreams-1:0] missing;
+
+  logic                          arm_ack_valid;
+  logic         [   StreamW-1:0] arm_ack_stream;
+  logic                          arm_win_req;
+  logic         [   StreamW-1:0] arm_win_addr;
+  sl_wd_win_t                    arm_win_data;
+  logic                          arm_link_valid;
+  logic         [   StreamW-1:0] arm_link_stream;
+  logic         [   TimeNsW-1:0] arm_link_close;
+  logic                          armed_valid;
+  logic         [   StreamW-1:0] armed_stream;
+  logic                          armed_quiet;
+
+  logic                          svc_win_req;
+  logic         [   StreamW-1:0] svc_win_addr;
+  sl_wd_win_t                    svc_win_data;
+  logic                          svc_link_req;
+  logic                          svc_link_valid;
+  logic         [   StreamW-1:0] svc_link_stream;
+  logic         [   TimeNsW-1:0] svc_link_close;
+  logic                          svc_ev_valid;
+  sl_wd_event_t                  svc_ev;
+  logic                          svc_ev_ready;
+  logic                          svc_cnt_ready;
+  logic                          bound_valid;
+  logic         [   StreamW-1:0] bound_stream;
+  logic         [    WdWinW-1:0] bound_tag;
+  logic         [ DeadlineW-1:0] bound_time;
+  logic                          bound_ready;
+  logic                          alarm_valid;
+  logic         [   StreamW-1:0] alarm_stream;
+  logic         [   StreamW-1:0] miss_raddr;
+  logic         [     MissW-1:0] miss_rdata;
+
+  logic                          link_valid;
+  logic         [   StreamW-1:0] link_stream;
+  logic         [   TimeNsW-1:0] link_close;
+  logic                          link_ready;
+  logic                          due_valid;
+  logic         [   StreamW-1:0] due_stream;
+  logic         [   TimeNsW-1:0] due_close;
+  logic                          due_ready;
+
+  logic                          cnt_rd_valid;
+  sl_wd_cnt_t                    cnt_rd_addr;
+  logic                          cnt_rd_done;
+  logic         [          31:0] cnt_rd_data;
+  logic                          log_on_time;
+  logic                          rptr_we;
+  logic         [   LogIdxW-1:0] rptr_wdata;
+  logic         [   LogIdxW-1:0] wptr;
+  logic         [   LogIdxW-1:0] rptr;
+  logic                          log_full;
+  logic         [          31:0] log_overflow;
+  logic                          log_lost;
+  logic                          log_rd_valid;
+  logic         [   LogIdxW-1:0] log_rd_index;
+  logic                          log_rd_done;
+  logic         [         127:0] log_rd_data;
+
+  // ===========================================================================
+  // Engine time
+  // ===========================================================================
+
+  sl_wd_time u_time (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .ptp_time_i      (ptp_time_i),
+      .ptp_time_valid_i(ptp_time_valid_i),
+      .rearm_thresh_i  (rearm_thresh_i),
+      .started_o       (started),
+      .engine_o        (engine_time),
+      .gate_o          (gate_time),
+      .step_o          (step),
+      .amb_valid_o     (amb_valid),
+      .amb_lo_o        (amb_lo),
+      .amb_hi_o        (amb_hi)
+  );
+
+  // ===========================================================================
+  // Verdict lanes
+  // ===========================================================================
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    sl_wd_lane u_lane (
+        .clk_i          (clk_i),
+        .rst_n_i        (rst_n_i),
+        .jq_valid_i     (jq_valid_i[l]),
+        .jq_i           (jq_i[l]),
+        .jv_o           (jv_o[l]),
+        .epochs_i       (epochs_i),
+        .amb_valid_i    (amb_valid),
+        .amb_lo_i       (amb_lo),
+        .amb_hi_i       (amb_hi),
+        .enable_i       (enable),
+        .armed_i        (armed),
+        .session_i      (session),
+        .win_we_i       (win_we),
+        .win_waddr_i    (win_waddr),
+        .win_wdata_i    (win_wdata),
+        .upd_valid_o    (upd_valid[l]),
+        .upd_stream_o   (upd_stream[l]),
+        .upd_tag_o      (upd_tag[l]),
+        .taken_valid_o  (taken_valid[l]),
+        .taken_port_o   (taken_port[l]),
+        .taken_session_o(taken_session[l]),
+        .ev_valid_o     (lane_ev_valid[l]),
+        .ev_o           (lane_ev[l]),
+        .cnt_valid_o    (cnt_valid[l]),
+        .cnt_o          (cnt_step[l])
+    );
+  end
+
+  // ===========================================================================
+  // Stream state
+  // ===========================================================================
+
+  sl_wd_streams u_streams (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .upd_valid_i    (upd_valid),
+      .upd_stream_i   (upd_stream),
+      .upd_tag_i      (upd_tag),
+      .oc_valid_i     (oc_valid_i),
+      .oc_i           (oc_i),
+      .retire_i       (retire),
+      .expire_valid_i (expire_valid),
+      .expire_stream_i(expire_stream),
+      .expire_tag_i   (expire_tag),
+      .arm_valid_i    (armed_valid),
+      .arm_stream_i   (armed_stream),
+      .arm_quiet_i    (armed_quiet),
+      .clear_valid_i  (commit_valid),
+      .clear_stream_i (commit_stream),
+      .clear_all_i    (step),
+      .ack_valid_i    (ack_valid),
+      .ack_stream_i   (ack_stream),
+      .ack_late_i     (ack_late),
+      .ack_good_i     (ack_good),
+      .ack_rearm_i    (ack_rearm),
+      .svc_late_o     (svc_late),
+      .svc_good_o     (svc_good),
+      .svc_rearm_o    (svc_rearm),
+      .svc_stream_i   (svc_stream),
+      .svc_end_o      (svc_end),
+      .svc_late_tag_o (svc_late_tag),
+      .armed_o        (armed),
+      .tag_o          (stream_tag),
+      .missing_o      (missing)
+  );
+
+  // ===========================================================================
+  // Deadline engine
+  // ===========================================================================
+
+  sl_wd_due u_due (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .gate_time_i    (gate_time),
+      .port_up_i      (port_up_i),
+      .rec_count_i    (rec_count_i),
+      .session_o      (session),
+      .taken_valid_i  (taken_valid),
+      .taken_port_i   (taken_port),
+      .taken_session_i(taken_session),
+      .ins_valid_i    (due_valid),
+      .ins_stream_i   (due_stream),
+      .ins_close_i    (due_close),
+      .ins_ready_o    (due_ready),
+      .remove_valid_i (commit_valid),
+      .remove_stream_i(commit_stream),
+      .clear_all_i    (step),
+      .retire_o       (retire)
+  );
+
+  // The service engine's links go first
+  assign link_valid  = svc_link_valid || (arm_link_valid && !svc_link_req);
+  assign link_stream = svc_link_req ? svc_link_stream : arm_link_stream;
+  assign link_close  = svc_link_req ? svc_link_close : arm_link_close;
+
+  sl_wd_wheel u_wheel (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .started_i      (started),
+      .now_slot_i     (engine_time[TimeNsW-1:SlotShift]),
+      .restart_i      (step),
+      .link_valid_i   (link_valid),
+      .link_stream_i  (link_stream),
+      .link_close_i   (link_close),
+      .link_ready_o   (link_ready),
+      .unlink_valid_i (commit_valid),
+      .unlink_stream_i(commit_stream),
+      .due_valid_o    (due_valid),
+      .due_stream_o   (due_stream),
+      .due_close_o    (due_close),
+      .due_ready_i    (due_ready)
+  );
+
+  // ===========================================================================
+  // Service engine
+  // ===========================================================================
+
+  sl_wd_service u_service (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .time_valid_i  (started),
+      .svc_late_i    (svc_late),
+      .svc_good_i    (svc_good),
+      .svc_rearm_i   (svc_rearm),
+      .svc_stream_o  (svc_stream),
+      .svc_end_i     (svc_end),
+      .svc_late_tag_i(svc_late_tag),
+      .ack_valid_o   (ack_valid),
+      .ack_stream_o  (ack_stream),
+      .ack_late_o    (ack_late),
+      .ack_good_o    (ack_good),
+      .ack_rearm_o   (ack_rearm),
+      .clear_valid_i (commit_valid),
+      .clear_stream_i(commit_stream),
+      .clear_all_i   (step),
+      .win_we_i      (win_we),
+      .win_waddr_i   (win_waddr),
+      .win_wdata_i   (win_wdata),
+      .win_req_o     (svc_win_req),
+      .win_req_addr_o(svc_win_addr),
+      .win_req_data_o(svc_win_data),
+      .link_req_o    (svc_link_req),
+      .link_valid_o  (svc_link_valid),
+      .link_stream_o (svc_link_stream),
+      .link_close_o  (svc_link_close),
+      .link_ready_i  (link_ready),
+      .ev_valid_o    (svc_ev_valid),
+      .ev_o          (svc_ev),
+      .ev_ready_i    (svc_ev_ready),
+      .cnt_valid_o   (cnt_valid[2]),
+      .cnt_o         (cnt_step[2]),
+      .cnt_ready_i   (svc_cnt_ready),
+      .bound_valid_o (bound_valid),
+      .bound_stream_o(bound_stream),
+      .bound_tag_o   (bound_tag),
+      .bound_time_o  (bound_time),
+      .bound_ready_i (bound_ready),
+      .alarm_valid_o (alarm_valid),
+      .alarm_stream_o(alarm_stream),
+      .miss_raddr_i  (miss_raddr),
+      .miss_rdata_o  (miss_rdata)
+  );
+
+  // Window writes of the service engine go first, those of the arm unit wait
+  assign win_we    = svc_win_req || arm_win_req;
+  assign win_waddr = svc_win_req ? svc_win_addr : arm_win_addr;
+  assign win_wdata = svc_win_req ? svc_win_data : arm_win_data;
+
+  // ===========================================================================
+  // Arming
+  // ===========================================================================
+
+  // A commit arms its stream when enabled; a step arms every enabled stream
+  // again from the new time
+  logic [NumStreams-1:0] arm_pend_q;
+  logic [NumStreams-1:0] arm_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      arm_pend_q <= '0;
+      arm_step_q <= '0;
+    end else begin
+      if (arm_ack_valid) begin
+        arm_pend_q[arm_ack_stream] <= 1'b0;
+        arm_step_q[arm_ack_stream] <= 1'b0;
+      end
+      if (step) begin
+        arm_pend_q <= enable;
+        arm_step_q <= enable;
+      end
+      if (commit_valid) begin
+        arm_pend_q[commit_stream] <= commit_enable;
+        arm_step_q[commit_stream] <= 1'b0;
+      end
+    end
+  end
+
+  sl_wd_arm u_arm (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .now_i         (engine_time),
+      .pend_i        (arm_pend_q & {NumStreams{started}}),
+      .step_i        (arm_step_q),
+      .ack_valid_o   (arm_ack_valid),
+      .ack_stream_o  (arm_ack_stream),
+      .clear_valid_i (commit_valid),
+      .clear_stream_i(commit_stream),
+      .clear_all_i   (step),
+      .sched_we_i    (commit_valid),
+      .sched_waddr_i (commit_stream),
+      .sched_wdata_i (commit_sched),
+      .critical_i    (critical),
+      .thresh_i      (thresh),
+      .tag_i         (stream_tag),
+      .win_req_o     (arm_win_req),
+      .win_req_addr_o(arm_win_addr),
+      .win_req_data_o(arm_win_data),
+      .win_gnt_i     (!svc_win_req),
+      .link_valid_o  (arm_link_valid),
+      .link_stream_o (arm_link_stream),
+      .link_close_o  (arm_link_close),
+      .link_ready_i  (link_ready && !svc_link_req),
+      .armed_valid_o (armed_valid),
+      .armed_stream_o(armed_stream),
+      .armed_quiet_o (armed_quiet)
+  );
+
+  // ===========================================================================
+  // Pending bounds
+  // ===========================================================================
+
+  sl_wd_bounds u_bounds (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .now_i          (engine_time[DeadlineW-1:0]),
+      .flush_i        (step),
+      .push_valid_i   (bound_valid),
+      .push_stream_i  (bound_stream),
+      .push_tag_i     (bound_tag),
+      .push_time_i    (bound_time),
+      .push_ready_o   (bound_ready),
+      .expire_valid_o (expire_valid),
+      .expire_stream_o(expire_stream),
+      .expire_tag_o   (expire_tag)
+  );
+
+  // ===========================================================================
+  // Counters, events and registers
+  // ===========================================================================
+
+  assign cnt_valid[3] = oc_valid_i && (oc_i.reason == DropWatchdog);
+  assign cnt_step[3]  = '{stream: oc_i.stream, index: CntDrop};
+
+  sl_wd_counters u_counters (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .step_valid_i   (cnt_valid),
+      .step_i         (cnt_step),
+      .service_ready_o(svc_cnt_ready),
+      .rd_valid_i     (cnt_rd_valid),
+      .rd_addr_i      (cnt_rd_addr),
+      .rd_done_o      (cnt_rd_done),
+      .rd_data_o      (cnt_rd_data)
+  );
+
+  sl_wd_events u_events (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .lane_valid_i    (lane_ev_valid),
+      .lane_ev_i       (lane_ev),
+      .svc_valid_i     (svc_ev_valid),
+      .svc_ev_i        (svc_ev),
+      .svc_ready_o     (svc_ev_ready),
+      .event_valid_o   (event_valid_o),
+      .event_o         (event_o),
+      .log_on_time_i   (log_on_time),
+      .rptr_we_i       (rptr_we),
+      .rptr_i          (rptr_wdata),
+      .wptr_o          (wptr),
+      .rptr_o          (rptr),
+      .full_o          (log_full),
+      .overflow_o      (log_overflow),
+      .overflow_event_o(log_lost),
+      .rd_valid_i      (log_rd_valid),
+      .rd_index_i      (log_rd_index),
+      .rd_done_o       (log_rd_done),
+      .rd_data_o       (log_rd_data)
+  );
+
+  sl_wd_regs u_regs (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .cfg_req_i      (cfg_req_i),
+      .cfg_rsp_o      (cfg_rsp_o),
+      .enable_o       (enable),
+      .critical_o     (critical),
+      .thresh_o       (thresh),
+      .armed_i        (armed),
+      .miss_raddr_o   (miss_raddr),
+      .miss_rdata_i   (miss_rdata),
+      .commit_valid_o (commit_valid),
+      .commit_stream_o(commit_stream),
+      .commit_enable_o(commit_enable),
+      .commit_sched_o (commit_sched),
+      .alarm_set_i    (alarm_valid),
+      .alarm_stream_i (alarm_stream),
+      .alarm_o        (alarm_o),
+      .cnt_rd_valid_o (cnt_rd_valid),
+      .cnt_rd_addr_o  (cnt_rd_addr),
+      .cnt_rd_done_i  (cnt_rd_done),
+      .cnt_rd_data_i  (cnt_rd_data),
+      .log_on_time_o  (log_on_time),
+      .rptr_we_o      (rptr_we),
+      .rptr_o         (rptr_wdata),
+      .wptr_i         (wptr),
+      .rptr_i         (rptr),
+      .full_i         (log_full),
+      .overflow_i     (log_overflow),
+      .log_rd_valid_o (log_rd_valid),
+      .log_rd_index_o (log_rd_index),
+      .log_rd_done_i  (log_rd_done),
+      .log_rd_data_i  (log_rd_data)
+  );
+
+  // ===========================================================================
+  // Injected stops
+  // ===========================================================================
+
+  // Each stream that reaches its threshold asks once; requests wait in a bit
+  // per stream and leave lowest stream first, each held until taken
+  logic          [NumStreams-1:0] inj_pend_q;
+  logic                           inj_valid_q;
+  sl_estop_inj_t                  inj_q;
+  logic          [     StreamW:0] inj_pick;
+
+  assign inj_pick = first_stream(inj_pend_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      inj_pend_q  <= '0;
+      inj_valid_q <= 1'b0;
+      inj_q       <= '0;
+    end else begin
+      if (inj_valid_q && inj_ready_i) begin
+        inj_valid_q <= 1'b0;
+      end else if (!inj_valid_q && inj_pick[StreamW]) begin
+        inj_valid_q <= 1'b1;
+        inj_q <= '{stream: inj_pick[StreamW-1:0], reason: InjReasonMisses};
+        inj_pend_q[inj_pick[StreamW-1:0]] <= 1'b0;
+      end
+      if (alarm_valid) begin
+        inj_pend_q[alarm_stream] <= 1'b1;
+      end
+    end
+  end
+
+  assign inj_valid_o = inj_valid_q;
+  assign inj_o       = inj_q;
+
+  // ===========================================================================
+  // Flags and interrupts
+  // ===========================================================================
+
+  logic irq_alarm_q;
+  logic irq_ovf_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      irq_alarm_q <= 1'b0;
+      irq_ovf_q   <= 1'b0;
+    end else begin
+      irq_alarm_q <= alarm_valid;
+      irq_ovf_q   <= log_lost;
+    end
+  end
+
+  assign missing_o       = missing;
+  assign irq_missing_o   = |missing;
+  assign irq_alarm_o     = irq_alarm_q;
+  assign irq_evlog_ovf_o = irq_ovf_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_HANDSHAKE(a_inj_hold, inj_valid_o, inj_ready_i, inj_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_event_valid_known, event_valid_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_missing_known, missing_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_cfg_done_known, cfg_rsp_o.done, clk_i, rst_n_i)
 
 endmodule

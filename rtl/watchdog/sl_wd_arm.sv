@@ -1,0 +1,243 @@
+// =============================================================================
+// sl_wd_arm.sv: first window of a stream after a commit or a step
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_arm
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic         [   TimeNsW-1:0] now_i,
+    // Streams waiting to be armed, and those armed after a step
+    input  logic         [NumStreams-1:0] pend_i,
+    input  logic         [NumStreams-1:0] step_i,
+    output logic                          ack_valid_o,
+    output logic         [   StreamW-1:0] ack_stream_o,
+    input  logic                          clear_valid_i,
+    input  logic         [   StreamW-1:0] clear_stream_i,
+    input  logic                          clear_all_i,
+    // Committed schedules and settings
+    input  logic                          sched_we_i,
+    input  logic         [   StreamW-1:0] sched_waddr_i,
+    input  sl_wd_sched_t                  sched_wdata_i,
+    input  logic         [NumStreams-1:0] critical_i,
+    input  logic         [   ThreshW-1:0] thresh_i      [NumStreams],
+    input  logic         [    WdWinW-1:0] tag_i         [NumStreams],
+    // Window write, link and the armed stream
+    output logic                          win_req_o,
+    output logic         [   StreamW-1:0] win_req_addr_o,
+    output sl_wd_win_t                    win_req_data_o,
+    input  logic                          win_gnt_i,
+    output logic                          link_valid_o,
+    output logic         [   StreamW-1:0] link_stream_o,
+    output logic         [   TimeNsW-1:0] link_close_o,
+    input  logic                          link_ready_i,
+    output logic                          armed_valid_o,
+    output logic         [   StreamW-1:0] armed_stream_o,
+    output logic                          armed_quiet_o
+);
+
+  typedef enum logic [3:0] {
+    ArmIdle,
+    ArmRead,
+    ArmEndLow,
+    ArmEndHigh,
+    ArmAgeLow,
+    ArmAgeHigh,
+    ArmDivide,
+    ArmCloseLow,
+    ArmCloseHigh,
+    ArmOpenLow,
+    ArmOpenHigh,
+    ArmWrite,
+    ArmLink
+  } state_e;
+
+  localparam int unsigned StepW = $clog2(TimeNsW);
+
+  // ===========================================================================
+  // Committed schedules
+  // ===========================================================================
+
+  logic         [StreamW:0] pick;
+  logic                     sched_re;
+  sl_wd_sched_t             sched_rdata;
+
+  assign pick = first_stream(pend_i);
+
+  sl_ram_1r1w #(
+      .Width($bits(sl_wd_sched_t)),
+      .Depth(NumStreams)
+  ) u_sched (
+      .clk_i  (clk_i),
+      .we_i   (sched_we_i),
+      .waddr_i(sched_waddr_i),
+      .wdata_i(sched_wdata_i),
+      .re_i   (sched_re),
+      .raddr_i(pick[StreamW-1:0]),
+      .rdata_o(sched_rdata)
+  );
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  // The first window is the one whose close lies after the time taken at the
+  // start: close = S + W when that is still ahead, else
+  // now - ((now - S - W) mod P) + P. The remainder comes from a shift and
+  // subtract over the 64 bits of the age, one bit a cycle.
+  state_e                     state_q;
+  logic         [StreamW-1:0] stream_q;
+  logic                       step_arm_q;
+  logic         [TimeNsW-1:0] now_q;
+  sl_wd_sched_t               sched_q;
+  logic         [TimeNsW-1:0] end_q;
+  logic         [TimeNsW-1:0] age_q;
+  logic                       carry_q;
+  logic         [       32:0] rem_q;
+  logic         [  StepW-1:0] bit_q;
+  logic         [TimeNsW-1:0] close_q;
+  logic         [TimeNsW-1:0] open_q;
+  logic                       abort;
+  logic         [       32:0] low_sum;
+  logic         [       32:0] rem_shift;
+  logic         [       33:0] rem_try;
+
+  assign sched_re  = (state_q == ArmIdle) && pick[StreamW] && !clear_all_i;
+  assign abort     = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
+  assign rem_shift = {rem_q[31:0], age_q[bit_q]};
+  assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
+
+  always_comb begin
+    unique case (state_q)
+      ArmEndLow:   low_sum = {1'b0, sched_q.start[31:0]} + {1'b0, sched_q.width};
+      ArmAgeLow:   low_sum = {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
+      ArmCloseLow: low_sum = {1'b0, now_q[31:0]} + {1'b0, sched_q.period - rem_q[31:0]};
+      ArmOpenLow:  low_sum = {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
+      default:     low_sum = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q <= ArmIdle;
+    end else if (abort && state_q != ArmIdle) begin
+      state_q <= ArmIdle;
+    end else begin
+      unique case (state_q)
+        ArmIdle:      if (sched_re) state_q <= ArmRead;
+        ArmRead:      state_q <= ArmEndLow;
+        ArmEndLow:    state_q <= ArmEndHigh;
+        ArmEndHigh:   state_q <= ArmAgeLow;
+        ArmAgeLow:    state_q <= ArmAgeHigh;
+        ArmAgeHigh:   state_q <= ArmDivide;
+        ArmDivide: begin
+          // A close still ahead of the start time needs no remainder
+          if (age_q[TimeNsW-1] || bit_q == '0) begin
+            state_q <= age_q[TimeNsW-1] ? ArmOpenLow : ArmCloseLow;
+          end
+        end
+        ArmCloseLow:  state_q <= ArmCloseHigh;
+        ArmCloseHigh: state_q <= ArmOpenLow;
+        ArmOpenLow:   state_q <= ArmOpenHigh;
+        ArmOpenHigh:  state_q <= ArmWrite;
+        ArmWrite:     if (win_gnt_i) state_q <= ArmLink;
+        ArmLink:      if (link_ready_i) state_q <= ArmIdle;
+        default:      state_q <= ArmIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      ArmIdle: begin
+        stream_q   <= pick[StreamW-1:0];
+        step_arm_q <= step_i[pick[StreamW-1:0]];
+        now_q      <= now_i;
+      end
+      ArmRead: begin
+        sched_q <= sched_rdata;
+      end
+      ArmEndLow: begin
+        end_q[31:0] <= low_sum[31:0];
+        carry_q     <= low_sum[32];
+      end
+      ArmEndHigh: begin
+        end_q[63:32] <= sched_q.start[63:32] + 32'(carry_q);
+      end
+      ArmAgeLow: begin
+        age_q[31:0] <= low_sum[31:0];
+        carry_q     <= low_sum[32];
+      end
+      ArmAgeHigh: begin
+        age_q[63:32] <= now_q[63:32] + ~end_q[63:32] + 32'(carry_q);
+        rem_q        <= '0;
+        bit_q        <= StepW'(TimeNsW - 1);
+        close_q      <= end_q;
+      end
+      ArmDivide: begin
+        rem_q <= rem_try[33] ? rem_shift : rem_try[32:0];
+        bit_q <= bit_q - StepW'(1);
+      end
+      ArmCloseLow: begin
+        close_q[31:0] <= low_sum[31:0];
+        carry_q       <= low_sum[32];
+      end
+      ArmCloseHigh: begin
+        close_q[63:32] <= now_q[63:32] + 32'(carry_q);
+      end
+      ArmOpenLow: begin
+        open_q[31:0] <= low_sum[31:0];
+        carry_q      <= low_sum[32];
+      end
+      ArmOpenHigh: begin
+        open_q[63:32] <= close_q[63:32] + 32'hFFFF_FFFF + 32'(carry_q);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  // After a step, a window that was already open at the step gets no verdict
+  logic quiet;
+
+  assign quiet = step_arm_q && (open_q < now_q);
+
+  always_comb begin
+    win_req_o               = (state_q == ArmWrite) && !abort;
+    win_req_addr_o          = stream_q;
+    win_req_data_o.open     = open_q;
+    win_req_data_o.width    = sched_q.width;
+    win_req_data_o.period   = sched_q.period;
+    win_req_data_o.late     = (sched_q.period - sched_q.width) >> 1;
+    win_req_data_o.tag      = tag_i[stream_q];
+    win_req_data_o.quiet    = quiet;
+    win_req_data_o.critical = critical_i[stream_q];
+    win_req_data_o.thresh   = thresh_i[stream_q];
+  end
+
+  assign link_valid_o   = (state_q == ArmLink) && !abort;
+  assign link_stream_o  = stream_q;
+  assign link_close_o   = close_q;
+  assign armed_valid_o  = link_valid_o && link_ready_i;
+  assign armed_stream_o = stream_q;
+  assign armed_quiet_o  = quiet;
+  assign ack_valid_o    = armed_valid_o;
+  assign ack_stream_o   = stream_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(a_period_valid, !(state_q == ArmDivide) || sched_q.period >= PeriodMin, clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_below_period, !(state_q == ArmCloseLow) || rem_q < {1'b0, sched_q.period},
+             clk_i, rst_n_i)
+
+endmodule

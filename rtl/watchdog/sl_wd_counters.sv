@@ -1,0 +1,180 @@
+// =============================================================================
+// sl_wd_counters.sv: per-stream verdict counters
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_counters
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_n_i,
+    // Steps: two verdict lanes, the service engine and dropped outcomes
+    input  logic       [ 3:0] step_valid_i,
+    input  sl_wd_cnt_t        step_i         [4],
+    output logic              service_ready_o,
+    // Register reads
+    input  logic              rd_valid_i,
+    input  sl_wd_cnt_t        rd_addr_i,
+    output logic              rd_done_o,
+    output logic       [31:0] rd_data_o
+);
+
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned AddrW = StreamW + CntIdxW;
+  localparam int unsigned ServiceQueue = 2;
+
+  // ===========================================================================
+  // Step queues
+  // ===========================================================================
+
+  logic       [3:0] queue_ready;
+  logic       [3:0] queue_valid;
+  logic       [3:0] queue_pop;
+  sl_wd_cnt_t       queue_head  [4];
+
+  for (genvar q = 0; q < 4; q++) begin : g_queue
+    sl_wd_fifo #(
+        .T    (sl_wd_cnt_t),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
+        .flush_i(1'b0),
+        .push_i (step_valid_i[q]),
+        .data_i (step_i[q]),
+        .ready_o(queue_ready[q]),
+        .pop_i  (queue_pop[q]),
+        .valid_o(queue_valid[q]),
+        .data_o (queue_head[q])
+    );
+  end
+
+  assign service_ready_o = queue_ready[ServiceQueue];
+
+  // ===========================================================================
+  // Clearing after reset
+  // ===========================================================================
+
+  // The RAM is written with zeros once after reset. Steps wait meanwhile, and
+  // a register read of a counter not yet cleared returns zero.
+  logic [AddrW-1:0] sweep_q;
+  logic             sweeping_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sweep_q    <= '0;
+      sweeping_q <= 1'b1;
+    end else if (sweeping_q) begin
+      sweep_q    <= sweep_q + AddrW'(1);
+      sweeping_q <= (sweep_q != '1);
+    end
+  end
+
+  // ===========================================================================
+  // Read, add and write
+  // ===========================================================================
+
+  // A register read takes the RAM port ahead of the steps. The steps take
+  // turns in a fixed rotation.
+  logic [      1:0] turn_q;
+  logic             a_step;
+  logic [      1:0] a_queue;
+  logic [AddrW-1:0] a_addr;
+  logic             a_read;
+
+  always_comb begin
+    a_step  = 1'b0;
+    a_queue = turn_q;
+    for (int unsigned k = 0; k < 4; k++) begin
+      logic [1:0] q;
+      q = turn_q + 2'(k);
+      if (!a_step && queue_valid[q]) begin
+        a_step  = 1'b1;
+        a_queue = q;
+      end
+    end
+    a_read = rd_valid_i;
+    if (a_read || sweeping_q) begin
+      a_step = 1'b0;
+    end
+    queue_pop = '0;
+    queue_pop[a_queue] = a_step;
+    a_addr = a_read ? {rd_addr_i.stream, rd_addr_i.index} :
+        {queue_head[a_queue].stream, queue_head[a_queue].index};
+  end
+
+  logic             b_step_q;
+  logic             b_read_q;
+  logic [AddrW-1:0] b_addr_q;
+  logic             b_fwd_q;
+  logic             b_blank_q;
+  logic [     31:0] b_old;
+  logic [     31:0] b_new;
+  logic [     31:0] last_new_q;
+  logic [     31:0] last_old_q;
+  logic [     31:0] ram_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      turn_q   <= '0;
+      b_step_q <= 1'b0;
+      b_read_q <= 1'b0;
+    end else begin
+      if (a_step) begin
+        turn_q <= a_queue + 2'd1;
+      end
+      b_step_q <= a_step;
+      b_read_q <= a_read;
+    end
+  end
+
+  // A read of the counter that is being written in the same cycle takes the
+  // value from the write stage: the new value for a step, the old for a
+  // register read, which so sees the counter before that step
+  always_ff @(posedge clk_i) begin
+    b_addr_q   <= a_addr;
+    b_fwd_q    <= b_step_q && (b_addr_q == a_addr);
+    b_blank_q  <= sweeping_q && (a_addr >= sweep_q);
+    last_new_q <= b_new;
+    last_old_q <= b_old;
+  end
+
+  always_comb begin
+    if (b_blank_q) begin
+      b_old = '0;
+    end else if (b_fwd_q) begin
+      b_old = b_read_q ? last_old_q : last_new_q;
+    end else begin
+      b_old = ram_rdata;
+    end
+  end
+
+  assign b_new = b_old + 32'd1;
+
+  sl_ram_1r1w #(
+      .Width(32),
+      .Depth(NumStreams * NumCounters)
+  ) u_counts (
+      .clk_i  (clk_i),
+      .we_i   (b_step_q || sweeping_q),
+      .waddr_i(sweeping_q ? sweep_q : b_addr_q),
+      .wdata_i(sweeping_q ? '0 : b_new),
+      .re_i   (a_step || a_read),
+      .raddr_i(a_addr),
+      .rdata_o(ram_rdata)
+  );
+
+  assign rd_done_o = b_read_q;
+  assign rd_data_o = b_old;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  for (genvar q = 0; q < 4; q++) begin : g_checks
+    `SL_ASSERT_NEVER(a_step_lost, step_valid_i[q] && !queue_ready[q], clk_i, rst_n_i)
+  end
+
+endmodule

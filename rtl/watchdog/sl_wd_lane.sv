@@ -1,0 +1,416 @@
+// =============================================================================
+// sl_wd_lane.sv: verdict lane for one classifier lane
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_lane
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_n_i,
+    // Judge request, WdJudgeLatency cycles ahead of its verdict
+    input  logic                             jq_valid_i,
+    // Frame number and void flag are not needed for a verdict
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sl_wd_judge_t                     jq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sl_wd_verdict_t                   jv_o,
+    // Time and stream state
+    input  sl_time_epochs_t                  epochs_i,
+    input  logic                             amb_valid_i,
+    input  logic            [   TimeNsW-1:0] amb_lo_i,
+    input  logic            [   TimeNsW-1:0] amb_hi_i,
+    input  logic            [NumStreams-1:0] enable_i,
+    input  logic            [NumStreams-1:0] armed_i,
+    input  logic            [  NumPorts-1:0] session_i,
+    // Window state writes, the same for every copy
+    input  logic                             win_we_i,
+    input  logic            [   StreamW-1:0] win_waddr_i,
+    input  sl_wd_win_t                       win_wdata_i,
+    // On-time frames, judged requests, events and counter steps
+    output logic                             upd_valid_o,
+    output logic            [   StreamW-1:0] upd_stream_o,
+    output logic            [    WdWinW-1:0] upd_tag_o,
+    output logic                             taken_valid_o,
+    output logic            [     PortW-1:0] taken_port_o,
+    output logic                             taken_session_o,
+    output logic                             ev_valid_o,
+    output sl_wd_event_t                     ev_o,
+    output logic                             cnt_valid_o,
+    output sl_wd_cnt_t                       cnt_o
+);
+
+  localparam int unsigned DiffW = 34;
+  localparam int unsigned LoW = 40;
+  localparam int unsigned HiW = TimeW - LoW;
+
+  // ===========================================================================
+  // Request stage: window read and epoch correction
+  // ===========================================================================
+
+  logic                    win_re;
+  sl_wd_win_t              win_rdata;
+  logic       [EpochW-1:0] age;
+  logic                    epoch_ok;
+  logic       [ TimeW-1:0] corr;
+
+  assign win_re = jq_valid_i && jq_i.is_stream;
+
+  sl_ram_1r1w #(
+      .Width(WinW),
+      .Depth(NumStreams)
+  ) u_win (
+      .clk_i  (clk_i),
+      .we_i   (win_we_i),
+      .waddr_i(win_waddr_i),
+      .wdata_i(win_wdata_i),
+      .re_i   (win_re),
+      .raddr_i(jq_i.stream),
+      .rdata_o(win_rdata)
+  );
+
+  // A stamp of the current epoch is used as it is, one of the history gets its
+  // correction, and any other gets no verdict
+  always_comb begin
+    age      = epochs_i.epoch - jq_i.ts.epoch;
+    corr     = '0;
+    epoch_ok = (age == '0);
+    for (int unsigned a = 1; a <= EpochHist; a++) begin
+      if (age == EpochW'(a) && epochs_i.hist_valid[a-1]) begin
+        epoch_ok = 1'b1;
+        corr     = epochs_i.corr[a-1];
+      end
+    end
+    epoch_ok = epoch_ok && jq_i.ts.locked;
+  end
+
+  logic                     s1_valid_q;
+  logic                     s1_judge_q;
+  logic                     s1_enabled_q;
+  logic                     s1_armed_q;
+  logic                     s1_epoch_ok_q;
+  logic       [StreamW-1:0] s1_stream_q;
+  logic       [  PortW-1:0] s1_port_q;
+  logic                     s1_session_q;
+  sl_time_t                 s1_stamp_q;
+  logic       [  TimeW-1:0] s1_corr_q;
+  logic                     s1_bypass_q;
+  sl_wd_win_t               s1_bypass_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s1_valid_q <= 1'b0;
+      s1_judge_q <= 1'b0;
+    end else begin
+      s1_valid_q <= jq_valid_i;
+      s1_judge_q <= win_re;
+    end
+  end
+
+  // A window written in the read cycle is taken from the write port
+  always_ff @(posedge clk_i) begin
+    if (jq_valid_i) begin
+      s1_enabled_q     <= enable_i[jq_i.stream];
+      s1_armed_q       <= armed_i[jq_i.stream];
+      s1_epoch_ok_q    <= epoch_ok;
+      s1_stream_q      <= jq_i.stream;
+      s1_port_q        <= jq_i.port;
+      s1_session_q     <= session_i[jq_i.port];
+      s1_stamp_q       <= jq_i.ts.stamp;
+      s1_corr_q        <= corr;
+      s1_bypass_q      <= win_we_i && (win_waddr_i == jq_i.stream);
+      s1_bypass_data_q <= win_wdata_i;
+    end
+  end
+
+  // ===========================================================================
+  // First half of the arithmetic
+  // ===========================================================================
+
+  // The stamp is corrected and its offset from the window open is formed in
+  // two halves of 40 bits, in 2^-16 ns. The open has no fraction.
+  // The alarm settings of the window serve the service engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  sl_wd_win_t              win;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [TimeW-1:0] open_full;
+  logic        [    LoW:0] stamp_lo;
+  logic        [  LoW+1:0] diff_lo;
+  logic signed [  DiffW:0] thr_width;
+  logic signed [  DiffW:0] thr_late;
+  logic signed [  DiffW:0] thr_period;
+  logic signed [  DiffW:0] thr_next_close;
+  logic signed [  DiffW:0] thr_next_late;
+  logic signed [  DiffW:0] thr_beyond;
+  logic signed [  DiffW:0] thr_prev_close;
+  logic signed [  DiffW:0] thr_prev_late;
+
+  assign win = s1_bypass_q ? s1_bypass_data_q : win_rdata;
+  assign open_full = {win.open, {TimeFracW{1'b0}}};
+  assign stamp_lo = {1'b0, s1_stamp_q[LoW-1:0]} + {1'b0, s1_corr_q[LoW-1:0]};
+  assign diff_lo   = {2'b00, s1_stamp_q[LoW-1:0]} + {2'b00, s1_corr_q[LoW-1:0]} -
+      {2'b00, open_full[LoW-1:0]};
+
+  // Offsets of the zone edges from the open, in ns:
+  // prev_close, prev_late | early | 0 on time width | late | late end ... period
+  always_comb begin
+    thr_width      = (DiffW + 1)'(win.width);
+    thr_late       = (DiffW + 1)'(win.width) + (DiffW + 1)'(win.late);
+    thr_period     = (DiffW + 1)'(win.period);
+    thr_next_close = (DiffW + 1)'(win.period) + (DiffW + 1)'(win.width);
+    thr_next_late  = thr_next_close + (DiffW + 1)'(win.late);
+    thr_beyond     = (DiffW + 1)'(win.period) << 1;
+    thr_prev_close = (DiffW + 1)'(win.width) - (DiffW + 1)'(win.period);
+    thr_prev_late  = thr_late - (DiffW + 1)'(win.period);
+  end
+
+  logic                      s2_valid_q;
+  logic                      s2_judge_q;
+  logic                      s2_enabled_q;
+  logic                      s2_armed_q;
+  logic                      s2_epoch_ok_q;
+  logic        [StreamW-1:0] s2_stream_q;
+  logic        [  PortW-1:0] s2_port_q;
+  logic                      s2_session_q;
+  logic        [    HiW-1:0] s2_stamp_hi_q;
+  logic        [    HiW-1:0] s2_corr_hi_q;
+  logic        [    HiW-1:0] s2_open_hi_q;
+  logic        [      LoW:0] s2_stamp_lo_q;
+  logic        [    LoW+1:0] s2_diff_lo_q;
+  logic        [ WdWinW-1:0] s2_tag_q;
+  logic                      s2_quiet_q;
+  logic                      s2_odd_q;
+  logic signed [    DiffW:0] s2_thr_q      [8];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s2_valid_q <= 1'b0;
+      s2_judge_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_judge_q <= s1_judge_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_enabled_q  <= s1_enabled_q;
+      s2_armed_q    <= s1_armed_q;
+      s2_epoch_ok_q <= s1_epoch_ok_q;
+      s2_stream_q   <= s1_stream_q;
+      s2_port_q     <= s1_port_q;
+      s2_session_q  <= s1_session_q;
+      s2_stamp_hi_q <= s1_stamp_q[TimeW-1:LoW];
+      s2_corr_hi_q  <= s1_corr_q[TimeW-1:LoW];
+      s2_open_hi_q  <= open_full[TimeW-1:LoW];
+      s2_stamp_lo_q <= stamp_lo;
+      s2_diff_lo_q  <= diff_lo;
+      s2_tag_q      <= win.tag;
+      s2_quiet_q    <= win.quiet;
+      s2_odd_q      <= win.period[0] ^ win.width[0];
+      s2_thr_q[0]   <= thr_prev_close;
+      s2_thr_q[1]   <= thr_prev_late;
+      s2_thr_q[2]   <= thr_width;
+      s2_thr_q[3]   <= thr_late;
+      s2_thr_q[4]   <= thr_period;
+      s2_thr_q[5]   <= thr_next_close;
+      s2_thr_q[6]   <= thr_next_late;
+      s2_thr_q[7]   <= thr_beyond;
+    end
+  end
+
+  // ===========================================================================
+  // Second half of the arithmetic
+  // ===========================================================================
+
+  // The low half's carry is 0 or 1 for the stamp and -1, 0 or 1 for the
+  // offset, taken from the top two bits of its sum
+  logic [  HiW-1:0] stamp_hi;
+  logic [  HiW-1:0] diff_hi;
+  logic [TimeW-1:0] stamp_now;
+  logic [TimeW-1:0] diff;
+
+  always_comb begin
+    stamp_hi = s2_stamp_hi_q + s2_corr_hi_q + HiW'(s2_stamp_lo_q[LoW]);
+    diff_hi = s2_stamp_hi_q + s2_corr_hi_q - s2_open_hi_q + HiW'($signed(s2_diff_lo_q[LoW+1:LoW]));
+    stamp_now = {stamp_hi, s2_stamp_lo_q[LoW-1:0]};
+    diff = {diff_hi, s2_diff_lo_q[LoW-1:0]};
+  end
+
+  logic                      s3_valid_q;
+  logic                      s3_judge_q;
+  logic                      s3_enabled_q;
+  logic                      s3_armed_q;
+  logic                      s3_epoch_ok_q;
+  logic        [StreamW-1:0] s3_stream_q;
+  logic        [  PortW-1:0] s3_port_q;
+  logic                      s3_session_q;
+  sl_time_t                  s3_stamp_q;
+  logic        [  TimeW-1:0] s3_diff_q;
+  logic        [ WdWinW-1:0] s3_tag_q;
+  logic                      s3_quiet_q;
+  logic                      s3_odd_q;
+  logic signed [    DiffW:0] s3_thr_q      [8];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      s3_valid_q <= 1'b0;
+      s3_judge_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_judge_q <= s2_judge_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_enabled_q  <= s2_enabled_q;
+      s3_armed_q    <= s2_armed_q;
+      s3_epoch_ok_q <= s2_epoch_ok_q;
+      s3_stream_q   <= s2_stream_q;
+      s3_port_q     <= s2_port_q;
+      s3_session_q  <= s2_session_q;
+      s3_stamp_q    <= stamp_now;
+      s3_diff_q     <= diff;
+      s3_tag_q      <= s2_tag_q;
+      s3_quiet_q    <= s2_quiet_q;
+      s3_odd_q      <= s2_odd_q;
+      s3_thr_q      <= s2_thr_q;
+    end
+  end
+
+  // ===========================================================================
+  // Verdict stage
+  // ===========================================================================
+
+  // Zone edges are whole nanoseconds, except that on an odd gap the midpoint
+  // lies half a nanosecond further, so a stamp of that nanosecond is late
+  // below fraction 0x8000 and early from it on
+  logic signed [   DiffW:0] off;
+  logic                     in_range;
+  logic                     half_low;
+  logic                     amb_hit;
+  logic        [       7:0] below;
+  sl_verdict_e              verdict;
+  logic                     on_time;
+  logic        [WdWinW-1:0] window;
+  logic                     counted;
+  logic                     no_verdict;
+
+  assign off = s3_diff_q[TimeFracW+DiffW:TimeFracW];
+  assign in_range = (&s3_diff_q[TimeW-1:TimeFracW+DiffW]) || !(|s3_diff_q[TimeW-1:TimeFracW+DiffW]);
+  assign half_low = s3_odd_q && !s3_diff_q[TimeFracW-1];
+  assign amb_hit = amb_valid_i && (s3_stamp_q.ns >= amb_lo_i) && (s3_stamp_q.ns < amb_hi_i);
+
+  always_comb begin
+    for (int unsigned i = 0; i < 8; i++) begin
+      below[i] = off < s3_thr_q[i];
+    end
+    // The late edges move by half a nanosecond on an odd gap
+    below[1] = below[1] || (half_low && off == s3_thr_q[1]);
+    below[3] = below[3] || (half_low && off == s3_thr_q[3]);
+    below[6] = below[6] || (half_low && off == s3_thr_q[6]);
+
+    verdict  = VerdictNone;
+    on_time  = 1'b0;
+    window   = s3_tag_q;
+    if (below[0]) begin
+      verdict = VerdictNone;
+    end else if (below[1]) begin
+      verdict = s3_quiet_q ? VerdictNone : VerdictLate;
+    end else if (off < 0) begin
+      verdict = s3_quiet_q ? VerdictNone : VerdictEarly;
+    end else if (below[2]) begin
+      verdict = s3_quiet_q ? VerdictNone : VerdictOnTime;
+      on_time = !s3_quiet_q;
+    end else if (below[3]) begin
+      verdict = s3_quiet_q ? VerdictNone : VerdictLate;
+    end else if (below[4]) begin
+      verdict = VerdictEarly;
+      window  = s3_tag_q + WdWinW'(1);
+    end else if (below[5]) begin
+      verdict = VerdictOnTime;
+      on_time = 1'b1;
+      window  = s3_tag_q + WdWinW'(1);
+    end else if (below[6]) begin
+      verdict = VerdictLate;
+      window  = s3_tag_q + WdWinW'(1);
+    end else if (below[7]) begin
+      verdict = VerdictEarly;
+      window  = s3_tag_q + WdWinW'(2);
+    end
+
+    counted = s3_judge_q && s3_enabled_q;
+    if (!counted || !s3_armed_q || !s3_epoch_ok_q || !in_range || amb_hit) begin
+      verdict = VerdictNone;
+      on_time = 1'b0;
+    end
+    no_verdict = counted && (verdict == VerdictNone);
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  sl_wd_verdict_t jv_q;
+  logic           upd_valid_q;
+  logic           taken_valid_q;
+  logic           ev_valid_q;
+  logic           cnt_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      jv_q          <= '0;
+      upd_valid_q   <= 1'b0;
+      taken_valid_q <= 1'b0;
+      ev_valid_q    <= 1'b0;
+      cnt_valid_q   <= 1'b0;
+    end else begin
+      jv_q.verdict  <= verdict;
+      jv_q.pending  <= on_time;
+      jv_q.window   <= on_time ? window : '0;
+      upd_valid_q   <= on_time;
+      taken_valid_q <= s3_valid_q;
+      ev_valid_q    <= verdict != VerdictNone;
+      cnt_valid_q   <= counted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      upd_stream_o    <= s3_stream_q;
+      upd_tag_o       <= window;
+      taken_port_o    <= s3_port_q;
+      taken_session_o <= s3_session_q;
+      ev_o.stream     <= s3_stream_q;
+      ev_o.verdict    <= verdict;
+      ev_o.port       <= s3_port_q;
+      ev_o.stamp      <= s3_stamp_q;
+      ev_o.locked     <= 1'b1;
+      cnt_o.stream    <= s3_stream_q;
+      unique case (verdict)
+        VerdictEarly:  cnt_o.index <= CntEarly;
+        VerdictOnTime: cnt_o.index <= CntOnTime;
+        VerdictLate:   cnt_o.index <= CntLate;
+        default:       cnt_o.index <= CntNoVerdict;
+      endcase
+    end
+  end
+
+  assign jv_o          = jv_q;
+  assign upd_valid_o   = upd_valid_q;
+  assign taken_valid_o = taken_valid_q;
+  assign ev_valid_o    = ev_valid_q;
+  assign cnt_valid_o   = cnt_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_KNOWN(a_jq_valid_known, jq_valid_i, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_verdict_known, jv_o, clk_i, rst_n_i)
+  `SL_ASSERT(a_no_verdict_counted, !no_verdict || counted, clk_i, rst_n_i)
+
+endmodule

@@ -1,0 +1,121 @@
+// =============================================================================
+// sl_wd_pkg.sv: watchdog sizes and internal types
+// =============================================================================
+
+package sl_wd_pkg;
+
+  import sl_pkg::*;
+
+  // ===========================================================================
+  // Deadline engine
+  // ===========================================================================
+
+  localparam int unsigned SlotShift = 10;
+  localparam int unsigned NumSlots = 64;
+  localparam int unsigned SlotIdxW = $clog2(NumSlots);
+  localparam int unsigned SlotNumW = TimeNsW - SlotShift;
+  localparam int unsigned DueEntries = 64;
+  localparam int unsigned DueIdxW = $clog2(DueEntries);
+
+  // Time from a window close until its due entry records the port counts. It
+  // covers the receive MAC from the start delimiter to the header record push,
+  // the count crossing and the margin for the replica's offset.
+  localparam int unsigned CloseDelayNs = 64;
+
+  // A closed window waits this long after its close for the outcomes of its
+  // pending frames: one frame of 2,040 bytes at 10 Gb/s plus the pipeline
+  localparam int unsigned PendBoundNs = 2000;
+
+  // Engine time bits that the due entries and pending bounds compare
+  localparam int unsigned CloseLoW = 20;
+  localparam int unsigned DeadlineW = 24;
+
+  // A port's record count is used once the port has been up this many cycles
+  localparam int unsigned UpSettle = 4;
+  localparam int unsigned UpAgeW = $clog2(UpSettle + 1);
+
+  // ===========================================================================
+  // Stream configuration
+  // ===========================================================================
+
+  localparam logic [31:0] PeriodMin = 32'd1024;
+  localparam logic [31:0] PeriodMax = 32'h8000_0000;
+  localparam int unsigned ThreshW = 8;
+  localparam int unsigned MissW = 8;
+  localparam int unsigned PendW = 4;
+
+  // Committed stream words
+  typedef struct packed {
+    logic [TimeNsW-1:0] start;
+    logic [31:0]        period;
+    logic [31:0]        width;
+  } sl_wd_sched_t;
+
+  // Window state of one stream, one copy per verdict lane and one for the
+  // service engine. The late span is half the gap rounded down.
+  typedef struct packed {
+    logic [TimeNsW-1:0] open;
+    logic [31:0]        width;
+    logic [31:0]        period;
+    logic [31:0]        late;
+    logic [WdWinW-1:0]  tag;
+    logic               quiet;
+    logic               critical;
+    logic [ThreshW-1:0] thresh;
+  } sl_wd_win_t;
+
+  localparam int unsigned WinW = $bits(sl_wd_win_t);
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  localparam int unsigned NumCounters = 8;
+  localparam int unsigned CntIdxW = $clog2(NumCounters);
+
+  localparam logic [CntIdxW-1:0] CntEarly = 3'd0;
+  localparam logic [CntIdxW-1:0] CntOnTime = 3'd1;
+  localparam logic [CntIdxW-1:0] CntLate = 3'd2;
+  localparam logic [CntIdxW-1:0] CntMissing = 3'd3;
+  localparam logic [CntIdxW-1:0] CntDrop = 3'd4;
+  localparam int unsigned CntUsed = 6;
+  localparam logic [CntIdxW-1:0] CntNoVerdict = 3'd5;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [CntIdxW-1:0] index;
+  } sl_wd_cnt_t;
+
+  // ===========================================================================
+  // Service requests and the event log
+  // ===========================================================================
+
+  // How a retired window ended
+  typedef enum logic [1:0] {
+    EndGood    = 2'd0,
+    EndMissing = 2'd1,
+    EndPending = 2'd2
+  } sl_wd_end_e;
+
+  localparam int unsigned LogDepth = 512;
+  localparam int unsigned LogIdxW = $clog2(LogDepth);
+
+  localparam logic [InjReasonW-1:0] InjReasonMisses = 4'd1;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Lowest set bit of a vector, with a found flag
+  function automatic logic [StreamW:0] first_stream(logic [NumStreams-1:0] bits);
+    logic [StreamW:0] pick;
+    pick = '0;
+    for (int i = NumStreams - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        pick = {1'b1, StreamW'(i)};
+      end
+    end
+    return pick;
+  endfunction
+
+endpackage

@@ -1,0 +1,156 @@
+// =============================================================================
+// sl_wd_time.sv: engine time, steps and the held interval
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_time
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_n_i,
+    // Engine time is kept in whole nanoseconds
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sl_time_t               ptp_time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   ptp_time_valid_i,
+    input  logic     [       31:0] rearm_thresh_i,
+    output logic                   started_o,
+    output logic     [TimeNsW-1:0] engine_o,
+    output logic     [TimeNsW-1:0] gate_o,
+    output logic                   step_o,
+    output logic                   amb_valid_o,
+    output logic     [TimeNsW-1:0] amb_lo_o,
+    output logic     [TimeNsW-1:0] amb_hi_o
+);
+
+  // ===========================================================================
+  // Differences
+  // ===========================================================================
+
+  // Engine time is the largest core time seen. The difference of a new time
+  // from it is taken in one cycle and judged against the threshold in the
+  // next, where the new time is compared again with the engine time of then.
+  logic               valid_q;
+  logic [TimeNsW-1:0] time_q;
+  logic               valid_qq;
+  logic [TimeNsW-1:0] time_qq;
+  logic [TimeNsW-1:0] ahead_q;
+  logic [TimeNsW-1:0] behind_q;
+  logic [       31:0] thresh_q;
+  logic               started_q;
+  logic [TimeNsW-1:0] engine_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      valid_q  <= 1'b0;
+      valid_qq <= 1'b0;
+    end else begin
+      valid_q  <= ptp_time_valid_i;
+      valid_qq <= valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    time_q   <= ptp_time_i.ns;
+    time_qq  <= time_q;
+    ahead_q  <= time_q - engine_q;
+    behind_q <= engine_q - time_q;
+    thresh_q <= rearm_thresh_i;
+  end
+
+  // ===========================================================================
+  // Engine time and steps
+  // ===========================================================================
+
+  logic               big_ahead;
+  logic               big_behind;
+  logic               step;
+  logic               forward;
+  logic               backward;
+  logic               holding_q;
+  logic               amb_valid_q;
+  logic [TimeNsW-1:0] amb_lo_q;
+  logic [TimeNsW-1:0] amb_hi_q;
+
+  assign big_ahead  = !ahead_q[TimeNsW-1] && (ahead_q[TimeNsW-1:32] != '0 || ahead_q[31:0] > thresh_q);
+  assign big_behind = !behind_q[TimeNsW-1] && (behind_q[TimeNsW-1:32] != '0 ||
+                                               behind_q[31:0] > thresh_q);
+  assign step = valid_qq && started_q && (big_ahead || big_behind);
+  assign forward = valid_qq && time_qq > engine_q;
+  assign backward = valid_qq && time_qq < engine_q;
+
+  // While the time is held, a stamp between the new time and the engine time
+  // may belong to either pass over that interval and gets no verdict. The
+  // interval is kept for frames in flight until the next step.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      started_q   <= 1'b0;
+      engine_q    <= '0;
+      holding_q   <= 1'b0;
+      amb_valid_q <= 1'b0;
+      amb_lo_q    <= '0;
+      amb_hi_q    <= '0;
+    end else if (!started_q) begin
+      if (valid_qq) begin
+        started_q <= 1'b1;
+        engine_q  <= time_qq;
+      end
+    end else if (step) begin
+      engine_q    <= time_qq;
+      holding_q   <= 1'b0;
+      amb_valid_q <= 1'b0;
+    end else if (forward) begin
+      engine_q  <= time_qq;
+      holding_q <= 1'b0;
+    end else if (backward) begin
+      holding_q <= 1'b1;
+      if (!holding_q) begin
+        amb_valid_q <= 1'b1;
+        amb_lo_q    <= time_qq;
+        amb_hi_q    <= engine_q;
+      end else if (time_qq < amb_lo_q) begin
+        amb_lo_q <= time_qq;
+      end
+    end else if (valid_qq) begin
+      holding_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Gate time
+  // ===========================================================================
+
+  // Engine time less the close delay, in two halves
+  logic [       32:0] gate_lo_q;
+  logic [       31:0] gate_hi_q;
+  logic [TimeNsW-1:0] gate_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      gate_lo_q <= '0;
+      gate_hi_q <= '0;
+      gate_q    <= '0;
+    end else begin
+      gate_lo_q <= {1'b0, engine_q[31:0]} - 33'(CloseDelayNs);
+      gate_hi_q <= engine_q[63:32];
+      gate_q    <= {gate_hi_q - 32'(gate_lo_q[32]), gate_lo_q[31:0]};
+    end
+  end
+
+  assign started_o   = started_q;
+  assign engine_o    = engine_q;
+  assign gate_o      = gate_q;
+  assign step_o      = step;
+  assign amb_valid_o = amb_valid_q;
+  assign amb_lo_o    = amb_lo_q;
+  assign amb_hi_o    = amb_hi_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(a_engine_monotonic, started_q && !step |=> engine_q >= $past(engine_q), clk_i, rst_n_i)
+
+endmodule

@@ -1,0 +1,237 @@
+// =============================================================================
+// sl_wd_wheel.sv: timing wheel of window closes and its walker
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_wheel
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_n_i,
+    // Engine time in slots, and a restart of the whole wheel from a slot
+    input  logic                started_i,
+    input  logic [SlotNumW-1:0] now_slot_i,
+    input  logic                restart_i,
+    // A stream's next close
+    input  logic                link_valid_i,
+    input  logic [ StreamW-1:0] link_stream_i,
+    input  logic [ TimeNsW-1:0] link_close_i,
+    output logic                link_ready_o,
+    // Removal of a stream that is being configured again
+    input  logic                unlink_valid_i,
+    input  logic [ StreamW-1:0] unlink_stream_i,
+    // Due set insertion
+    output logic                due_valid_o,
+    output logic [ StreamW-1:0] due_stream_o,
+    output logic [ TimeNsW-1:0] due_close_o,
+    input  logic                due_ready_i
+);
+
+  typedef struct packed {
+    logic               valid;
+    logic [StreamW-1:0] stream;
+  } ptr_t;
+
+  // The link before a stream: another stream, or the head of a slot
+  typedef struct packed {
+    logic               is_head;
+    logic [StreamW-1:0] index;
+  } back_t;
+
+  typedef enum logic [1:0] {
+    WalkIdle,
+    WalkRead,
+    WalkDecide
+  } walk_e;
+
+  // ===========================================================================
+  // Lists
+  // ===========================================================================
+
+  ptr_t                   head_q         [  NumSlots];
+  ptr_t                   next_q         [NumStreams];
+  back_t                  prev_q         [NumStreams];
+  logic  [NumStreams-1:0] linked_q;
+  logic  [  SlotNumW-1:0] walk_q;
+  walk_e                  walk_state_q;
+  ptr_t                   cursor_q;
+
+  // ===========================================================================
+  // List operation of this cycle
+  // ===========================================================================
+
+  // One change to the lists a cycle: a removal for a new configuration first,
+  // then a new close, then the walker taking a due stream out of its slot. The
+  // walker moves only in cycles without another change.
+  logic  [  SlotNumW-1:0] link_slot;
+  logic                   link_direct;
+  logic                   op_unlink_cfg;
+  logic                   op_push;
+  logic                   op_unlink_walk;
+  logic                   walk_free;
+  logic  [   StreamW-1:0] unlink_id;
+  logic  [   TimeNsW-1:0] close_rdata;
+  logic  [  SlotNumW-1:0] close_slot;
+  logic                   walk_due;
+
+  assign link_slot      = link_close_i[TimeNsW-1:SlotShift];
+  assign link_direct    = link_slot <= walk_q;
+  assign op_unlink_cfg  = unlink_valid_i && linked_q[unlink_stream_i] && !restart_i;
+  assign op_push        = link_valid_i && !link_direct && !unlink_valid_i && !restart_i;
+  assign link_ready_o   = !restart_i && (link_direct ? due_ready_i : !unlink_valid_i);
+  assign walk_free      = !unlink_valid_i && !link_valid_i && !restart_i;
+
+  assign close_slot     = close_rdata[TimeNsW-1:SlotShift];
+  assign walk_due       = close_slot <= walk_q;
+  assign op_unlink_walk = walk_free && (walk_state_q == WalkDecide) && walk_due && due_ready_i;
+  assign unlink_id      = op_unlink_cfg ? unlink_stream_i : cursor_q.stream;
+
+  // Due insertion: a close in a slot the walker has passed goes straight in
+  always_comb begin
+    due_valid_o  = 1'b0;
+    due_stream_o = link_stream_i;
+    due_close_o  = link_close_i;
+    if (link_valid_i && link_direct && !restart_i) begin
+      due_valid_o = 1'b1;
+    end else if (walk_free && walk_state_q == WalkDecide && walk_due) begin
+      due_valid_o  = 1'b1;
+      due_stream_o = cursor_q.stream;
+      due_close_o  = close_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // List storage
+  // ===========================================================================
+
+  logic  [SlotIdxW-1:0] push_idx;
+  ptr_t                 push_old;
+  back_t                un_prev;
+  ptr_t                 un_next;
+
+  assign push_idx = link_slot[SlotIdxW-1:0];
+  assign push_old = head_q[push_idx];
+  assign un_prev  = prev_q[unlink_id];
+  assign un_next  = next_q[unlink_id];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      linked_q <= '0;
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        head_q[i] <= '0;
+      end
+    end else if (restart_i) begin
+      linked_q <= '0;
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        head_q[i] <= '0;
+      end
+    end else if (op_unlink_cfg || op_unlink_walk) begin
+      linked_q[unlink_id] <= 1'b0;
+      if (un_prev.is_head) begin
+        head_q[un_prev.index[SlotIdxW-1:0]] <= un_next;
+      end
+    end else if (op_push) begin
+      linked_q[link_stream_i] <= 1'b1;
+      head_q[push_idx]        <= '{valid: 1'b1, stream: link_stream_i};
+    end
+  end
+
+  // Links are meaningful only while their stream is linked
+  always_ff @(posedge clk_i) begin
+    if (restart_i) begin
+    end else if (op_unlink_cfg || op_unlink_walk) begin
+      if (!un_prev.is_head) begin
+        next_q[un_prev.index] <= un_next;
+      end
+      if (un_next.valid) begin
+        prev_q[un_next.stream] <= un_prev;
+      end
+    end else if (op_push) begin
+      next_q[link_stream_i] <= push_old;
+      prev_q[link_stream_i] <= '{is_head: 1'b1, index: StreamW'(push_idx)};
+      if (push_old.valid) begin
+        prev_q[push_old.stream] <= '{is_head: 1'b0, index: link_stream_i};
+      end
+    end
+  end
+
+  // Close of every linked stream, read by the walker
+  logic close_re;
+
+  assign close_re = (walk_state_q == WalkRead) && cursor_q.valid;
+
+  sl_ram_1r1w #(
+      .Width(TimeNsW),
+      .Depth(NumStreams)
+  ) u_close (
+      .clk_i  (clk_i),
+      .we_i   (op_push),
+      .waddr_i(link_stream_i),
+      .wdata_i(link_close_i),
+      .re_i   (close_re),
+      .raddr_i(cursor_q.stream),
+      .rdata_o(close_rdata)
+  );
+
+  // ===========================================================================
+  // Walker
+  // ===========================================================================
+
+  // While engine time lies in slot s, the walker goes through the list of slot
+  // s + 1, two cycles a stream, and moves every stream whose close falls in
+  // this lap to the due set. Streams of later laps stay where they are.
+  logic [SlotNumW-1:0] target;
+  logic                cursor_cut;
+
+  assign target = now_slot_i + SlotNumW'(1);
+  assign cursor_cut = op_unlink_cfg && cursor_q.valid && (unlink_stream_i == cursor_q.stream) &&
+      (walk_state_q != WalkIdle);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      walk_q       <= '0;
+      walk_state_q <= WalkIdle;
+      cursor_q     <= '0;
+    end else if (restart_i || !started_i) begin
+      walk_q       <= now_slot_i;
+      walk_state_q <= WalkIdle;
+      cursor_q     <= '0;
+    end else if (cursor_cut) begin
+      cursor_q     <= next_q[cursor_q.stream];
+      walk_state_q <= WalkRead;
+    end else if (walk_free) begin
+      unique case (walk_state_q)
+        WalkIdle: begin
+          if (walk_q < target) begin
+            walk_q       <= walk_q + SlotNumW'(1);
+            cursor_q     <= head_q[SlotIdxW'(walk_q+SlotNumW'(1))];
+            walk_state_q <= WalkRead;
+          end
+        end
+        WalkRead: begin
+          walk_state_q <= cursor_q.valid ? WalkDecide : WalkIdle;
+        end
+        WalkDecide: begin
+          if (!walk_due || due_ready_i) begin
+            cursor_q     <= next_q[cursor_q.stream];
+            walk_state_q <= WalkRead;
+          end
+        end
+        default: walk_state_q <= WalkIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT_NEVER(a_push_linked, op_push && linked_q[link_stream_i], clk_i, rst_n_i)
+  `SL_ASSERT(a_cursor_linked,
+             walk_state_q == WalkIdle || !cursor_q.valid || linked_q[cursor_q.stream], clk_i,
+             rst_n_i)
+  `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
+
+endmodule
