@@ -85,6 +85,7 @@ module sl_watchdog
   logic         [NumStreams-1:0] svc_rearm;
   logic         [   StreamW-1:0] svc_stream;
   sl_wd_end_e                    svc_end;
+  logic                          svc_drop;
   logic         [    WdWinW-1:0] svc_late_tag;
   logic                          ack_valid;
   logic         [   StreamW-1:0] ack_stream;
@@ -237,6 +238,7 @@ module sl_watchdog
       .svc_rearm_o    (svc_rearm),
       .svc_stream_i   (svc_stream),
       .svc_end_o      (svc_end),
+      .svc_drop_o     (svc_drop),
       .svc_late_tag_o (svc_late_tag),
       .armed_o        (armed),
       .tag_o          (stream_tag),
@@ -250,6 +252,7 @@ module sl_watchdog
   sl_wd_due u_due (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
+      .engine_lo_i    (engine_time[CloseLoW-1:0]),
       .gate_time_i    (gate_time),
       .port_up_i      (port_up_i),
       .rec_count_i    (rec_count_i),
@@ -303,6 +306,7 @@ module sl_watchdog
       .svc_rearm_i   (svc_rearm),
       .svc_stream_o  (svc_stream),
       .svc_end_i     (svc_end),
+      .svc_drop_i    (svc_drop),
       .svc_late_tag_i(svc_late_tag),
       .ack_valid_o   (ack_valid),
       .ack_stream_o  (ack_stream),
@@ -378,7 +382,7 @@ module sl_watchdog
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .now_i         (engine_time),
-      .pend_i        (arm_pend_q & {NumStreams{started}}),
+      .pend_i        (arm_pend_q & ~(svc_late | svc_good | svc_rearm) & {NumStreams{started}}),
       .step_i        (arm_step_q),
       .ack_valid_o   (arm_ack_valid),
       .ack_stream_o  (arm_ack_stream),

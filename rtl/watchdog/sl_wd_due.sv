@@ -10,7 +10,8 @@ module sl_wd_due
 (
     input  logic                  clk_i,
     input  logic                  rst_n_i,
-    // Engine time less the close delay
+    // Engine time, and the same less the close delay a few cycles later
+    input  logic [  CloseLoW-1:0] engine_lo_i,
     input  logic [   TimeNsW-1:0] gate_time_i,
     // Ports
     input  logic [  NumPorts-1:0] port_up_i,
@@ -110,10 +111,14 @@ module sl_wd_due
   // Each entry's close is compared in its low bits. An entry is loaded at most
   // two slots ahead of its close, or already passed, so the difference never
   // wraps before it is taken as passed.
+  logic [  CloseLoW-1:0]               gate_lo;
+
+  assign gate_lo = engine_lo_i - CloseLoW'(CloseDelayNs);
+
   always_comb begin
     for (int unsigned e = 0; e < DueEntries; e++) begin
       logic [CloseLoW-1:0] ahead;
-      ahead         = gate_time_i[CloseLoW-1:0] - close_q[e];
+      ahead         = gate_lo - close_q[e];
       passed_now[e] = valid_q[e] && !passed_q[e] && !ahead[CloseLoW-1];
       for (int unsigned p = 0; p < NumPorts; p++) begin
         logic [FrameNumW-1:0] behind;

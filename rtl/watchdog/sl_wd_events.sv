@@ -85,8 +85,10 @@ module sl_wd_events
     pick_valid = 1'b0;
     pick       = turn_q;
     for (int unsigned k = 0; k < 3; k++) begin
+      logic [2:0] sum;
       logic [1:0] q;
-      q = (turn_q + 2'(k) >= 2'd3) ? turn_q + 2'(k) - 2'd3 : turn_q + 2'(k);
+      sum = {1'b0, turn_q} + 3'(k);
+      q   = (sum >= 3'd3) ? 2'(sum - 3'd3) : sum[1:0];
       if (!pick_valid && queue_valid[q]) begin
         pick_valid = 1'b1;
         pick       = q;

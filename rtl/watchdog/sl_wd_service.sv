@@ -17,6 +17,7 @@ module sl_wd_service
     input  logic         [NumStreams-1:0] svc_rearm_i,
     output logic         [   StreamW-1:0] svc_stream_o,
     input  sl_wd_end_e                    svc_end_i,
+    input  logic                          svc_drop_i,
     input  logic         [    WdWinW-1:0] svc_late_tag_i,
     output logic                          ack_valid_o,
     output logic         [   StreamW-1:0] ack_stream_o,
@@ -59,15 +60,6 @@ module sl_wd_service
     output logic         [     MissW-1:0] miss_rdata_o
 );
 
-  typedef enum logic [2:0] {
-    SvIdle,
-    SvRead,
-    SvLow,
-    SvMid,
-    SvHigh,
-    SvDo
-  } state_e;
-
   typedef enum logic [1:0] {
     OpLate,
     OpGood,
@@ -75,22 +67,35 @@ module sl_wd_service
   } op_e;
 
   localparam int unsigned OffW = 35;
+  localparam int unsigned Stages = 4;
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
-  // The lowest stream with any request goes first. Within a stream a late
-  // missing goes before a good resolution, and both before the re-arm, whose
-  // close the late missing does not need.
+  // One request a cycle enters the pipeline, late missings of any stream
+  // first, then the lowest stream, leaving out the streams already in it.
+  // Within a stream a late missing goes before a good resolution, and both
+  // before the re-arm.
+  logic [    Stages-1:0] stage_valid;
+  logic [   StreamW-1:0] stage_stream[Stages];
+  logic [NumStreams-1:0] busy;
   logic [NumStreams-1:0] any_req;
   logic [     StreamW:0] pick;
   op_e                   pick_op;
-
-  assign any_req = svc_late_i | svc_good_i | svc_rearm_i;
-  assign pick    = first_stream(any_req);
+  logic                  stall;
+  logic                  take;
 
   always_comb begin
+    busy = '0;
+    for (int unsigned i = 0; i < Stages; i++) begin
+      if (stage_valid[i]) busy[stage_stream[i]] = 1'b1;
+    end
+    any_req = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy;
+    pick    = first_stream(svc_late_i & ~busy);
+    if (!pick[StreamW]) begin
+      pick = first_stream(any_req);
+    end
     if (svc_late_i[pick[StreamW-1:0]]) begin
       pick_op = OpLate;
     end else if (svc_good_i[pick[StreamW-1:0]]) begin
@@ -100,34 +105,10 @@ module sl_wd_service
     end
   end
 
-  // ===========================================================================
-  // Sequence
-  // ===========================================================================
+  assign take         = pick[StreamW] && !stall && !clear_all_i;
+  assign svc_stream_o = pick[StreamW-1:0];
 
-  state_e                    state_q;
-  op_e                       op_q;
-  logic        [StreamW-1:0] stream_q;
-  sl_wd_end_e                end_q;
-  logic        [ WdWinW-1:0] late_tag_q;
-  sl_wd_win_t                win_q;
-  logic        [   WinW-1:0] win_rdata;
-  logic                      win_re;
-  logic                      abort;
-  logic                      do_step;
-
-  // Offsets from the open: close, and close plus period
-  logic signed [   OffW-1:0] off_close_q;
-  logic        [   OffW-1:0] off_next_q;
-  logic        [       32:0] close_lo_q;
-  logic        [       32:0] open_lo_q;
-  logic        [       32:0] next_lo_q;
-  logic        [TimeNsW-1:0] close_q;
-  logic        [TimeNsW-1:0] open_next_q;
-  logic        [TimeNsW-1:0] close_next_q;
-
-  assign win_re       = (state_q == SvIdle) && (pick[StreamW] && !clear_all_i);
-  assign svc_stream_o = stream_q;
-  assign abort        = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
+  logic [WinW-1:0] win_rdata;
 
   sl_ram_1r1w #(
       .Width(WinW),
@@ -137,104 +118,150 @@ module sl_wd_service
       .we_i   (win_we_i),
       .waddr_i(win_waddr_i),
       .wdata_i(win_wdata_i),
-      .re_i   (win_re),
+      .re_i   (take),
       .raddr_i(pick[StreamW-1:0]),
       .rdata_o(win_rdata)
   );
 
-  logic [WdWinW-1:0] back;
-  logic [      33:0] back_span;
+  // ===========================================================================
+  // Pipeline
+  // ===========================================================================
+
+  // Stage 0 has the window from the RAM, stage 1 the low halves of the sums,
+  // stage 2 the full sums and stage 3 acts. A request of a stream that is
+  // cleared meanwhile still gives its missing event, but changes nothing else.
+  logic [Stages-1:0] kill;
+  logic [Stages-1:0] drop_q;
 
   always_comb begin
-    back = win_q.tag - late_tag_q;
+    for (int unsigned i = 0; i < Stages; i++) begin
+      kill[i] = clear_all_i || (clear_valid_i && clear_stream_i == stage_stream[i]);
+    end
+  end
+
+  op_e                       op_q           [Stages];
+  sl_wd_end_e                end_q          [Stages];
+  logic        [ WdWinW-1:0] late_tag_q     [Stages];
+  sl_wd_win_t                win_q          [Stages];
+
+  logic signed [   OffW-1:0] off_close_q;
+  logic        [   OffW-1:0] off_next_q;
+  logic        [       32:0] close_lo_q;
+  logic        [       32:0] open_lo_q;
+  logic        [       32:0] next_lo_q;
+  logic        [TimeNsW-1:0] close_q;
+  logic        [TimeNsW-1:0] open_next_q;
+  logic        [TimeNsW-1:0] close_next_q;
+
+  logic        [        2:0] off_close_hi_q;
+  logic        [        2:0] off_next_hi_q;
+  sl_wd_win_t                win0;
+  logic        [ WdWinW-1:0] back;
+  logic        [       33:0] back_span;
+
+  // A late missing lies one to three windows behind the window in the RAM
+  always_comb begin
+    win0 = (stage_valid[0]) ? sl_wd_win_t'(win_rdata) : '0;
+    back = win0.tag - late_tag_q[0];
     unique case (back[1:0])
       2'd0:    back_span = '0;
-      2'd1:    back_span = {2'b00, win_q.period};
-      2'd2:    back_span = {1'b0, win_q.period, 1'b0};
-      default: back_span = {1'b0, win_q.period, 1'b0} + {2'b00, win_q.period};
+      2'd1:    back_span = {2'b00, win0.period};
+      2'd2:    back_span = {1'b0, win0.period, 1'b0};
+      default: back_span = {1'b0, win0.period, 1'b0} + {2'b00, win0.period};
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      state_q <= SvIdle;
-    end else if (abort && state_q != SvIdle) begin
-      state_q <= SvIdle;
+      stage_valid <= '0;
+      drop_q      <= '0;
+    end else if (!stall) begin
+      stage_valid[0] <= take;
+      drop_q[0]      <= svc_drop_i || (clear_valid_i && clear_stream_i == pick[StreamW-1:0]);
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_valid[i] <= stage_valid[i-1];
+        drop_q[i]      <= drop_q[i-1] || kill[i-1];
+      end
     end else begin
-      unique case (state_q)
-        SvIdle:  if (win_re) state_q <= SvRead;
-        SvRead:  state_q <= SvLow;
-        SvLow:   state_q <= SvMid;
-        SvMid:   state_q <= SvHigh;
-        SvHigh:  state_q <= SvDo;
-        SvDo:    if (do_step) state_q <= SvIdle;
-        default: state_q <= SvIdle;
-      endcase
+      drop_q <= drop_q | kill;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    unique case (state_q)
-      SvIdle: begin
-        op_q     <= pick_op;
-        stream_q <= pick[StreamW-1:0];
+    if (!stall) begin
+      stage_stream[0] <= pick[StreamW-1:0];
+      op_q[0]         <= pick_op;
+      end_q[0]        <= svc_end_i;
+      late_tag_q[0]   <= svc_late_tag_i;
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_stream[i] <= stage_stream[i-1];
+        op_q[i]         <= op_q[i-1];
+        end_q[i]        <= end_q[i-1];
+        late_tag_q[i]   <= late_tag_q[i-1];
       end
-      SvRead: begin
-        end_q      <= svc_end_i;
-        late_tag_q <= svc_late_tag_i;
-        // A window written in the read cycle is never this stream's, because
-        // only this engine re-arms a stream that has requests
-        win_q      <= win_rdata;
-      end
-      SvLow: begin
-        off_close_q <= OffW'(win_q.width) - ((op_q == OpLate) ? OffW'(back_span) : '0);
-        off_next_q  <= OffW'(win_q.width) + OffW'(win_q.period);
-      end
-      SvMid: begin
-        close_lo_q <= {1'b0, win_q.open[31:0]} + {1'b0, off_close_q[31:0]};
-        open_lo_q  <= {1'b0, win_q.open[31:0]} + {1'b0, win_q.period};
-        next_lo_q  <= {1'b0, win_q.open[31:0]} + {1'b0, off_next_q[31:0]};
-      end
-      SvHigh: begin
-        close_q <= {
-          win_q.open[63:32] + {{29{off_close_q[OffW-1]}}, off_close_q[34:32]} + 32'(close_lo_q[32]),
-          close_lo_q[31:0]
-        };
-        open_next_q <= {win_q.open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
-        close_next_q <= {
-          win_q.open[63:32] + 32'(off_next_q[34:32]) + 32'(next_lo_q[32]), next_lo_q[31:0]
-        };
-      end
-      default: begin
-      end
-    endcase
+      win_q[1] <= win0;
+      win_q[2] <= win_q[1];
+      win_q[3] <= win_q[2];
+      off_close_q <= OffW'(win0.width) - ((op_q[0] == OpLate) ? OffW'(back_span) : '0);
+      off_next_q <= OffW'(win0.width) + OffW'(win0.period);
+      off_close_hi_q <= off_close_q[OffW-1:32];
+      off_next_hi_q <= off_next_q[OffW-1:32];
+      close_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_close_q[31:0]};
+      open_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, win_q[1].period};
+      next_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_next_q[31:0]};
+      close_q <= {
+        win_q[2].open[63:32] + {{29{off_close_hi_q[2]}}, off_close_hi_q} + 32'(close_lo_q[32]),
+        close_lo_q[31:0]
+      };
+      open_next_q <= {win_q[2].open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
+      close_next_q <= {
+        win_q[2].open[63:32] + 32'(off_next_hi_q) + 32'(next_lo_q[32]), next_lo_q[31:0]
+      };
+    end
   end
 
   // ===========================================================================
   // Actions
   // ===========================================================================
 
-  logic             missing;
-  logic             need_link;
-  logic             need_event;
-  logic             need_bound;
-  logic [MissW-1:0] miss_q     [NumStreams];
-  logic [MissW-1:0] miss_now;
-  logic [MissW-1:0] miss_new;
+  logic                     act;
+  logic                     dropped;
+  logic       [StreamW-1:0] act_stream;
+  op_e                      act_op;
+  sl_wd_end_e               act_end;
+  sl_wd_win_t               act_win;
+  logic                     missing;
+  logic                     need_link;
+  logic                     need_event;
+  logic                     need_bound;
+  logic                     ready;
+  logic                     do_step;
+  logic       [  MissW-1:0] miss_q     [NumStreams];
+  logic       [  MissW-1:0] miss_now;
+  logic       [  MissW-1:0] miss_new;
 
-  assign miss_now = miss_q[stream_q];
-  assign missing = (op_q == OpLate) || (op_q == OpRearm && end_q == EndMissing && !win_q.quiet);
-  assign need_link = (op_q == OpRearm);
+  assign act = stage_valid[3];
+  assign dropped = drop_q[3] || kill[3];
+  assign act_stream = stage_stream[3];
+  assign act_op = op_q[3];
+  assign act_end = end_q[3];
+  assign act_win = win_q[3];
+  assign miss_now = miss_q[act_stream];
+  assign missing    = (act_op == OpLate) || (act_op == OpRearm && act_end == EndMissing &&
+                                             !act_win.quiet);
+  assign need_link = (act_op == OpRearm) && !dropped;
   assign need_event = missing;
-  assign need_bound = (op_q == OpRearm) && (end_q == EndPending);
-  assign do_step    = (state_q == SvDo) && !abort && (!need_link || link_ready_i) &&
-      (!need_event || (ev_ready_i && cnt_ready_i)) && (!need_bound || bound_ready_i);
+  assign need_bound = (act_op == OpRearm) && (act_end == EndPending) && !dropped;
+  assign ready      = (!need_link || link_ready_i) && (!need_event || (ev_ready_i && cnt_ready_i)) &&
+      (!need_bound || bound_ready_i);
+  assign do_step = act && ready;
+  assign stall = act && !ready;
 
   always_comb begin
     miss_new = miss_now;
     if (missing) begin
       miss_new = (miss_now == '1) ? miss_now : miss_now + MissW'(1);
-    end else if (op_q == OpGood || (op_q == OpRearm && end_q == EndGood && !win_q.quiet)) begin
+    end else if (act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet)) begin
       miss_new = '0;
     end
   end
@@ -245,8 +272,8 @@ module sl_wd_service
         miss_q[s] <= '0;
       end
     end else begin
-      if (do_step) begin
-        miss_q[stream_q] <= miss_new;
+      if (do_step && !dropped) begin
+        miss_q[act_stream] <= miss_new;
       end
       if (clear_valid_i) begin
         miss_q[clear_stream_i] <= '0;
@@ -258,49 +285,50 @@ module sl_wd_service
 
   always_comb begin
     win_req_o            = do_step && need_link;
-    win_req_addr_o       = stream_q;
-    win_req_data_o       = win_q;
+    win_req_addr_o       = act_stream;
+    win_req_data_o       = act_win;
     win_req_data_o.open  = open_next_q;
-    win_req_data_o.tag   = win_q.tag + WdWinW'(1);
+    win_req_data_o.tag   = act_win.tag + WdWinW'(1);
     win_req_data_o.quiet = 1'b0;
   end
 
-  assign link_req_o = (state_q == SvDo) && !abort && need_link;
-  assign link_valid_o = link_req_o && do_step;
-  assign link_stream_o = stream_q;
+  assign link_req_o = act && need_link;
+  assign link_valid_o = do_step && need_link;
+  assign link_stream_o = act_stream;
   assign link_close_o = close_next_q;
 
   assign ev_valid_o = do_step && need_event;
   assign ev_o = '{
-          stream: stream_q,
+          stream: act_stream,
           verdict: VerdictMissing,
           port: '0,
           stamp: '{ns: close_q, frac: '0},
           locked: time_valid_i
       };
   assign cnt_valid_o = do_step && need_event;
-  assign cnt_o = '{stream: stream_q, index: CntMissing};
+  assign cnt_o = '{stream: act_stream, index: CntMissing};
 
   assign bound_valid_o = do_step && need_bound;
-  assign bound_stream_o = stream_q;
-  assign bound_tag_o = win_q.tag;
+  assign bound_stream_o = act_stream;
+  assign bound_tag_o = act_win.tag;
   assign bound_time_o = close_q[DeadlineW-1:0] + DeadlineW'(PendBoundNs);
 
   assign ack_valid_o = do_step;
-  assign ack_stream_o = stream_q;
-  assign ack_late_o = (op_q == OpLate);
-  assign ack_good_o = (op_q == OpGood);
-  assign ack_rearm_o = (op_q == OpRearm);
+  assign ack_stream_o = act_stream;
+  assign ack_late_o = (act_op == OpLate);
+  assign ack_good_o = (act_op == OpGood);
+  assign ack_rearm_o = (act_op == OpRearm);
 
-  assign alarm_valid_o  = do_step && missing && win_q.critical && (win_q.thresh != '0) &&
-      (miss_new == MissW'(win_q.thresh)) && (miss_now != miss_new);
-  assign alarm_stream_o = stream_q;
+  assign alarm_valid_o  = do_step && !dropped && missing && act_win.critical && (act_win.thresh != '0) &&
+      (miss_new == MissW'(act_win.thresh)) && (miss_now != miss_new);
+  assign alarm_stream_o = act_stream;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(a_late_back, !(state_q == SvLow && op_q == OpLate) || back <= WdWinW'(3), clk_i,
+  `SL_ASSERT(a_late_back, !(stage_valid[0] && op_q[0] == OpLate) || back <= WdWinW'(3), clk_i,
              rst_n_i)
+  `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
 
 endmodule

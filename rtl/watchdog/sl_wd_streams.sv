@@ -40,6 +40,7 @@ module sl_wd_streams
     output logic           [NumStreams-1:0] svc_rearm_o,
     input  logic           [   StreamW-1:0] svc_stream_i,
     output sl_wd_end_e                      svc_end_o,
+    output logic                            svc_drop_o,
     output logic           [    WdWinW-1:0] svc_late_tag_o,
     // State seen by the rest of the unit
     output logic           [NumStreams-1:0] armed_o,
@@ -83,6 +84,8 @@ module sl_wd_streams
   logic           [NumStreams-1:0] armed_q;
   logic           [NumStreams-1:0] quiet_q;
   logic           [NumStreams-1:0] svc_late_q;
+  logic           [NumStreams-1:0] drop_q;
+  logic           [NumStreams-1:0] drop_d;
   logic           [NumStreams-1:0] svc_good_q;
   logic           [NumStreams-1:0] svc_rearm_q;
   sl_wd_end_e                      svc_end_q   [NumStreams];
@@ -143,7 +146,6 @@ module sl_wd_streams
       logic [1:0] add_cur;
       logic [1:0] add_next;
       logic oc_hit;
-      logic closed_end;
 
       id             = StreamW'(s);
       cur_d[s]       = cur_q[s];
@@ -153,13 +155,13 @@ module sl_wd_streams
       armed_d[s]     = armed_q[s];
       quiet_d[s]     = quiet_q[s];
       svc_late_d[s]  = svc_late_q[s];
+      drop_d[s]      = drop_q[s];
       svc_good_d[s]  = svc_good_q[s];
       svc_rearm_d[s] = svc_rearm_q[s];
       svc_end_d[s]   = svc_end_q[s];
       late_tag_d[s]  = late_tag_q[s];
       missing_d[s]   = 1'b0;
       late_clash[s]  = 1'b0;
-      closed_end     = 1'b0;
 
       // Acknowledged service requests
       if (ack_valid_i && ack_stream_i == id) begin
@@ -193,22 +195,21 @@ module sl_wd_streams
         if (oc_good) begin
           closed_d[s].valid = 1'b0;
           svc_good_d[s]     = 1'b1;
-        end else if (closed_d[s].pend == '0) begin
-          closed_end = 1'b1;
         end
       end
 
       // Pending bound
       if (expire_valid_i && expire_stream_i == id && closed_q[s].valid &&
           expire_tag_i == closed_q[s].tag) begin
-        closed_end = 1'b1;
+        closed_d[s].pend = '0;
       end
 
-      if (closed_end && closed_d[s].valid) begin
+      // A closed window whose frames all failed, or whose bound passed, ends
+      // as a late missing, once the stream's previous late missing is served
+      if (closed_d[s].valid && closed_d[s].pend == '0 && !svc_late_d[s]) begin
         closed_d[s].valid = 1'b0;
-        late_clash[s]     = svc_late_d[s];
         svc_late_d[s]     = 1'b1;
-        late_tag_d[s]     = closed_q[s].tag;
+        late_tag_d[s]     = closed_d[s].tag;
         missing_d[s]      = 1'b1;
       end
 
@@ -246,18 +247,23 @@ module sl_wd_streams
 
       // A new configuration or a time step drops every window in flight. The
       // tag moves on by two so that verdicts still in the lanes match nothing.
+      // Missing events of windows already retired still go out.
       if (clear_all_i || (clear_valid_i && clear_stream_i == id)) begin
-        cur_d[s]       = '0;
-        next_d[s]      = '0;
-        closed_d[s]    = '0;
-        tag_d[s]       = tag_q[s] + WdWinW'(2);
-        armed_d[s]     = 1'b0;
-        quiet_d[s]     = 1'b0;
-        svc_late_d[s]  = 1'b0;
-        svc_good_d[s]  = 1'b0;
-        svc_rearm_d[s] = 1'b0;
-        missing_d[s]   = 1'b0;
-        late_clash[s]  = 1'b0;
+        cur_d[s]      = '0;
+        next_d[s]     = '0;
+        closed_d[s]   = '0;
+        tag_d[s]      = tag_q[s] + WdWinW'(2);
+        armed_d[s]    = 1'b0;
+        quiet_d[s]    = 1'b0;
+        missing_d[s]  = 1'b0;
+        late_clash[s] = 1'b0;
+        drop_d[s]     = 1'b1;
+      end
+
+      // Requests left at a clear are still served for their events, but
+      // re-arm nothing. The stream is armed again only once they are done.
+      if (!(svc_late_d[s] || svc_good_d[s] || svc_rearm_d[s])) begin
+        drop_d[s] = 1'b0;
       end
     end
   end
@@ -267,6 +273,7 @@ module sl_wd_streams
       armed_q     <= '0;
       quiet_q     <= '0;
       svc_late_q  <= '0;
+      drop_q      <= '0;
       svc_good_q  <= '0;
       svc_rearm_q <= '0;
       missing_q   <= '0;
@@ -282,6 +289,7 @@ module sl_wd_streams
       armed_q     <= armed_d;
       quiet_q     <= quiet_d;
       svc_late_q  <= svc_late_d;
+      drop_q      <= drop_d;
       svc_good_q  <= svc_good_d;
       svc_rearm_q <= svc_rearm_d;
       missing_q   <= missing_d;
@@ -302,6 +310,7 @@ module sl_wd_streams
   assign svc_good_o     = svc_good_q;
   assign svc_rearm_o    = svc_rearm_q;
   assign svc_end_o      = svc_end_q[svc_stream_i];
+  assign svc_drop_o     = drop_q[svc_stream_i];
   assign svc_late_tag_o = late_tag_q[svc_stream_i];
   assign armed_o        = armed_q;
   assign tag_o          = tag_q;

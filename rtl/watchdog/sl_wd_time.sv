@@ -29,9 +29,11 @@ module sl_wd_time
   // Differences
   // ===========================================================================
 
-  // Engine time is the largest core time seen. The difference of a new time
-  // from it is taken in one cycle and judged against the threshold in the
-  // next, where the new time is compared again with the engine time of then.
+  // Engine time is the largest core time seen, taken one cycle after the
+  // input. The difference of that time from the engine time is judged
+  // against the threshold in the cycle after; a step then replaces whatever
+  // the engine time took meanwhile, and clears the deadline engine in the same
+  // cycle, before any close can retire on the stepped time.
   logic               valid_q;
   logic [TimeNsW-1:0] time_q;
   logic               valid_qq;
@@ -40,15 +42,18 @@ module sl_wd_time
   logic [TimeNsW-1:0] behind_q;
   logic [       31:0] thresh_q;
   logic               started_q;
+  logic               judged_q;
   logic [TimeNsW-1:0] engine_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       valid_q  <= 1'b0;
       valid_qq <= 1'b0;
+      judged_q <= 1'b0;
     end else begin
       valid_q  <= ptp_time_valid_i;
       valid_qq <= valid_q;
+      judged_q <= valid_q && started_q;
     end
   end
 
@@ -74,12 +79,13 @@ module sl_wd_time
   logic [TimeNsW-1:0] amb_lo_q;
   logic [TimeNsW-1:0] amb_hi_q;
 
-  assign big_ahead  = !ahead_q[TimeNsW-1] && (ahead_q[TimeNsW-1:32] != '0 || ahead_q[31:0] > thresh_q);
-  assign big_behind = !behind_q[TimeNsW-1] && (behind_q[TimeNsW-1:32] != '0 ||
-                                               behind_q[31:0] > thresh_q);
-  assign step = valid_qq && started_q && (big_ahead || big_behind);
-  assign forward = valid_qq && time_qq > engine_q;
-  assign backward = valid_qq && time_qq < engine_q;
+  assign big_ahead = !ahead_q[TimeNsW-1] &&
+      (ahead_q[TimeNsW-1:32] != '0 || ahead_q[31:0] > thresh_q);
+  assign big_behind = !behind_q[TimeNsW-1] &&
+      (behind_q[TimeNsW-1:32] != '0 || behind_q[31:0] > thresh_q);
+  assign step = valid_qq && judged_q && (big_ahead || big_behind);
+  assign forward = valid_q && time_q > engine_q;
+  assign backward = valid_q && time_q < engine_q;
 
   // While the time is held, a stamp between the new time and the engine time
   // may belong to either pass over that interval and gets no verdict. The
@@ -93,27 +99,27 @@ module sl_wd_time
       amb_lo_q    <= '0;
       amb_hi_q    <= '0;
     end else if (!started_q) begin
-      if (valid_qq) begin
+      if (valid_q) begin
         started_q <= 1'b1;
-        engine_q  <= time_qq;
+        engine_q  <= time_q;
       end
     end else if (step) begin
       engine_q    <= time_qq;
       holding_q   <= 1'b0;
       amb_valid_q <= 1'b0;
     end else if (forward) begin
-      engine_q  <= time_qq;
+      engine_q  <= time_q;
       holding_q <= 1'b0;
     end else if (backward) begin
       holding_q <= 1'b1;
       if (!holding_q) begin
         amb_valid_q <= 1'b1;
-        amb_lo_q    <= time_qq;
+        amb_lo_q    <= time_q;
         amb_hi_q    <= engine_q;
-      end else if (time_qq < amb_lo_q) begin
-        amb_lo_q <= time_qq;
+      end else if (time_q < amb_lo_q) begin
+        amb_lo_q <= time_q;
       end
-    end else if (valid_qq) begin
+    end else if (valid_q) begin
       holding_q <= 1'b0;
     end
   end

@@ -40,12 +40,6 @@ module sl_wd_wheel
     logic [StreamW-1:0] index;
   } back_t;
 
-  typedef enum logic [1:0] {
-    WalkIdle,
-    WalkRead,
-    WalkDecide
-  } walk_e;
-
   // ===========================================================================
   // Lists
   // ===========================================================================
@@ -55,49 +49,56 @@ module sl_wd_wheel
   back_t                  prev_q         [NumStreams];
   logic  [NumStreams-1:0] linked_q;
   logic  [  SlotNumW-1:0] walk_q;
-  walk_e                  walk_state_q;
+  logic                   walking_q;
   ptr_t                   cursor_q;
+  logic                   look_valid_q;
+  logic  [   StreamW-1:0] look_stream_q;
 
   // ===========================================================================
   // List operation of this cycle
   // ===========================================================================
 
   // One change to the lists a cycle: a removal for a new configuration first,
-  // then a new close, then the walker taking a due stream out of its slot. The
-  // walker moves only in cycles without another change.
-  logic  [  SlotNumW-1:0] link_slot;
+  // then a new close, then the walker taking a due stream out of its slot.
   logic                   link_direct;
+  logic  [  SlotNumW-1:0] link_slot;
   logic                   op_unlink_cfg;
   logic                   op_push;
   logic                   op_unlink_walk;
-  logic                   walk_free;
   logic  [   StreamW-1:0] unlink_id;
   logic  [   TimeNsW-1:0] close_rdata;
   logic  [  SlotNumW-1:0] close_slot;
-  logic                   walk_due;
+  logic                   look_due;
+  logic                   look_cut;
+  logic                   look_hold;
+  logic                   direct_ins;
 
-  assign link_slot      = link_close_i[TimeNsW-1:SlotShift];
-  assign link_direct    = link_slot <= walk_q;
-  assign op_unlink_cfg  = unlink_valid_i && linked_q[unlink_stream_i] && !restart_i;
-  assign op_push        = link_valid_i && !link_direct && !unlink_valid_i && !restart_i;
-  assign link_ready_o   = !restart_i && (link_direct ? due_ready_i : !unlink_valid_i);
-  assign walk_free      = !unlink_valid_i && !link_valid_i && !restart_i;
+  assign link_slot = link_close_i[TimeNsW-1:SlotShift];
+  assign link_direct = link_slot <= walk_q;
+  assign op_unlink_cfg = unlink_valid_i && linked_q[unlink_stream_i] && !restart_i;
+  assign op_push = link_valid_i && !link_direct && !unlink_valid_i && !restart_i;
+  assign link_ready_o = !restart_i && (link_direct ? due_ready_i : !unlink_valid_i);
+  assign direct_ins = link_valid_i && link_direct && !restart_i;
 
-  assign close_slot     = close_rdata[TimeNsW-1:SlotShift];
-  assign walk_due       = close_slot <= walk_q;
-  assign op_unlink_walk = walk_free && (walk_state_q == WalkDecide) && walk_due && due_ready_i;
-  assign unlink_id      = op_unlink_cfg ? unlink_stream_i : cursor_q.stream;
+  // The stream looked at has its close from the RAM. A due one leaves its
+  // slot for the due set when the list and the due port are free, else the
+  // walker holds.
+  assign close_slot = close_rdata[TimeNsW-1:SlotShift];
+  assign look_cut = op_unlink_cfg && (unlink_stream_i == look_stream_q);
+  assign look_due = look_valid_q && !look_cut && (close_slot <= walk_q);
+  assign op_unlink_walk = look_due && !unlink_valid_i && !link_valid_i && due_ready_i && !restart_i;
+  assign look_hold = look_due && !op_unlink_walk;
+  assign unlink_id = op_unlink_cfg ? unlink_stream_i : look_stream_q;
 
-  // Due insertion: a close in a slot the walker has passed goes straight in
   always_comb begin
     due_valid_o  = 1'b0;
     due_stream_o = link_stream_i;
     due_close_o  = link_close_i;
-    if (link_valid_i && link_direct && !restart_i) begin
+    if (direct_ins) begin
       due_valid_o = 1'b1;
-    end else if (walk_free && walk_state_q == WalkDecide && walk_due) begin
+    end else if (op_unlink_walk) begin
       due_valid_o  = 1'b1;
-      due_stream_o = cursor_q.stream;
+      due_stream_o = look_stream_q;
       due_close_o  = close_rdata;
     end
   end
@@ -140,27 +141,54 @@ module sl_wd_wheel
 
   // Links are meaningful only while their stream is linked
   always_ff @(posedge clk_i) begin
-    if (restart_i) begin
-    end else if (op_unlink_cfg || op_unlink_walk) begin
-      if (!un_prev.is_head) begin
-        next_q[un_prev.index] <= un_next;
-      end
-      if (un_next.valid) begin
-        prev_q[un_next.stream] <= un_prev;
-      end
-    end else if (op_push) begin
-      next_q[link_stream_i] <= push_old;
-      prev_q[link_stream_i] <= '{is_head: 1'b1, index: StreamW'(push_idx)};
-      if (push_old.valid) begin
-        prev_q[push_old.stream] <= '{is_head: 1'b0, index: link_stream_i};
+    if (!restart_i) begin
+      if (op_unlink_cfg || op_unlink_walk) begin
+        if (!un_prev.is_head) begin
+          next_q[un_prev.index] <= un_next;
+        end
+        if (un_next.valid) begin
+          prev_q[un_next.stream] <= un_prev;
+        end
+      end else if (op_push) begin
+        next_q[link_stream_i] <= push_old;
+        prev_q[link_stream_i] <= '{is_head: 1'b1, index: StreamW'(push_idx)};
+        if (push_old.valid) begin
+          prev_q[push_old.stream] <= '{is_head: 1'b0, index: link_stream_i};
+        end
       end
     end
   end
 
-  // Close of every linked stream, read by the walker
-  logic close_re;
+  // ===========================================================================
+  // Walker
+  // ===========================================================================
 
-  assign close_re = (walk_state_q == WalkRead) && cursor_q.valid;
+  // While engine time lies in slot s, the walker goes through the list of slot
+  // s + 1, one stream a cycle: the close of the stream at the cursor is read
+  // while the cursor moves on, and the stream is looked at in the next cycle.
+  // Streams of later laps stay where they are. A slot is started only in a
+  // cycle without a new close, so a close pushed into it is never missed.
+  logic [SlotNumW-1:0] target;
+  logic                walk_step;
+  logic                walk_start;
+  ptr_t                cursor_next;
+
+  assign target = now_slot_i + SlotNumW'(1);
+  assign walk_step = walking_q && cursor_q.valid && !look_hold;
+  assign walk_start = !walking_q && !look_valid_q && (walk_q < target) && !link_valid_i &&
+      !unlink_valid_i;
+
+  // The cursor steps past a stream that a new configuration takes out of the
+  // list in this cycle
+  always_comb begin
+    cursor_next = next_q[cursor_q.stream];
+    if (op_unlink_cfg && cursor_next.valid && cursor_next.stream == unlink_stream_i) begin
+      cursor_next = next_q[unlink_stream_i];
+    end
+    if (op_unlink_cfg && cursor_q.valid && cursor_q.stream == unlink_stream_i) begin
+      cursor_next = next_q[unlink_stream_i];
+    end
+  end
 
   sl_ram_1r1w #(
       .Width(TimeNsW),
@@ -170,57 +198,43 @@ module sl_wd_wheel
       .we_i   (op_push),
       .waddr_i(link_stream_i),
       .wdata_i(link_close_i),
-      .re_i   (close_re),
+      .re_i   (walk_step),
       .raddr_i(cursor_q.stream),
       .rdata_o(close_rdata)
   );
 
-  // ===========================================================================
-  // Walker
-  // ===========================================================================
-
-  // While engine time lies in slot s, the walker goes through the list of slot
-  // s + 1, two cycles a stream, and moves every stream whose close falls in
-  // this lap to the due set. Streams of later laps stay where they are.
-  logic [SlotNumW-1:0] target;
-  logic                cursor_cut;
-
-  assign target = now_slot_i + SlotNumW'(1);
-  assign cursor_cut = op_unlink_cfg && cursor_q.valid && (unlink_stream_i == cursor_q.stream) &&
-      (walk_state_q != WalkIdle);
-
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       walk_q       <= '0;
-      walk_state_q <= WalkIdle;
+      walking_q    <= 1'b0;
       cursor_q     <= '0;
+      look_valid_q <= 1'b0;
     end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
-      walk_state_q <= WalkIdle;
+      walking_q    <= 1'b0;
       cursor_q     <= '0;
-    end else if (cursor_cut) begin
-      cursor_q     <= next_q[cursor_q.stream];
-      walk_state_q <= WalkRead;
-    end else if (walk_free) begin
-      unique case (walk_state_q)
-        WalkIdle: begin
-          if (walk_q < target) begin
-            walk_q       <= walk_q + SlotNumW'(1);
-            cursor_q     <= head_q[SlotIdxW'(walk_q+SlotNumW'(1))];
-            walk_state_q <= WalkRead;
-          end
-        end
-        WalkRead: begin
-          walk_state_q <= cursor_q.valid ? WalkDecide : WalkIdle;
-        end
-        WalkDecide: begin
-          if (!walk_due || due_ready_i) begin
-            cursor_q     <= next_q[cursor_q.stream];
-            walk_state_q <= WalkRead;
-          end
-        end
-        default: walk_state_q <= WalkIdle;
-      endcase
+      look_valid_q <= 1'b0;
+    end else begin
+      if (!look_hold) begin
+        look_valid_q <= walk_step && !(op_unlink_cfg && unlink_stream_i == cursor_q.stream);
+      end
+      if (walk_start) begin
+        walk_q    <= walk_q + SlotNumW'(1);
+        walking_q <= 1'b1;
+        cursor_q  <= head_q[SlotIdxW'(walk_q + SlotNumW'(1))];
+      end else if (walking_q && !cursor_q.valid) begin
+        walking_q <= 1'b0;
+      end else if (walk_step) begin
+        cursor_q <= cursor_next;
+      end else if (walking_q && op_unlink_cfg && cursor_q.stream == unlink_stream_i) begin
+        cursor_q <= cursor_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_step) begin
+      look_stream_q <= cursor_q.stream;
     end
   end
 
@@ -229,9 +243,8 @@ module sl_wd_wheel
   // ===========================================================================
 
   `SL_ASSERT_NEVER(a_push_linked, op_push && linked_q[link_stream_i], clk_i, rst_n_i)
-  `SL_ASSERT(a_cursor_linked,
-             walk_state_q == WalkIdle || !cursor_q.valid || linked_q[cursor_q.stream], clk_i,
-             rst_n_i)
+  `SL_ASSERT(a_look_linked, !look_valid_q || linked_q[look_stream_q], clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_two_inserts, direct_ins && op_unlink_walk, clk_i, rst_n_i)
 
 endmodule
