@@ -1,0 +1,565 @@
+// =============================================================================
+// tb_wd_tests.svh: watchdog test sequences
+// =============================================================================
+
+// ===========================================================================
+// Registers
+// ===========================================================================
+
+task automatic test_regs();
+  int stream;
+  logic [31:0] word;
+
+  $display("phase: reset values");
+  reg_expect(AddrCtrl, '0);
+  reg_expect(AddrAlarm, '0);
+  reg_expect(AddrWptr, '0);
+  reg_expect(AddrRptr, '0);
+  reg_expect(AddrOverflow, '0);
+  for (int i = 0; i < 4; i++) begin
+    stream = (i == 0) ? 0 : (i == 3) ? NumStreams - 1 : $urandom_range(NumStreams - 1);
+    for (int off = 'h20; off <= 'h34; off += 4) reg_expect(stream_reg(stream, off), '0);
+    for (int c = 0; c < 6; c++) reg_expect(count_reg(stream, c), '0);
+  end
+  for (int w = 0; w < 4; w++) begin
+    reg_expect(log_reg(0, w), '0);
+    reg_expect(log_reg(LogEntries - 1, w), '0);
+  end
+
+  $display("phase: read and write");
+  reg_write(AddrCtrl, 32'hFFFF_FFFF);
+  reg_expect(AddrCtrl, 32'h1);
+  reg_write(AddrCtrl, 32'h0);
+  reg_expect(AddrCtrl, 32'h0);
+  reg_write(AddrRptr, 32'hFFFF_FE05);
+  reg_expect(AddrRptr, 32'h0000_0005);
+  reg_write(AddrRptr, 32'h0);
+  reg_write(AddrAlarm, 32'hFFFF_FFFF);
+  reg_expect(AddrAlarm, '0);
+  stream = $urandom_range(NumStreams - 1);
+  for (int off = 'h20; off <= 'h2C; off += 4) begin
+    word = $urandom;
+    reg_write(stream_reg(stream, off), word);
+    reg_expect(stream_reg(stream, off), word);
+  end
+  // Words are staged until the commit
+  reg_expect(stream_reg(stream, OffCtrlS), '0);
+  reg_expect(stream_reg(stream, OffStatus), '0);
+
+  $display("phase: commits");
+  // Periods and windows at and past their limits
+  check_commit(stream, 1024, 1, 1);
+  check_commit(stream, 1023, 1, 0);
+  check_commit(stream, 1024, 0, 0);
+  check_commit(stream, 1024, 1023, 1);
+  check_commit(stream, 1024, 1024, 0);
+  check_commit(stream, 64'h8000_0000, 64'h7FFF_FFFF, 1);
+  check_commit(stream, 64'h8000_0001, 1000, 0);
+  check_commit(stream, 64'hFFFF_FFFF, 1000, 0);
+  // A stream that is not enabled is never armed
+  configure(stream, engine + 5000, 5000, 100, 0, 1, 7);
+  reg_expect(stream_reg(stream, OffCtrlS), 32'h0000_0702);
+  run_cycles(300);
+  reg_expect(stream_reg(stream, OffStatus), '0);
+
+  $display("phase: errors");
+  reg_expect_err(1'b1, AddrWptr);
+  reg_expect_err(1'b1, AddrOverflow);
+  reg_expect_err(1'b0, 20'h0_0108);
+  reg_expect_err(1'b1, 20'h0_010C);
+  reg_expect_err(1'b0, 20'h0_011C);
+  reg_expect_err(1'b0, 20'h0_01FC);
+  reg_expect_err(1'b1, 20'h0_0102);
+  reg_expect_err(1'b1, stream_reg(stream, OffStatus));
+  reg_expect_err(1'b0, stream_reg(stream, 'h00));
+  reg_expect_err(1'b1, stream_reg(stream, 'h1C));
+  reg_expect_err(1'b0, stream_reg(stream, 'h38));
+  reg_expect_err(1'b0, stream_reg(NumStreams, OffStartLo));
+  reg_expect_err(1'b1, stream_reg(NumStreams, OffCtrlS));
+  reg_expect_err(1'b1, count_reg(stream, CntEarly));
+  reg_expect_err(1'b0, count_reg(stream, 6));
+  reg_expect_err(1'b0, count_reg(stream, 7));
+  reg_expect_err(1'b0, count_reg(stream, 8));
+  reg_expect_err(1'b0, count_reg(NumStreams, 0));
+  reg_expect_err(1'b1, log_reg(3, 0));
+  reg_expect_err(1'b0, 20'h7_2000);
+  reg_expect_err(1'b0, 20'h5_0000);
+  // Failed writes change nothing
+  reg_expect(AddrCtrl, '0);
+endtask
+
+task automatic check_commit(int stream, longint period, longint width, bit valid);
+  configure(stream, engine + 100_000, period, width, 1, 1, 3);
+  reg_expect(stream_reg(stream, OffPeriod), period[31:0]);
+  reg_expect(stream_reg(stream, OffWindow), width[31:0]);
+  reg_expect(stream_reg(stream, OffCtrlS), {16'h0, 8'h03, 6'h0, 1'b1, valid});
+  run_cycles(200);
+  reg_expect(stream_reg(stream, OffStatus), 32'(valid));
+endtask
+
+// ===========================================================================
+// Zone edges
+// ===========================================================================
+
+// Stamps on the open and close edges and around the gap midpoint, for even and
+// odd gaps, each in a window of its own so that the missing windows are known
+task automatic test_edges();
+  int count = (NumStreams >= 8) ? 8 : NumStreams;
+  longint base = engine + 20_000;
+  longint period[8] = '{2000, 2001, 1024, 1025, 5000, 3333, 20_000, 1500};
+  longint width[8] = '{500, 500, 1, 1023, 4999, 1000, 10_000, 749};
+
+  for (int s = 0; s < count; s++) begin
+    configure(s, base + 37 * s, period[s], width[s]);
+    drop_flag[s] = s[0];
+  end
+  run_cycles(300);
+  for (int s = 0; s < count; s++) begin
+    wd_sched sc = sched[s];
+    longint gap = sc.period - sc.width;
+    longint mid = ns(sc.width) + ns(gap) / 2;
+    longint offsets[$];
+    // Offsets from each window's open, in units
+    offsets = '{
+        0,
+        1,
+        ns(sc.width) - 1,
+        ns(sc.width),
+        ns(sc.width) + 1,
+        mid - 1,
+        mid,
+        mid + 1,
+        ns(sc.period) - 1,
+        -1,
+        -ns(gap) / 2 - 1,
+        -ns(gap) / 2
+    };
+    for (int i = 0; i < offsets.size(); i++) begin
+      longint  k = 2 + 2 * i;
+      wd_frame f = make_frame(s, $urandom_range(NumPorts - 1), ns(sc.open_of(k)) + offsets[i]);
+      send(f);
+    end
+    // Windows with only failed, only pending and no frames
+    for (int k = 2 * offsets.size() + 2; k < 2 * offsets.size() + 8; k++) begin
+      wd_frame f = make_frame(s, $urandom_range(NumPorts - 1), ns(sc.open_of(k)) + 1);
+      f.outcome = (k % 3 == 0) ? OcFail : (k % 3 == 1) ? OcNone : OcGood;
+      send(f);
+    end
+  end
+  run_until(base + 32 * 20_000 + PendBound + 3000);
+  finish_test();
+endtask
+
+// ===========================================================================
+// Many closes together
+// ===========================================================================
+
+// Closes of many streams at one instant or spread over one microsecond. Even
+// windows close with nothing in flight; before each odd close every port
+// pushes a record, so the closes wait for those eight records.
+task automatic test_burst(int count, bit spread);
+  longint base = engine + 20_000;
+  longint period = 10_000;
+  longint width = 2_000;
+  int     windows = 12;
+
+  if (count > NumStreams) count = NumStreams;
+  for (int s = 0; s < count; s++) begin
+    configure(s, base + (spread ? (1000 * s) / count : 0), period, width);
+  end
+  run_cycles(200);
+  for (int k = 1; k <= windows; k++) begin
+    longint close = sched[0].close_of(k);
+    // A few streams are satisfied by a frame in the last nanosecond, only
+    // where records are in flight anyway
+    for (int s = 0; s < count; s += 7) begin
+      if (k % 2 == 1 && (k + s) % 3 != 0) begin
+        wd_frame f = make_frame(s, s % NumPorts, ns(sched[s].close_of(k)) - 1);
+        send(f, 50);
+      end
+    end
+    if (k % 2 == 1) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        wd_frame f = make_frame(0, p, ns(close) - ns(4));
+        f.is_stream = 1'b0;
+        send(f, 52);
+      end
+    end
+  end
+  run_until(sched[0].close_of(windows) + PendBound + 3000);
+  finish_test();
+  measure_latency(0, 64'h7FFF_FFFF_FFFF_FFFF);
+  report_latency(count, spread, period, base);
+endtask
+
+// Flag latency split by windows with and without records in flight
+function automatic void report_latency(int count, bit spread, longint period, longint base);
+  longint worst [2];
+  longint cycles[2];
+  for (int s = 0; s < count; s++) begin
+    for (int i = 0; i < missing_at[s].size(); i++) begin
+      longint flag = missing_at[s][i];
+      wd_sched sc = history[s][0];
+      longint k = floor_div(flag - sc.start - sc.width, sc.period);
+      longint lat = flag - sc.close_of(k);
+      int kind = int'(k % 2);
+      if (lat > worst[kind]) worst[kind] = lat;
+    end
+  end
+  for (int i = 0; i < 2; i++) cycles[i] = (worst[i] * 2 + 4) / 5;
+  $display(
+      "latency %0d closes %s: worst %0d ns (%0d cycles) with nothing in flight, %0d ns (%0d cycles) with eight records in flight",
+      count, spread ? "within 1 us" : "at one instant", worst[0], cycles[0], worst[1], cycles[1]);
+  if (worst[0] > 80) fail($sformatf("flag latency %0d ns with nothing in flight", worst[0]));
+endfunction
+
+// ===========================================================================
+// Shortest period with closes at slot ends
+// ===========================================================================
+
+task automatic test_short_period();
+  int     count = (NumStreams >= 24) ? 24 : NumStreams;
+  longint base = ((engine + 20_000) / 1024) * 1024;
+  int     windows = 150;
+  longint width                                        [6] = '{1, 2, 511, 512, 1022, 1023};
+
+  // Closes on the last nanosecond of a slot and on the first of the next
+  for (int s = 0; s < count; s++) begin
+    longint w = width[s%6];
+    longint start = base - w + ((s % 2 == 0) ? 1023 : 1024) + 1024 * (s / 12);
+    configure(s, start, 1024, w);
+    drop_flag[s] = (s % 3 == 0);
+  end
+  run_cycles(300);
+  random_frames(0, count, 2, windows, 60);
+  run_until(sched[0].close_of(windows + 2) + PendBound + 3000);
+  finish_test();
+  measure_latency(0, 64'h7FFF_FFFF_FFFF_FFFF);
+endtask
+
+// Frames around each window of streams first to first + count - 1, from window
+// k_from to k_to, each window getting a frame with the given percentage
+function automatic void random_frames(int first, int count, longint k_from, longint k_to, int pct);
+  for (int s = first; s < first + count; s++) begin
+    wd_sched sc = sched[s];
+    if (sc == null) continue;
+    for (longint k = k_from; k <= k_to; k++) begin
+      int frames = ($urandom_range(99) < pct) ? $urandom_range(2, 1) : 0;
+      for (int i = 0; i < frames; i++) begin
+        longint offset = longint'($urandom_range(
+            32'(ns(sc.period)) - 1
+        )) - ns(
+            sc.period - sc.width
+        ) / 2;
+        wd_frame f;
+        if ($urandom_range(3) == 0) offset = ns(sc.width) - 1 - $urandom_range(3);
+        f = make_frame(s, $urandom_range(NumPorts - 1), ns(sc.open_of(k)) + offset);
+        f.outcome = ($urandom_range(9) < 7) ? OcGood : ($urandom_range(1) ? OcFail : OcNone);
+        send(f);
+      end
+    end
+  end
+endfunction
+
+// ===========================================================================
+// Verdict lanes under re-arm load
+// ===========================================================================
+
+task automatic test_rearm_load();
+  int     count = NumStreams / 2;
+  longint base = engine + 20_000;
+  longint stop;
+
+  for (int s = 0; s < count; s++) begin
+    configure(s, base + $urandom_range(2000), 1024 + $urandom_range(200), 200 + $urandom_range(600
+              ));
+    drop_flag[s] = $urandom_range(1);
+  end
+  run_cycles(300);
+  stop = engine + 60_000;
+  // Every port at line rate with the shortest frames: eight records at once
+  // every 27 cycles, while every stream re-arms each microsecond
+  while (engine < stop) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      int s = $urandom_range(count - 1);
+      wd_frame f = make_frame(s, p, now - ns($urandom_range(10)));
+      f.outcome = ($urandom_range(9) < 8) ? OcGood : OcFail;
+      send(f, 40);
+    end
+    run_cycles(27);
+  end
+  run_cycles(4000);
+  finish_test();
+endtask
+
+// ===========================================================================
+// Failed frames, the miss threshold, alarm and injected stops
+// ===========================================================================
+
+task automatic test_alarm();
+  longint base = engine + 20_000;
+  longint period = 4000;
+  logic [31:0] word;
+  int stream_a = 1;
+  int stream_b = 2;
+  int stream_c = 3;
+  int stream_d = 5;
+
+  inj_ready_pct = 5;
+  configure(stream_a, base, period, 1000, 1, 1, 3);
+  configure(stream_b, base + 10, period, 1000, 1, 0, 3);
+  configure(stream_c, base + 20, period, 1000, 1, 1, 0);
+  run_cycles(300);
+  // Windows 0 to 2: on-time frames that fail, before and after the close
+  for (int k = 0; k <= 2; k++) begin
+    for (int i = 0; i < 3; i++) begin
+      int      s = (i == 0) ? stream_a : (i == 1) ? stream_b : stream_c;
+      wd_frame f = make_frame(s, i, ns(sched[s].open_of(k)) + ns(500));
+      f.outcome  = OcFail;
+      f.oc_delay = (k == 1) ? 600 : 20;
+      send(f);
+    end
+  end
+  run_until(sched[stream_a].close_of(2) + PendBound + 1000);
+  if (!alarm) fail("alarm not raised after three misses of a critical stream");
+  reg_expect(AddrAlarm, {16'(stream_a), 15'h0, 1'b1});
+  reg_expect(stream_reg(stream_a, OffStatus), 32'h0000_0301);
+  reg_expect(stream_reg(stream_b, OffStatus), 32'h0000_0301);
+  reg_expect(stream_reg(stream_c, OffStatus), 32'h0000_0301);
+  // Window 3 of stream A on time resets its count; D, armed now, misses its
+  // first two windows and reaches its threshold while the alarm is raised
+  begin
+    wd_frame f = make_frame(stream_a, 0, ns(sched[stream_a].open_of(3)) + ns(10));
+    send(f);
+  end
+  configure(stream_d, engine + 1000, period, 1000, 1, 1, 2);
+  for (int k = 0; k < 3; k++) begin
+    wd_frame f = make_frame(stream_a, 0, ns(sched[stream_a].open_of(4 + k)) + ns(10));
+    send(f);
+  end
+  run_until(sched[stream_d].close_of(1) + 1000);
+  reg_expect(stream_reg(stream_d, OffStatus), 32'h0000_0201);
+  reg_expect(stream_reg(stream_a, OffStatus), 32'h0000_0001);
+  reg_expect(AddrAlarm, {16'(stream_a), 15'h0, 1'b1});
+  reg_write(AddrAlarm, 32'h0);
+  reg_expect(AddrAlarm, {16'(stream_a), 15'h0, 1'b1});
+  reg_write(AddrAlarm, 32'h1);
+  run_cycles(2);
+  if (alarm) fail("alarm not cleared by a write of 1");
+  // D's next miss takes its count past the threshold, which raises nothing
+  run_until(sched[stream_d].close_of(2) + 1000);
+  reg_expect(stream_reg(stream_d, OffStatus), 32'h0000_0301);
+  reg_read(AddrAlarm, word);
+  if (word[0]) fail($sformatf("alarm raised again without a new threshold: %08h", word));
+  inj_ready_pct = 100;
+  run_cycles(200);
+  drain();
+  if (inj_got.size() != 2) fail($sformatf("%0d injected stops, want 2", inj_got.size()));
+  foreach (inj_got[i]) begin
+    if (inj_got[i].reason != 4'd1) fail($sformatf("stop reason %0d", inj_got[i].reason));
+  end
+  if (inj_got.size() == 2 && !(inj_got[0].stream == StreamW'(stream_d) &&
+                               inj_got[1].stream == StreamW'(stream_a) ||
+                               inj_got[0].stream == StreamW'(stream_a) &&
+                               inj_got[1].stream == StreamW'(stream_d))) begin
+    fail($sformatf("injected stops for streams %0d and %0d", inj_got[0].stream, inj_got[1].stream));
+  end
+  if (irq_alarm_count != 2) fail($sformatf("%0d alarm interrupts, want 2", irq_alarm_count));
+  check_windows();
+  check_events();
+  check_counters();
+endtask
+
+// ===========================================================================
+// Replicas, late missing and the pending bound
+// ===========================================================================
+
+// Two replicas a window: one good and one failed in either order and time,
+// both failed, failures after the close, and outcomes that never come
+task automatic test_replicas();
+  longint base = engine + 20_000;
+  int     cases = 8;
+
+  configure(0, base, 5000, 2000);
+  configure(1, base + 2500, 5000, 2000);
+  run_cycles(300);
+  for (int k = 1; k <= 4 * cases; k++) begin
+    for (int s = 0; s < 2; s++) begin
+      wd_sched sc = sched[s];
+      wd_frame a = make_frame(s, 0, ns(sc.open_of(k)) + ns(1990));
+      wd_frame b = make_frame(s, 1, ns(sc.open_of(k)) + ns(1995));
+      unique case (k % cases)
+        0: begin
+          a.outcome = OcGood;
+          b.outcome = OcFail;
+        end
+        1: begin
+          a.outcome = OcFail;
+          b.outcome = OcGood;
+        end
+        2: begin
+          a.outcome = OcFail;
+          b.outcome = OcFail;
+        end
+        3: begin
+          a.outcome  = OcGood;
+          a.oc_delay = 700;
+          b.outcome  = OcFail;
+          b.oc_delay = 10;
+        end
+        4: begin
+          a.outcome  = OcFail;
+          a.oc_delay = 700;
+          b.outcome  = OcFail;
+          b.oc_delay = 300;
+        end
+        5: begin
+          a.outcome  = OcNone;
+          b.outcome  = OcFail;
+          b.oc_delay = 400;
+        end
+        6: begin
+          a.outcome = OcNone;
+          b.outcome = OcNone;
+        end
+        default: begin
+          a.outcome  = OcFail;
+          a.oc_delay = 10;
+          b.outcome  = OcGood;
+          b.oc_delay = 700;
+        end
+      endcase
+      send(a, 40);
+      send(b, 40);
+    end
+  end
+  run_until(sched[1].close_of(4 * cases) + PendBound + 3000);
+  finish_test();
+  // A missing flag of a window with pending frames comes after its close
+  check_late_flags();
+endtask
+
+// Windows left pending at the close report missing only once their frames
+// have failed or the bound has passed
+function automatic void check_late_flags();
+  for (int s = 0; s < 2; s++) begin
+    for (int i = 0; i < missing_at[s].size(); i++) begin
+      longint  flag = missing_at[s][i];
+      wd_sched sc = history[s][0];
+      longint  k = floor_div(flag - sc.start - sc.width, sc.period);
+      longint  lat = flag - sc.close_of(k);
+      if (k % 8 == 6 && lat < PendBound) begin
+        fail($sformatf(
+             "stream %0d window %0d flagged %0d ns after its close, before the bound", s, k, lat));
+      end
+      if (k % 8 == 6 && lat > PendBound + 500) begin
+        fail($sformatf("stream %0d window %0d flagged %0d ns after its close", s, k, lat));
+      end
+    end
+  end
+endfunction
+
+// ===========================================================================
+// Ports that hold a close, and port resets
+// ===========================================================================
+
+task automatic test_count_ahead();
+  longint base = engine + 20_000;
+  longint close;
+  int     seen0;
+  int     seen1;
+  configure(0, base, 10_000, 1000);
+  configure(1, base + 300, 10_000, 1000);
+  run_cycles(300);
+  // A record counted before the close but judged 4 us later holds both closes
+  close = sched[0].close_of(1);
+  run_until(close - 200);
+  seen0 = missing_at[0].size();
+  seen1 = missing_at[1].size();
+  phantom(NumPorts - 1, 1600);
+  run_until(close + 3000);
+  if (missing_at[0].size() != seen0 || missing_at[1].size() != seen1) begin
+    fail("a close retired while a counted record was not judged");
+  end
+  run_until(close + 5000);
+  if (missing_at[0].size() != seen0 + 1 || missing_at[1].size() != seen1 + 1) begin
+    fail("closes not retired after the record was judged");
+  end
+  // The same record again, released by its port going down instead
+  close = sched[0].close_of(3);
+  run_until(close - 200);
+  seen0 = missing_at[0].size();
+  seen1 = missing_at[1].size();
+  phantom(2, 4000);
+  run_until(close + 1000);
+  if (missing_at[0].size() != seen0) fail("a close retired while a counted record was not judged");
+  port_reset(2, 20);
+  run_cycles(100);
+  if (missing_at[0].size() != seen0 + 1 || missing_at[1].size() != seen1 + 1) begin
+    fail("closes not retired after the holding port went down");
+  end
+  run_until(sched[1].close_of(6) + 3000);
+  finish_test();
+endtask
+
+// Ports reset short and long while closes wait on them, at many offsets from
+// the closes, with satisfying frames on a port that stays up
+task automatic test_port_reset();
+  longint base = engine + 20_000;
+  int     count = (NumStreams >= 16) ? 16 : NumStreams;
+  int     rounds = 24;
+
+  for (int s = 0; s < count; s++) configure(s, base + 61 * s, 4000, 1500);
+  run_cycles(300);
+  for (int k = 1; k <= rounds; k++) begin
+    for (int s = 0; s < count; s++) begin
+      if ((s + k) % 2 == 0) begin
+        wd_frame f = make_frame(s, 0, ns(sched[s].close_of(k)) - ns(3));
+        send(f);
+      end
+      // Records of the other ports right at the close
+      for (int p = 1; p < NumPorts; p++) begin
+        if ($urandom_range(3) == 0) begin
+          wd_frame f = make_frame(s, p, ns(sched[s].close_of(k)) - ns($urandom_range(30)));
+          f.is_stream = 1'b0;
+          send(f);
+        end
+      end
+    end
+  end
+  for (int k = 1; k <= rounds; k++) begin
+    int port = 1 + (k % (NumPorts - 1));
+    run_until(sched[0].close_of(k) - 100 + 20 * k);
+    port_reset(port, (k % 3 == 0) ? 1000 : 12 + k);
+    if (k % 5 == 0) begin
+      phantom(port, 3000);
+    end
+  end
+  run_until(sched[count-1].close_of(rounds + 2) + 8000);
+  // Windows with a frame of port 0 are satisfied; the others are missing
+  finish_test(4000);
+  measure_latency(0, 64'h7FFF_FFFF_FFFF_FFFF);
+  if (latency_max > 12_000) fail($sformatf("a close waited %0d ns", latency_max));
+endtask
+
+// ===========================================================================
+// Dispatch
+// ===========================================================================
+
+task automatic run_test(string name);
+  case (name)
+    "regs":           test_regs();
+    "edges":          test_edges();
+    "burst32":        test_burst(32, 1'b0);
+    "burst64":        test_burst(64, 1'b0);
+    "burst32_spread": test_burst(32, 1'b1);
+    "burst64_spread": test_burst(64, 1'b1);
+    "short_period":   test_short_period();
+    "rearm_load":     test_rearm_load();
+    "alarm":          test_alarm();
+    "replicas":       test_replicas();
+    "count_ahead":    test_count_ahead();
+    "port_reset":     test_port_reset();
+    default:          fail($sformatf("unknown test '%s'", name));
+  endcase
+endtask
