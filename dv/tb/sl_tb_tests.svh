@@ -200,8 +200,8 @@ class sl_tb_test_smoke extends sl_tb_test;
     end
   endtask
 
-  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_0058, 20'h0_0FFC, 20'h4_0000, 20'h7_0000,
-                            20'h6_0000, reg_stream(0, 'h20), reg_port(0, 'h0A0),
+  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_0058, 20'h0_0FFC, 20'h4_0000, 20'h7_2000,
+                            20'h6_0018, 20'h0_01FC, reg_port(0, 'h0A0),
                             reg_port(NumPorts - 1, 'h100), reg_port(0, 'h3FC)};
 
   // Emergency stops are discarded and counted until their path is built
