@@ -54,23 +54,12 @@ module sl_wd_counters
   assign service_ready_o = queue_ready[ServiceQueue];
 
   // ===========================================================================
-  // Clearing after reset
+  // Counters written since reset
   // ===========================================================================
 
-  // The RAM is written with zeros once after reset. Steps wait meanwhile, and
-  // a register read of a counter not yet cleared returns zero.
-  logic [AddrW-1:0] sweep_q;
-  logic             sweeping_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      sweep_q    <= '0;
-      sweeping_q <= 1'b1;
-    end else if (sweeping_q) begin
-      sweep_q    <= sweep_q + AddrW'(1);
-      sweeping_q <= (sweep_q != '1);
-    end
-  end
+  // The RAM is not cleared. A counter reads zero until its first step, which
+  // writes it whole, so steps are taken from the first cycle after reset.
+  logic [NumStreams*NumCounters-1:0] written_q;
 
   // ===========================================================================
   // Read, add and write
@@ -78,11 +67,11 @@ module sl_wd_counters
 
   // A register read takes the RAM port ahead of the steps. The steps take
   // turns in a fixed rotation.
-  logic [      1:0] turn_q;
-  logic             a_step;
-  logic [      1:0] a_queue;
-  logic [AddrW-1:0] a_addr;
-  logic             a_read;
+  logic [                       1:0] turn_q;
+  logic                              a_step;
+  logic [                       1:0] a_queue;
+  logic [                 AddrW-1:0] a_addr;
+  logic                              a_read;
 
   always_comb begin
     a_step  = 1'b0;
@@ -96,7 +85,7 @@ module sl_wd_counters
       end
     end
     a_read = rd_valid_i;
-    if (a_read || sweeping_q) begin
+    if (a_read) begin
       a_step = 1'b0;
     end
     queue_pop = '0;
@@ -118,6 +107,14 @@ module sl_wd_counters
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      written_q <= '0;
+    end else if (b_step_q) begin
+      written_q[b_addr_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
       turn_q   <= '0;
       b_step_q <= 1'b0;
       b_read_q <= 1'b0;
@@ -136,16 +133,16 @@ module sl_wd_counters
   always_ff @(posedge clk_i) begin
     b_addr_q   <= a_addr;
     b_fwd_q    <= b_step_q && (b_addr_q == a_addr);
-    b_blank_q  <= sweeping_q && (a_addr >= sweep_q);
+    b_blank_q  <= !written_q[a_addr];
     last_new_q <= b_new;
     last_old_q <= b_old;
   end
 
   always_comb begin
-    if (b_blank_q) begin
-      b_old = '0;
-    end else if (b_fwd_q) begin
+    if (b_fwd_q) begin
       b_old = b_read_q ? last_old_q : last_new_q;
+    end else if (b_blank_q) begin
+      b_old = '0;
     end else begin
       b_old = ram_rdata;
     end
@@ -158,9 +155,9 @@ module sl_wd_counters
       .Depth(NumStreams * NumCounters)
   ) u_counts (
       .clk_i  (clk_i),
-      .we_i   (b_step_q || sweeping_q),
-      .waddr_i(sweeping_q ? sweep_q : b_addr_q),
-      .wdata_i(sweeping_q ? '0 : b_new),
+      .we_i   (b_step_q),
+      .waddr_i(b_addr_q),
+      .wdata_i(b_new),
       .re_i   (a_step || a_read),
       .raddr_i(a_addr),
       .rdata_o(ram_rdata)

@@ -245,19 +245,24 @@ module sl_wd_streams
         quiet_d[s] = arm_quiet_i;
       end
 
-      // A new configuration or a time step drops every window in flight. The
+      // A new configuration or a time step drops every window still open. The
       // tag moves on by two so that verdicts still in the lanes match nothing.
-      // Missing events of windows already retired still go out.
+      // A closed window still waiting for outcomes ends as a late missing, and
+      // missing events of windows already retired still go out.
       if (clear_all_i || (clear_valid_i && clear_stream_i == id)) begin
-        cur_d[s]      = '0;
-        next_d[s]     = '0;
-        closed_d[s]   = '0;
-        tag_d[s]      = tag_q[s] + WdWinW'(2);
-        armed_d[s]    = 1'b0;
-        quiet_d[s]    = 1'b0;
-        missing_d[s]  = 1'b0;
-        late_clash[s] = 1'b0;
-        drop_d[s]     = 1'b1;
+        if (closed_d[s].valid) begin
+          late_clash[s] = late_clash[s] || svc_late_d[s];
+          svc_late_d[s] = 1'b1;
+          late_tag_d[s] = closed_d[s].tag;
+          missing_d[s]  = 1'b1;
+        end
+        cur_d[s]    = '0;
+        next_d[s]   = '0;
+        closed_d[s] = '0;
+        tag_d[s]    = tag_q[s] + WdWinW'(2);
+        armed_d[s]  = 1'b0;
+        quiet_d[s]  = 1'b0;
+        drop_d[s]   = 1'b1;
       end
 
       // Requests left at a clear are still served for their events, but
