@@ -118,8 +118,9 @@ module tb_watchdog;
   bit            amb_valid;
   longint        amb_lo;
   longint        amb_hi;
-  longint        uncertain_from;
-  longint        uncertain_to;
+  // Times around steps where a window or verdict may go either way
+  longint        uncertain_from      [         $];
+  longint        uncertain_to        [         $];
 
   // What came out
   int            frames_sent;
@@ -138,6 +139,8 @@ module tb_watchdog;
   int            irq_ovf_count;
   sl_estop_inj_t inj_got             [         $];
   int            window_tag          [NumStreams] [longint];
+  longint        arm_busy_until;
+  longint        step_floor;
 
   // Probes of the ordering of a verdict and a retirement in one cycle
   longint        retire_cycle        [NumStreams] [$];
@@ -171,13 +174,22 @@ module tb_watchdog;
       f.corrected = f.stamp + longint'($signed(epochs.corr[age-1]));
     end
     t = f.corrected;
-    if (amb_valid && (t >>> 16) >= amb_lo && (t >>> 16) < amb_hi) return;
+    if (amb_valid && (t >>> 16) >= amb_lo + 10 && (t >>> 16) < amb_hi - 10) return;
     r        = sched[f.stream].classify(t);
     f.want   = r.verdict;
+    f.grid   = sched[f.stream].grid(t).verdict;
     f.window = r.window;
     // A stream still being armed may give no verdict
     if (cyc < settle_until[f.stream]) f.either = 1'b1;
-    if ((t >>> 16) >= uncertain_from && (t >>> 16) < uncertain_to) f.either = 1'b1;
+    if (in_uncertain(t >>> 16, 0)) f.either = 1'b1;
+    if (amb_valid && (t >>> 16) >= amb_lo - 10 && (t >>> 16) < amb_hi + 10) f.either = 1'b1;
+  endfunction
+
+  function automatic bit in_uncertain(longint time_ns, longint guard_ns);
+    for (int i = 0; i < uncertain_from.size(); i++) begin
+      if (time_ns >= uncertain_from[i] && time_ns < uncertain_to[i] + guard_ns) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic wd_window window_of(int stream, longint index);
@@ -198,7 +210,8 @@ module tb_watchdog;
     f.judged = 1'b1;
     f.got    = got.verdict;
     frames_judged++;
-    if (got.verdict != f.want && !(f.either && got.verdict == VerdictNone)) begin
+    if (got.verdict != f.want &&
+        !(f.either && (got.verdict == VerdictNone || got.verdict == f.grid))) begin
       fail($sformatf(
            "lane %0d stream %0d port %0d stamp %0d.%05h: verdict %s, want %s",
            lane,
@@ -216,18 +229,19 @@ module tb_watchdog;
     end
     if (f.counted) verdicts[f.stream][got.verdict]++;
     if (got.verdict == VerdictOnTime) begin
-      if (window_tag[f.stream].exists(f.window)) begin
-        if (window_tag[f.stream][f.window] != int'(got.window)) begin
+      longint key = longint'(sched[f.stream].id) * 64'h1_0000_0000 + f.window;
+      if (window_tag[f.stream].exists(key)) begin
+        if (window_tag[f.stream][key] != int'(got.window)) begin
           fail($sformatf(
                "stream %0d window %0d: tag %0d, earlier %0d",
                f.stream,
                f.window,
                got.window,
-               window_tag[f.stream][f.window]
+               window_tag[f.stream][key]
                ));
         end
       end else begin
-        window_tag[f.stream][f.window] = int'(got.window);
+        window_tag[f.stream][key] = int'(got.window);
       end
       void'(window_of(f.stream, f.window));
     end
@@ -246,9 +260,9 @@ module tb_watchdog;
       oc_at.push_back(cyc + ((f.oc_delay >= 0) ? longint'(f.oc_delay) : longint'($urandom_range(
                       oc_lag_max, oc_lag_min))));
       if (got.verdict == VerdictOnTime) begin
-        wd_window w = window_of(f.stream, f.window);
-        if (f.outcome == OcGood) w.good++;
-        f.window = got.window;
+        f.win      = window_of(f.stream, f.window);
+        f.sched_id = sched[f.stream].id;
+        f.window   = got.window;
       end else begin
         f.window = 0;
       end
@@ -328,6 +342,12 @@ module tb_watchdog;
           oc.stream  <= StreamW'(f.stream);
           oc.pending <= (f.want == VerdictOnTime);
           oc.window  <= WdWinW'(f.window);
+          // A good outcome counts for its window unless the stream changed
+          // schedule or time stepped meanwhile, which ends the window early
+          if (f.want == VerdictOnTime && f.outcome == OcGood) begin
+            if (stream_on[f.stream] && sched[f.stream].id == f.sched_id) f.win.good++;
+            else f.win.uncertain = 1'b1;
+          end
           if (f.want == VerdictOnTime) begin
             oc.reason <= (f.outcome == OcGood) ? (($urandom_range(1)) ? DropNone : DropRecovery) :
                 ($urandom_range(1) ? DropFrameErr : DropOverflow);
@@ -348,6 +368,7 @@ module tb_watchdog;
         if (missing[s]) missing_at[s].push_back(now >>> 16);
         if (u_dut.u_streams.retire_i[s]) retire_cycle[s].push_back(cyc);
       end
+      if (u_dut.u_counters.b_read_q && u_dut.u_counters.b_fwd_q) same_cycle_hits++;
       if (irq_missing) irq_missing_count++;
       if (irq_missing !== (|missing)) fail("irq_missing differs from the missing flags");
       if (irq_alarm) irq_alarm_count++;
@@ -368,6 +389,8 @@ module tb_watchdog;
 
   function automatic wd_frame make_frame(int stream, int port, longint stamp);
     wd_frame f = new();
+    // No start delimiter can be stamped before the time a step went back to
+    if (stamp < step_floor && stamp > now - ns(100)) stamp = step_floor;
     f.stream    = stream;
     f.port      = port;
     f.stamp     = stamp;
@@ -476,7 +499,9 @@ module tb_watchdog;
       sched[stream].arm_at(engine, 1'b0);
       sched[stream].valid_from = engine;
       history[stream].push_back(sched[stream]);
-      settle_until[stream] = cyc + 200;
+      arm_busy_until = ((arm_busy_until > cyc) ? arm_busy_until : cyc) + 100;
+      settle_until[stream] = arm_busy_until + 20;
+      sched[stream].armed_by = engine + (settle_until[stream] - cyc) * 5 / 2 + 100;
     end else begin
       sched[stream] = null;
     end
@@ -512,10 +537,17 @@ module tb_watchdog;
           longint c = sc.close_of(k);
           bit     maybe;
           bit     want;
-          maybe = (c + guard_ns >= sc.valid_to) || (k == sc.quiet) ||
-              (c >= uncertain_from && c < uncertain_to + guard_ns);
+          maybe = (c + guard_ns >= sc.valid_to) || (k == sc.quiet) || in_uncertain(c, guard_ns) ||
+              (c < sc.armed_by + guard_ns);
           want = !(windows[s].exists(sc.id) && windows[s][sc.id].exists(k) &&
                    windows[s][sc.id][k].good > 0);
+          if (windows[s].exists(
+                  sc.id
+              ) && windows[s][sc.id].exists(
+                  k
+              ) && windows[s][sc.id][k].uncertain) begin
+            maybe = 1'b1;
+          end
           if (closes_seen.exists(c)) begin
             closes_seen.delete(c);
             if (!want && !maybe)
@@ -608,11 +640,32 @@ module tb_watchdog;
   endtask
 
   task automatic finish_test(int cycles = 2000);
+    drain_frames();
     stop_streams();
     drain(cycles);
     check_windows();
     check_events();
     check_counters();
+  endtask
+
+  // Waits until no frame is on its way to a verdict
+  task automatic drain_frames(int stream = -1);
+    int guard = 0;
+    forever begin
+      bit busy = 1'b0;
+      foreach (waiting[i]) if (stream < 0 || waiting[i].stream == stream) busy = 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        foreach (lane_queue[l][i]) if (stream < 0 || lane_queue[l][i].stream == stream) busy = 1'b1;
+        foreach (in_flight[l][i]) if (stream < 0 || in_flight[l][i].stream == stream) busy = 1'b1;
+      end
+      if (!busy) break;
+      @(posedge clk);
+      if (++guard > 100_000) begin
+        fail("frames did not drain");
+        break;
+      end
+    end
+    run_cycles(4);
   endtask
 
   task automatic drain(int cycles = 2000);
@@ -676,6 +729,13 @@ module tb_watchdog;
       epochs.corr[0] <= TimeW'(ns(delta_ns));
     end
     @(posedge clk);
+    step_floor = now;
+    // Closes passed by a small forward step retire at once, before records
+    // counted just ahead of the step are judged
+    if (delta_ns > 0 && delta_ns <= longint'(rearm_thresh)) begin
+      uncertain_from.push_back(old_engine - 200);
+      uncertain_to.push_back(old_engine + delta_ns + 100);
+    end
     if (delta_ns < 0 && -delta_ns <= longint'(rearm_thresh)) begin
       amb_valid = 1'b1;
       amb_lo    = now >>> 16;
@@ -684,8 +744,8 @@ module tb_watchdog;
     if (delta_ns > longint'(rearm_thresh) || -delta_ns > longint'(rearm_thresh)) begin
       amb_valid = 1'b0;
       engine    = now >>> 16;
-      uncertain_from = (delta_ns > 0) ? old_engine - 500 : engine - 500;
-      uncertain_to   = engine + 4000;
+      uncertain_from.push_back(engine - 500);
+      uncertain_to.push_back(engine + 6000);
       for (int s = 0; s < NumStreams; s++) begin
         if (stream_on[s]) begin
           sched[s].valid_to = old_engine;
@@ -693,7 +753,9 @@ module tb_watchdog;
           sched[s].arm_at(engine, 1'b1);
           sched[s].valid_from = engine;
           history[s].push_back(sched[s]);
-          settle_until[s] = cyc + 300;
+          arm_busy_until = ((arm_busy_until > cyc) ? arm_busy_until : cyc) + 100;
+          settle_until[s] = arm_busy_until + 20;
+          sched[s].armed_by = engine + (settle_until[s] - cyc) * 5 / 2 + 100;
         end
       end
     end
@@ -720,10 +782,8 @@ module tb_watchdog;
     cfg_req      = '0;
     for (int p = 0; p < NumPorts; p++) rec_count[p] = '0;
     for (int l = 0; l < 2; l++) jq[l] = '0;
-    now            = ns(64'd1_000_000);
-    engine         = 1_000_000;
-    uncertain_from = 0;
-    uncertain_to   = 0;
+    now    = ns(64'd1_000_000);
+    engine = 1_000_000;
     repeat (5) @(posedge clk);
     rst_n     <= 1'b1;
     ptp_valid <= 1'b1;

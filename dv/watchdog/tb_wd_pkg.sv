@@ -91,6 +91,7 @@ package tb_wd_pkg;
     longint quiet;
     longint valid_from;
     longint valid_to;
+    longint armed_by;
 
     function new(longint start, longint period, longint width);
       this.id         = sched_count++;
@@ -101,6 +102,7 @@ package tb_wd_pkg;
       this.quiet      = -1;
       this.valid_from = 0;
       this.valid_to   = 64'h7FFF_FFFF_FFFF_FFFF;
+      this.armed_by   = 0;
     endfunction
 
     function longint open_of(longint k);
@@ -121,7 +123,7 @@ package tb_wd_pkg;
 
     // A stamp in units: on time in [open, close), late in the first half of
     // the gap after a close, early in the second half
-    function judged_t classify(longint t);
+    function judged_t grid(longint t);
       judged_t r;
       longint  k;
       longint  gap;
@@ -140,6 +142,11 @@ package tb_wd_pkg;
           r.window  = k + 1;
         end
       end
+      return r;
+    endfunction
+
+    function judged_t classify(longint t);
+      judged_t r = grid(t);
       if (r.verdict == VerdictLate ? (r.window < first - 1) : (r.window < first)) begin
         r.verdict = VerdictNone;
       end
@@ -161,6 +168,17 @@ package tb_wd_pkg;
     OcFail
   } oc_kind_e;
 
+  // What is known of one window: on-time frames and their outcomes
+  class wd_window;
+    int     stream;
+    longint index;
+    longint close;
+    int     good;
+    int     pending;
+    bit     uncertain;
+  endclass
+
+
   class wd_frame;
     int                stream;
     int                port;
@@ -179,21 +197,14 @@ package tb_wd_pkg;
     int                lane;
     sl_verdict_e       want;
     bit                either;
+    sl_verdict_e       grid;
     longint            window;
     longint            corrected;
     bit                counted;
     bit                judged;
     sl_verdict_e       got;
-  endclass
-
-  // What is known of one window: on-time frames and their outcomes
-  class wd_window;
-    int     stream;
-    longint index;
-    longint close;
-    int     good;
-    int     pending;
-    bit     uncertain;
+    wd_window          win;
+    int                sched_id;
   endclass
 
 endpackage

@@ -543,6 +543,248 @@ task automatic test_port_reset();
 endtask
 
 // ===========================================================================
+// Time steps, epochs and unlocked stamps
+// ===========================================================================
+
+// Frames of every stream every 40 cycles, stamped a little before now
+task automatic steady_traffic(int count, longint duration_ns);
+  longint stop = engine + duration_ns;
+  while (engine < stop) begin
+    for (int s = 0; s < count; s++) begin
+      wd_frame f = make_frame(s, $urandom_range(NumPorts - 1), now - ns($urandom_range(30)));
+      f.outcome = ($urandom_range(9) < 8) ? OcGood : OcFail;
+      send(f);
+    end
+    run_cycles(40);
+  end
+endtask
+
+task automatic test_steps();
+  int     count = 4;
+  longint base = engine + 10_000;
+
+  for (int s = 0; s < count; s++) begin
+    configure(s, base + 2500 * s, 10_000, 3000);
+    drop_flag[s] = 1'b1;
+  end
+  run_cycles(300);
+  steady_traffic(count, 20_000);
+
+  $display("phase: forward step below the threshold");
+  time_step(500, 1'b0);
+  steady_traffic(count, 20_000);
+
+  $display("phase: backward step of 1 us, below the threshold");
+  time_step(-1000, 1'b0);
+  steady_traffic(count, 20_000);
+
+  $display("phase: forward step above the threshold, new epoch");
+  time_step(1_000_000, 1'b1);
+  steady_traffic(count, 30_000);
+
+  $display("phase: backward step above the threshold, new epoch");
+  time_step(-2_000_000, 1'b1);
+  steady_traffic(count, 30_000);
+
+  $display("phase: stamps of older epochs and unlocked stamps");
+  for (int i = 0; i < 40; i++) begin
+    wd_frame f = make_frame(i % count, $urandom_range(NumPorts - 1), now - ns($urandom_range(30)));
+    unique case (i % 4)
+      0: f.epoch = epochs.epoch - 4'd5;
+      1: f.epoch = epochs.epoch - 4'd3;
+      2: f.locked = 1'b0;
+      default: f.epoch = epochs.epoch - 4'd1;
+    endcase
+    send(f);
+    run_cycles(30);
+  end
+  // A correction that is no longer valid
+  epochs.hist_valid[0] <= 1'b0;
+  run_cycles(2);
+  for (int i = 0; i < 10; i++) begin
+    wd_frame f = make_frame(i % count, 0, now - ns(20));
+    f.epoch = epochs.epoch - 4'd1;
+    send(f);
+    run_cycles(30);
+  end
+  run_cycles(400);
+  epochs.hist_valid[0] <= 1'b1;
+  steady_traffic(count, 10_000);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
+// Event log
+// ===========================================================================
+
+// Events that enter the log, in the order they left the event port
+function automatic void loggable(int from, bit on_time, ref sl_wd_event_t list[$]);
+  list.delete();
+  for (int i = from; i < events_got.size(); i++) begin
+    if (on_time || events_got[i].verdict != VerdictOnTime) list.push_back(events_got[i]);
+  end
+endfunction
+
+task automatic check_entry(int index, sl_wd_event_t ev);
+  reg_expect(log_reg(index, 0), {1'b1, 6'h0, ev.locked, 1'b0, 3'(ev.port), 1'b0, ev.verdict,
+                                 16'(ev.stream)});
+  reg_expect(log_reg(index, 1), ev.stamp.ns[31:0]);
+  reg_expect(log_reg(index, 2), ev.stamp.ns[63:32]);
+  reg_expect(log_reg(index, 3), {16'h0, ev.stamp.frac});
+endtask
+
+task automatic test_evlog();
+  sl_wd_event_t list [$];
+  logic [31:0]  word;
+  int           first;
+  int           lost;
+
+  configure(0, engine + 5000, 2000, 500);
+  configure(1, engine + 5300, 2000, 500);
+  run_cycles(300);
+  $display("phase: fill the log past full");
+  // Early, late and on-time frames in every window; stream 1 misses
+  for (int k = 0; k < 260; k++) begin
+    wd_frame e = make_frame(0, 1, ns(sched[0].open_of(k)) - ns(100));
+    wd_frame o = make_frame(0, 2, ns(sched[0].open_of(k)) + ns(100));
+    wd_frame l = make_frame(0, 3, ns(sched[0].close_of(k)) + ns(100));
+    send(e);
+    send(o);
+    send(l);
+  end
+  run_until(sched[0].close_of(260) + 1000);
+  stop_streams();
+  drain();
+  loggable(0, 1'b0, list);
+  lost = list.size() - LogEntries;
+  $display("%0d events for the log, %0d lost", list.size(), lost);
+  if (lost <= 0) fail("the log did not fill");
+  reg_expect(AddrWptr, 32'h0001_0000);
+  reg_expect(AddrOverflow, 32'(lost));
+  if (irq_ovf_count != lost) fail($sformatf("%0d overflow interrupts, want %0d", irq_ovf_count, lost));
+  for (int i = 0; i < LogEntries; i++) check_entry(i, list[i]);
+
+  $display("phase: give back 100 entries, then log on-time verdicts as well");
+  reg_write(AddrRptr, 32'd100);
+  reg_expect(AddrWptr, 32'h0000_0000);
+  reg_write(AddrCtrl, 32'h1);
+  first = events_got.size();
+  configure(0, engine + 5000, 2000, 500);
+  run_cycles(300);
+  for (int k = 0; k < 60; k++) begin
+    wd_frame o = make_frame(0, 2, ns(sched[0].open_of(k)) + ns(100));
+    wd_frame e = make_frame(0, 1, ns(sched[0].open_of(k)) - ns(100));
+    send(o);
+    send(e);
+  end
+  run_until(sched[0].close_of(60) + 1000);
+  stop_streams();
+  drain();
+  loggable(first, 1'b1, list);
+  reg_read(AddrWptr, word);
+  if (list.size() >= 100) begin
+    if (word != 32'h0001_0064) fail($sformatf("WPTR 0x%08h after 100 more entries", word));
+    for (int i = 0; i < 100; i++) check_entry(i, list[i]);
+  end else begin
+    fail($sformatf("only %0d events after the pointer moved", list.size()));
+  end
+  reg_expect(AddrOverflow, 32'(lost + list.size() - 100));
+
+  $display("phase: read everything");
+  // The pointer written unchanged gives back nothing, so a full log is given
+  // back in two writes
+  reg_write(AddrRptr, 32'd100);
+  reg_expect(AddrWptr, 32'h0001_0064);
+  reg_write(AddrRptr, 32'd99);
+  reg_expect(AddrWptr, 32'h0000_0064);
+  reg_write(AddrRptr, 32'd100);
+  reg_expect(AddrRptr, 32'd100);
+  reg_expect(AddrWptr, 32'h0000_0064);
+  check_windows();
+  check_events();
+  check_counters();
+endtask
+
+// ===========================================================================
+// Counters read while they count
+// ===========================================================================
+
+task automatic test_counter_race();
+  logic [31:0] value;
+  logic [31:0] last;
+  int          tally_before;
+  longint      start;
+
+  configure(0, engine + 3000, 1024, 1000);
+  run_cycles(300);
+  last = 0;
+  for (int i = 0; i < 400; i++) begin
+    // A frame on time in most cycles of the window, and a read
+    wd_frame f = make_frame(0, i % NumPorts, now - ns($urandom_range(4)));
+    send(f, 20);
+    tally_before = verdicts[0][VerdictOnTime];
+    start = cyc;
+    reg_read(count_reg(0, CntOnTime), value);
+    if (value < last) fail($sformatf("on-time counter went back from %0d to %0d", last, value));
+    if (int'(value) > verdicts[0][VerdictOnTime]) begin
+      fail($sformatf("on-time counter %0d ahead of %0d verdicts", value, verdicts[0][VerdictOnTime]));
+    end
+    if (int'(value) + 4 < tally_before) begin
+      fail($sformatf("on-time counter %0d behind %0d verdicts", value, tally_before));
+    end
+    last = value;
+  end
+  $display("register reads in the cycle of a step of the same counter: %0d", same_cycle_hits);
+  if (same_cycle_hits == 0) fail("no read met a step of its counter");
+  finish_test();
+endtask
+
+// ===========================================================================
+// Random traffic with register reads
+// ===========================================================================
+
+task automatic test_random();
+  int     count = (NumStreams >= 32) ? 32 : NumStreams;
+  longint stop;
+  logic [31:0] word;
+
+  for (int s = 0; s < count; s++) begin
+    longint period = 1024 + $urandom_range(20_000);
+    configure(s, engine + 2000 + $urandom_range(20_000), period, 1 + $urandom_range(period - 2),
+              1, $urandom_range(1), $urandom_range(4));
+    drop_flag[s] = $urandom_range(1);
+  end
+  run_cycles(300);
+  stop = engine + 150_000;
+  while (engine < stop) begin
+    int s = $urandom_range(count - 1);
+    wd_frame f;
+    if (stream_on[s]) begin
+      f = make_frame(s, $urandom_range(NumPorts - 1), now - ns($urandom_range(30)));
+      f.is_stream = ($urandom_range(9) != 0);
+      f.void_rec  = ($urandom_range(19) == 0);
+      f.outcome   = ($urandom_range(9) < 7) ? OcGood : ($urandom_range(1) ? OcFail : OcNone);
+      send(f);
+    end
+    // Register reads and, now and then, a new schedule for a stream
+    unique case ($urandom_range(9))
+      0: reg_read(stream_reg(s, OffStatus), word);
+      1: reg_read(count_reg(s, $urandom_range(5)), word);
+      2: reg_read(AddrWptr, word);
+      3: begin
+        if ($urandom_range(19) == 0) begin
+          longint period = 1024 + $urandom_range(20_000);
+          drain_frames(s);
+          configure(s, engine + 2000, period, 1 + $urandom_range(period - 2));
+        end
+      end
+      default: run_cycles($urandom_range(20));
+    endcase
+  end
+  run_cycles(1000);
+  finish_test(3000);
+endtask
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -560,6 +802,10 @@ task automatic run_test(string name);
     "replicas":       test_replicas();
     "count_ahead":    test_count_ahead();
     "port_reset":     test_port_reset();
+    "steps":         test_steps();
+    "evlog":         test_evlog();
+    "counter_race":  test_counter_race();
+    "random":        test_random();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
