@@ -151,13 +151,14 @@ module sl_wd_due
   logic                  ins_passed;
 
   always_comb begin
+    logic [DueEntries-1:0] lowest;
     free       = ~valid_q;
+    lowest     = free & (~free + DueEntries'(1));
+    free_found = |free;
     free_idx   = '0;
-    free_found = 1'b0;
-    for (int e = DueEntries - 1; e >= 0; e--) begin
-      if (free[e]) begin
-        free_idx   = DueIdxW'(e);
-        free_found = 1'b1;
+    for (int unsigned e = 0; e < DueEntries; e++) begin
+      if (lowest[e]) begin
+        free_idx |= DueIdxW'(e);
       end
     end
   end

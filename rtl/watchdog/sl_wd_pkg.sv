@@ -78,8 +78,8 @@ package sl_wd_pkg;
   localparam logic [CntIdxW-1:0] CntLate = 3'd2;
   localparam logic [CntIdxW-1:0] CntMissing = 3'd3;
   localparam logic [CntIdxW-1:0] CntDrop = 3'd4;
-  localparam int unsigned CntUsed = 6;
   localparam logic [CntIdxW-1:0] CntNoVerdict = 3'd5;
+  localparam int unsigned CntUsed = 6;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
@@ -106,16 +106,20 @@ package sl_wd_pkg;
   // Helpers
   // ===========================================================================
 
-  // Lowest set bit of a vector, with a found flag
+  // Lowest set bit of a vector, with a found flag. The bit is isolated by an
+  // add and its index taken by an OR tree, so the depth grows with the log
+  // of the width rather than along a priority chain.
   function automatic logic [StreamW:0] first_stream(logic [NumStreams-1:0] bits);
-    logic [StreamW:0] pick;
-    pick = '0;
-    for (int i = NumStreams - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        pick = {1'b1, StreamW'(i)};
+    logic [NumStreams-1:0] lowest;
+    logic [   StreamW-1:0] index;
+    lowest = bits & (~bits + NumStreams'(1));
+    index  = '0;
+    for (int unsigned i = 0; i < NumStreams; i++) begin
+      if (lowest[i]) begin
+        index |= StreamW'(i);
       end
     end
-    return pick;
+    return {|bits, index};
   endfunction
 
 endpackage
