@@ -145,6 +145,8 @@ module tb_watchdog;
   // Probes of the ordering of a verdict and a retirement in one cycle
   longint        retire_cycle        [NumStreams] [$];
   longint        same_cycle_hits;
+  longint        upd_cycle           [NumStreams] [$];
+  longint        loaded_before;
 
   function automatic void fail(string text);
     errors++;
@@ -369,6 +371,18 @@ module tb_watchdog;
         if (u_dut.u_streams.retire_i[s]) retire_cycle[s].push_back(cyc);
       end
       if (u_dut.u_counters.b_read_q && u_dut.u_counters.b_fwd_q) same_cycle_hits++;
+      // On-time frames of windows whose due entry was loaded ahead of them
+      for (int l = 0; l < 2; l++) begin
+        if (u_dut.upd_valid[l]) begin
+          upd_cycle[u_dut.upd_stream[l]].push_back(cyc);
+          for (int e = 0; e < sl_wd_pkg::DueEntries; e++) begin
+            if (u_dut.u_due.valid_q[e] && u_dut.u_due.stream_q[e] == u_dut.upd_stream[l] &&
+                !u_dut.u_due.passed_q[e]) begin
+              loaded_before++;
+            end
+          end
+        end
+      end
       if (irq_missing) irq_missing_count++;
       if (irq_missing !== (|missing)) fail("irq_missing differs from the missing flags");
       if (irq_alarm) irq_alarm_count++;
@@ -690,6 +704,22 @@ module tb_watchdog;
     end
   endfunction
 
+  // A record judged at a given cycle that was never counted, so that no close
+  // waits for it
+  function automatic void judge_only(wd_frame f, longint at);
+    f.session     = session[f.port];
+    f.lane        = $urandom_range(1);
+    f.judge_cycle = at;
+    if (f.judge_cycle <= last_judge[f.port]) f.judge_cycle = last_judge[f.port] + 1;
+    last_judge[f.port] = f.judge_cycle;
+    queue_judge(f);
+    frames_sent++;
+  endfunction
+
+  function automatic longint cycle_of(longint time_ns);
+    return cyc + (ns(time_ns) - now + CycleUnits - 1) / CycleUnits;
+  endfunction
+
   // A record that is counted now and judged later, as when the classifier is
   // slow to take it
   function automatic void phantom(int port, int delay);
@@ -799,6 +829,7 @@ module tb_watchdog;
                total[VerdictNone], total[VerdictEarly], total[VerdictOnTime], total[VerdictLate],
                events_want.size());
     end
+    $display("on-time frames judged while their close waited in the due set: %0d", loaded_before);
     $display("frames: %0d sent, %0d judged; missing flags %0d; irq alarm %0d, overflow %0d",
              frames_sent, frames_judged, irq_missing_count, irq_alarm_count, irq_ovf_count);
     if (latency_count > 0) begin

@@ -148,6 +148,7 @@ task automatic test_edges();
   end
   run_until(base + 32 * 20_000 + PendBound + 3000);
   finish_test();
+  if (loaded_before == 0) fail("no on-time frame came after its close was loaded in the due set");
 endtask
 
 // ===========================================================================
@@ -626,18 +627,18 @@ function automatic void loggable(int from, bit on_time, ref sl_wd_event_t list[$
 endfunction
 
 task automatic check_entry(int index, sl_wd_event_t ev);
-  reg_expect(log_reg(index, 0), {1'b1, 6'h0, ev.locked, 1'b0, 3'(ev.port), 1'b0, ev.verdict,
-                                 16'(ev.stream)});
+  reg_expect(log_reg(index, 0), {
+             1'b1, 6'h0, ev.locked, 1'b0, 3'(ev.port), 1'b0, ev.verdict, 16'(ev.stream)});
   reg_expect(log_reg(index, 1), ev.stamp.ns[31:0]);
   reg_expect(log_reg(index, 2), ev.stamp.ns[63:32]);
   reg_expect(log_reg(index, 3), {16'h0, ev.stamp.frac});
 endtask
 
 task automatic test_evlog();
-  sl_wd_event_t list [$];
-  logic [31:0]  word;
-  int           first;
-  int           lost;
+  sl_wd_event_t        list  [$];
+  logic         [31:0] word;
+  int                  first;
+  int                  lost;
 
   configure(0, engine + 5000, 2000, 500);
   configure(1, engine + 5300, 2000, 500);
@@ -661,7 +662,8 @@ task automatic test_evlog();
   if (lost <= 0) fail("the log did not fill");
   reg_expect(AddrWptr, 32'h0001_0000);
   reg_expect(AddrOverflow, 32'(lost));
-  if (irq_ovf_count != lost) fail($sformatf("%0d overflow interrupts, want %0d", irq_ovf_count, lost));
+  if (irq_ovf_count != lost)
+    fail($sformatf("%0d overflow interrupts, want %0d", irq_ovf_count, lost));
   for (int i = 0; i < LogEntries; i++) check_entry(i, list[i]);
 
   $display("phase: give back 100 entries, then log on-time verdicts as well");
@@ -710,10 +712,10 @@ endtask
 // ===========================================================================
 
 task automatic test_counter_race();
-  logic [31:0] value;
-  logic [31:0] last;
-  int          tally_before;
-  longint      start;
+  logic   [31:0] value;
+  logic   [31:0] last;
+  int            tally_before;
+  longint        start;
 
   configure(0, engine + 3000, 1024, 1000);
   run_cycles(300);
@@ -727,7 +729,8 @@ task automatic test_counter_race();
     reg_read(count_reg(0, CntOnTime), value);
     if (value < last) fail($sformatf("on-time counter went back from %0d to %0d", last, value));
     if (int'(value) > verdicts[0][VerdictOnTime]) begin
-      fail($sformatf("on-time counter %0d ahead of %0d verdicts", value, verdicts[0][VerdictOnTime]));
+      fail($sformatf("on-time counter %0d ahead of %0d verdicts", value, verdicts[0][VerdictOnTime]
+           ));
     end
     if (int'(value) + 4 < tally_before) begin
       fail($sformatf("on-time counter %0d behind %0d verdicts", value, tally_before));
@@ -744,14 +747,14 @@ endtask
 // ===========================================================================
 
 task automatic test_random();
-  int     count = (NumStreams >= 32) ? 32 : NumStreams;
-  longint stop;
-  logic [31:0] word;
+  int            count = (NumStreams >= 32) ? 32 : NumStreams;
+  longint        stop;
+  logic   [31:0] word;
 
   for (int s = 0; s < count; s++) begin
     longint period = 1024 + $urandom_range(20_000);
-    configure(s, engine + 2000 + $urandom_range(20_000), period, 1 + $urandom_range(period - 2),
-              1, $urandom_range(1), $urandom_range(4));
+    configure(s, engine + 2000 + $urandom_range(20_000), period, 1 + $urandom_range(period - 2), 1,
+              $urandom_range(1), $urandom_range(4));
     drop_flag[s] = $urandom_range(1);
   end
   run_cycles(300);
@@ -762,12 +765,14 @@ task automatic test_random();
     if (stream_on[s]) begin
       f = make_frame(s, $urandom_range(NumPorts - 1), now - ns($urandom_range(30)));
       f.is_stream = ($urandom_range(9) != 0);
-      f.void_rec  = ($urandom_range(19) == 0);
-      f.outcome   = ($urandom_range(9) < 7) ? OcGood : ($urandom_range(1) ? OcFail : OcNone);
+      f.void_rec = ($urandom_range(19) == 0);
+      f.outcome = ($urandom_range(9) < 7) ? OcGood : ($urandom_range(1) ? OcFail : OcNone);
       send(f);
     end
     // Register reads and, now and then, a new schedule for a stream
-    unique case ($urandom_range(9))
+    unique case ($urandom_range(
+        9
+    ))
       0: reg_read(stream_reg(s, OffStatus), word);
       1: reg_read(count_reg(s, $urandom_range(5)), word);
       2: reg_read(AddrWptr, word);
@@ -784,6 +789,78 @@ task automatic test_random();
   run_cycles(1000);
   finish_test(3000);
 endtask
+// ===========================================================================
+// A verdict in the cycle of its window's retirement
+// ===========================================================================
+
+// On-time frames judged from eight cycles before to three after the cycle in
+// which their window's close passes. Their records are never counted, so the
+// close does not wait for them; no port gets more than 127 such records, as
+// its count of judged records would then seem behind its record count. A frame whose update comes in or before the
+// retirement satisfies its window; one that comes later does not.
+task automatic test_same_cycle();
+  int     count = (NumStreams >= 16) ? 16 : NumStreams;
+  int     windows = 12;
+  longint base = engine + 20_000;
+  int     hits                                         [3];
+
+  for (int s = 0; s < count; s++) configure(s, base + 300 * s, 8000, 4000);
+  run_cycles(300);
+  for (int k = 0; k < windows; k++) begin
+    for (int s = 0; s < count; s++) begin
+      longint  c = sched[s].close_of(k);
+      int      offset = (k * count + s) % 12 - 8;
+      wd_frame f = make_frame(s, 1 + k % (NumPorts - 1), ns(c) - 1);
+      f.oc_delay = 200;
+      judge_only(f, cycle_of(c + CloseDelay) + offset);
+    end
+  end
+  run_until(sched[count-1].close_of(windows) + 5000);
+  drain_frames();
+  stop_streams();
+  drain();
+  for (int s = 0; s < count; s++) begin
+    longint closes[longint];
+    foreach (events_got[i]) begin
+      if (events_got[i].stream == StreamW'(s) && events_got[i].verdict == VerdictMissing) begin
+        closes[longint'(events_got[i].stamp.ns)] = 1;
+      end
+    end
+    if (retire_cycle[s].size() < windows || upd_cycle[s].size() < windows) begin
+      fail(
+          $sformatf(
+          "stream %0d: %0d retirements, %0d updates", s, retire_cycle[s].size(), upd_cycle[s].size()
+          ));
+      continue;
+    end
+    for (int k = 0; k < windows; k++) begin
+      longint r = retire_cycle[s][k];
+      longint u = upd_cycle[s][k];
+      bit     want_missing = (u > r);
+      bit     got_missing = closes.exists(sched_close(s, k));
+      hits[(u<r)?0 : (u==r)?1 : 2]++;
+      if (want_missing != got_missing) begin
+        fail($sformatf(
+             "stream %0d window %0d: update in cycle %0d, retirement in %0d, missing %0d",
+             s,
+             k,
+             u,
+             r,
+             got_missing
+             ));
+      end
+    end
+  end
+  $display("updates before, in and after the retirement cycle: %0d, %0d, %0d", hits[0], hits[1],
+           hits[2]);
+  if (hits[1] == 0) fail("no update came in the cycle of its retirement");
+  check_events();
+endtask
+
+function automatic longint sched_close(int stream, longint k);
+  return history[stream][0].close_of(k);
+endfunction
+
 // ===========================================================================
 // Dispatch
 // ===========================================================================
@@ -802,10 +879,12 @@ task automatic run_test(string name);
     "replicas":       test_replicas();
     "count_ahead":    test_count_ahead();
     "port_reset":     test_port_reset();
-    "steps":         test_steps();
-    "evlog":         test_evlog();
-    "counter_race":  test_counter_race();
-    "random":        test_random();
+    "steps":          test_steps();
+    "evlog":          test_evlog();
+    "counter_race":   test_counter_race();
+    "random":         test_random();
+    "same_cycle":     test_same_cycle();
+    "same_cycle":     test_same_cycle();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
