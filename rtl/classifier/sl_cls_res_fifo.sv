@@ -22,7 +22,11 @@ module sl_cls_res_fifo
   localparam int unsigned IndexW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  sl_cls_out_t              store_q [Depth];
+  // The storage is rounded up to a power of two, so that every index value
+  // names an entry; the pointers never reach past Depth
+  localparam int unsigned Places = 2 ** IndexW;
+
+  sl_cls_out_t              store_q [Places];
   logic        [IndexW-1:0] head_q;
   logic        [IndexW-1:0] tail_q;
   logic        [CountW-1:0] count_q;
