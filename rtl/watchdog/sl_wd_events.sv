@@ -43,12 +43,16 @@ module sl_wd_events
   // Queues
   // ===========================================================================
 
-  logic         [2:0] queue_ready;
-  logic         [2:0] queue_valid;
-  logic         [2:0] queue_pop;
-  sl_wd_event_t       queue_head  [3];
-  logic         [2:0] queue_push;
-  sl_wd_event_t       queue_in    [3];
+  // Three queues in four places, the last always empty, so that the turns
+  // wrap on two bits
+  localparam int unsigned Places = 4;
+
+  logic         [       2:0] queue_ready;
+  logic         [Places-1:0] queue_valid;
+  logic         [Places-1:0] queue_pop;
+  sl_wd_event_t              queue_head  [Places];
+  logic         [       2:0] queue_push;
+  sl_wd_event_t              queue_in    [     3];
 
   assign queue_push = {svc_valid_i, lane_valid_i};
   assign queue_in   = '{lane_ev_i[0], lane_ev_i[1], svc_ev_i};
@@ -69,8 +73,9 @@ module sl_wd_events
         .data_o (queue_head[q])
     );
   end
-
-  assign svc_ready_o = queue_ready[2];
+  assign queue_valid[3] = 1'b0;
+  assign queue_head[3]  = '0;
+  assign svc_ready_o    = queue_ready[2];
 
   // ===========================================================================
   // Event port
@@ -84,11 +89,9 @@ module sl_wd_events
   always_comb begin
     pick_valid = 1'b0;
     pick       = turn_q;
-    for (int unsigned k = 0; k < 3; k++) begin
-      logic [2:0] sum;
+    for (int unsigned k = 0; k < Places; k++) begin
       logic [1:0] q;
-      sum = {1'b0, turn_q} + 3'(k);
-      q   = (sum >= 3'd3) ? 2'(sum - 3'd3) : sum[1:0];
+      q = turn_q + 2'(k);
       if (!pick_valid && queue_valid[q]) begin
         pick_valid = 1'b1;
         pick       = q;
@@ -108,7 +111,7 @@ module sl_wd_events
     end else begin
       out_valid_q <= pick_valid;
       if (pick_valid) begin
-        turn_q <= (pick == 2'd2) ? 2'd0 : pick + 2'd1;
+        turn_q <= pick + 2'd1;
       end
     end
   end
@@ -234,6 +237,7 @@ module sl_wd_events
   // ===========================================================================
 
   `SL_ASSERT_NEVER(a_lane_event_lost, |(lane_valid_i & ~queue_ready[1:0]), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_place_unused, queue_pop[3], clk_i, rst_n_i)
   `SL_ASSERT(a_count_bound, count_q <= (LogIdxW + 1)'(LogDepth), clk_i, rst_n_i)
 
 endmodule

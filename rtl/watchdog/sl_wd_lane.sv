@@ -297,7 +297,6 @@ module sl_wd_lane
   logic                     on_time;
   logic        [WdWinW-1:0] window;
   logic                     counted;
-  logic                     no_verdict;
 
   assign off = s3_diff_q[TimeFracW+DiffW:TimeFracW];
   assign in_range = (&s3_diff_q[TimeW-1:TimeFracW+DiffW]) || !(|s3_diff_q[TimeW-1:TimeFracW+DiffW]);
@@ -347,7 +346,6 @@ module sl_wd_lane
       verdict = VerdictNone;
       on_time = 1'b0;
     end
-    no_verdict = counted && (verdict == VerdictNone);
   end
 
   // ===========================================================================
@@ -411,6 +409,7 @@ module sl_wd_lane
 
   `SL_ASSERT_KNOWN(a_jq_valid_known, jq_valid_i, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_verdict_known, jv_o, clk_i, rst_n_i)
-  `SL_ASSERT(a_no_verdict_counted, !no_verdict || counted, clk_i, rst_n_i)
+  `SL_ASSERT(a_pending_on_time, jv_o.pending == (jv_o.verdict == VerdictOnTime), clk_i, rst_n_i)
+  `SL_ASSERT(a_verdict_counted, (verdict == VerdictNone) || counted, clk_i, rst_n_i)
 
 endmodule
