@@ -510,8 +510,11 @@ module sl_watchdog
   // ===========================================================================
 
   // Each stream that reaches its threshold asks once; requests wait in a bit
-  // per stream and leave lowest stream first, each held until taken
+  // per stream and leave lowest stream first, each held until taken. The
+  // lowest request is registered before it is offered.
   logic          [NumStreams-1:0] inj_pend_q;
+  logic                           inj_cand_q;
+  logic          [   StreamW-1:0] inj_cand_stream_q;
   logic                           inj_valid_q;
   sl_estop_inj_t                  inj_q;
   logic          [     StreamW:0] inj_pick;
@@ -520,16 +523,24 @@ module sl_watchdog
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      inj_pend_q  <= '0;
-      inj_valid_q <= 1'b0;
-      inj_q       <= '0;
+      inj_pend_q        <= '0;
+      inj_cand_q        <= 1'b0;
+      inj_cand_stream_q <= '0;
+      inj_valid_q       <= 1'b0;
+      inj_q             <= '0;
     end else begin
       if (inj_valid_q && inj_ready_i) begin
         inj_valid_q <= 1'b0;
-      end else if (!inj_valid_q && inj_pick[StreamW]) begin
+      end else if (!inj_valid_q && inj_cand_q) begin
         inj_valid_q <= 1'b1;
-        inj_q <= '{stream: inj_pick[StreamW-1:0], reason: InjReasonMisses};
-        inj_pend_q[inj_pick[StreamW-1:0]] <= 1'b0;
+        inj_q       <= '{stream: inj_cand_stream_q, reason: InjReasonMisses};
+      end
+      if (!inj_cand_q && !inj_valid_q) begin
+        inj_cand_q        <= inj_pick[StreamW];
+        inj_cand_stream_q <= inj_pick[StreamW-1:0];
+      end else if (!inj_valid_q && inj_cand_q) begin
+        inj_cand_q                    <= 1'b0;
+        inj_pend_q[inj_cand_stream_q] <= 1'b0;
       end
       if (alarm_valid) begin
         inj_pend_q[alarm_stream] <= 1'b1;

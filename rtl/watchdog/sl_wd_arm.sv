@@ -42,6 +42,7 @@ module sl_wd_arm
 
   typedef enum logic [3:0] {
     ArmIdle,
+    ArmFetch,
     ArmRead,
     ArmEndLow,
     ArmEndHigh,
@@ -62,9 +63,11 @@ module sl_wd_arm
   // Committed schedules
   // ===========================================================================
 
-  logic         [StreamW:0] pick;
-  logic                     sched_re;
-  sl_wd_sched_t             sched_rdata;
+  logic         [  StreamW:0] pick;
+  logic                       sched_re;
+  sl_wd_sched_t               sched_rdata;
+
+  logic         [StreamW-1:0] stream_q;
 
   assign pick = first_stream(pend_i);
 
@@ -77,7 +80,7 @@ module sl_wd_arm
       .waddr_i(sched_waddr_i),
       .wdata_i(sched_wdata_i),
       .re_i   (sched_re),
-      .raddr_i(pick[StreamW-1:0]),
+      .raddr_i(stream_q),
       .rdata_o(sched_rdata)
   );
 
@@ -90,7 +93,6 @@ module sl_wd_arm
   // now - ((now - S - W) mod P) + P. The remainder comes from a shift and
   // subtract over the 64 bits of the age, one bit a cycle.
   state_e                     state_q;
-  logic         [StreamW-1:0] stream_q;
   logic                       step_arm_q;
   logic         [TimeNsW-1:0] now_q;
   sl_wd_sched_t               sched_q;
@@ -106,7 +108,7 @@ module sl_wd_arm
   logic         [       32:0] rem_shift;
   logic         [       33:0] rem_try;
 
-  assign sched_re  = (state_q == ArmIdle) && pick[StreamW] && !clear_all_i;
+  assign sched_re  = (state_q == ArmFetch);
   assign abort     = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
   assign rem_shift = {rem_q[31:0], age_q[bit_q]};
   assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
@@ -128,7 +130,8 @@ module sl_wd_arm
       state_q <= ArmIdle;
     end else begin
       unique case (state_q)
-        ArmIdle:      if (sched_re) state_q <= ArmRead;
+        ArmIdle:      if (pick[StreamW] && !clear_all_i) state_q <= ArmFetch;
+        ArmFetch:     state_q <= ArmRead;
         ArmRead:      state_q <= ArmEndLow;
         ArmEndLow:    state_q <= ArmEndHigh;
         ArmEndHigh:   state_q <= ArmAgeLow;

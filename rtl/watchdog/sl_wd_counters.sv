@@ -58,7 +58,8 @@ module sl_wd_counters
   // ===========================================================================
 
   // The RAM is not cleared. A counter reads zero until its first step, which
-  // writes it whole, so steps are taken from the first cycle after reset.
+  // writes it whole, so steps are taken from the first cycle after reset. The
+  // written bit is looked up in the write stage, off the register decode.
   logic [NumStreams*NumCounters-1:0] written_q;
 
   // ===========================================================================
@@ -98,7 +99,6 @@ module sl_wd_counters
   logic             b_read_q;
   logic [AddrW-1:0] b_addr_q;
   logic             b_fwd_q;
-  logic             b_blank_q;
   logic [     31:0] b_old;
   logic [     31:0] b_new;
   logic [     31:0] last_new_q;
@@ -133,7 +133,7 @@ module sl_wd_counters
   always_ff @(posedge clk_i) begin
     b_addr_q   <= a_addr;
     b_fwd_q    <= b_step_q && (b_addr_q == a_addr);
-    b_blank_q  <= !written_q[a_addr];
+
     last_new_q <= b_new;
     last_old_q <= b_old;
   end
@@ -141,7 +141,7 @@ module sl_wd_counters
   always_comb begin
     if (b_fwd_q) begin
       b_old = b_read_q ? last_old_q : last_new_q;
-    end else if (b_blank_q) begin
+    end else if (!written_q[b_addr_q]) begin
       b_old = '0;
     end else begin
       b_old = ram_rdata;

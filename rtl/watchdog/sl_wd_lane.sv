@@ -174,8 +174,7 @@ module sl_wd_lane
   logic        [StreamW-1:0] s2_stream_q;
   logic        [  PortW-1:0] s2_port_q;
   logic                      s2_session_q;
-  logic        [    HiW-1:0] s2_stamp_hi_q;
-  logic        [    HiW-1:0] s2_corr_hi_q;
+  logic        [    HiW-1:0] s2_sum_hi_q;
   logic        [    HiW-1:0] s2_open_hi_q;
   logic        [      LoW:0] s2_stamp_lo_q;
   logic        [    LoW+1:0] s2_diff_lo_q;
@@ -202,8 +201,7 @@ module sl_wd_lane
       s2_stream_q   <= s1_stream_q;
       s2_port_q     <= s1_port_q;
       s2_session_q  <= s1_session_q;
-      s2_stamp_hi_q <= s1_stamp_q[TimeW-1:LoW];
-      s2_corr_hi_q  <= s1_corr_q[TimeW-1:LoW];
+      s2_sum_hi_q   <= s1_stamp_q[TimeW-1:LoW] + s1_corr_q[TimeW-1:LoW];
       s2_open_hi_q  <= open_full[TimeW-1:LoW];
       s2_stamp_lo_q <= stamp_lo;
       s2_diff_lo_q  <= diff_lo;
@@ -225,16 +223,18 @@ module sl_wd_lane
   // Second half of the arithmetic
   // ===========================================================================
 
+  // The high halves of stamp and correction were added in the first half.
   // The low half's carry is 0 or 1 for the stamp and -1, 0 or 1 for the
-  // offset, taken from the top two bits of its sum
+  // offset, taken from the top two bits of its sum; the offset subtracts the
+  // open as its complement plus one plus that carry.
   logic [  HiW-1:0] stamp_hi;
   logic [  HiW-1:0] diff_hi;
   logic [TimeW-1:0] stamp_now;
   logic [TimeW-1:0] diff;
 
   always_comb begin
-    stamp_hi = s2_stamp_hi_q + s2_corr_hi_q + HiW'(s2_stamp_lo_q[LoW]);
-    diff_hi = s2_stamp_hi_q + s2_corr_hi_q - s2_open_hi_q + HiW'($signed(s2_diff_lo_q[LoW+1:LoW]));
+    stamp_hi = s2_sum_hi_q + HiW'(s2_stamp_lo_q[LoW]);
+    diff_hi = s2_sum_hi_q + ~s2_open_hi_q + HiW'(2'(s2_diff_lo_q[LoW+1:LoW] + 2'd1));
     stamp_now = {stamp_hi, s2_stamp_lo_q[LoW-1:0]};
     diff = {diff_hi, s2_diff_lo_q[LoW-1:0]};
   end

@@ -106,6 +106,11 @@ package sl_wd_pkg;
   // Helpers
   // ===========================================================================
 
+  // Lowest set bit of a vector, alone
+  function automatic logic [NumStreams-1:0] lowest_one(logic [NumStreams-1:0] bits);
+    return bits & (~bits + NumStreams'(1));
+  endfunction
+
   // Lowest set bit of a vector, with a found flag. The bit is isolated by an
   // add and its index taken by an OR tree, so the depth grows with the log
   // of the width rather than along a priority chain.

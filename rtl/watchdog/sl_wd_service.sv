@@ -73,40 +73,61 @@ module sl_wd_service
   // Pick
   // ===========================================================================
 
-  // One request a cycle enters the pipeline, late missings of any stream
-  // first, then the lowest stream, leaving out the streams already in it.
-  // Within a stream a late missing goes before a good resolution, and both
-  // before the re-arm.
+  // One request a cycle is picked, late missings of any stream first, then
+  // the lowest stream, leaving out the streams already picked or in the
+  // pipeline. Within a stream a late missing goes before a good resolution,
+  // and both before the re-arm. The pick is registered before the window is
+  // read.
   logic [    Stages-1:0] stage_valid;
-  logic [   StreamW-1:0] stage_stream[Stages];
+  logic [   StreamW-1:0] stage_stream  [Stages];
   logic [NumStreams-1:0] busy;
-  logic [NumStreams-1:0] any_req;
-  logic [     StreamW:0] pick;
-  op_e                   pick_op;
+  logic [NumStreams-1:0] late_free;
+  logic [NumStreams-1:0] any_free;
+  logic [     StreamW:0] late_pick;
+  logic [     StreamW:0] any_pick;
   logic                  stall;
-  logic                  take;
+  logic                  pick_valid_q;
+  logic [   StreamW-1:0] pick_stream_q;
+  op_e                   pick_op_q;
 
   always_comb begin
     busy = '0;
     for (int unsigned i = 0; i < Stages; i++) begin
       if (stage_valid[i]) busy[stage_stream[i]] = 1'b1;
     end
-    any_req = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy;
-    pick    = first_stream(svc_late_i & ~busy);
-    if (!pick[StreamW]) begin
-      pick = first_stream(any_req);
-    end
-    if (svc_late_i[pick[StreamW-1:0]]) begin
-      pick_op = OpLate;
-    end else if (svc_good_i[pick[StreamW-1:0]]) begin
-      pick_op = OpGood;
-    end else begin
-      pick_op = OpRearm;
+    if (pick_valid_q) busy[pick_stream_q] = 1'b1;
+    late_free = svc_late_i & ~busy;
+    any_free  = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy;
+    late_pick = first_stream(late_free);
+    any_pick  = first_stream(any_free);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pick_valid_q <= 1'b0;
+    end else if (clear_all_i) begin
+      pick_valid_q <= 1'b0;
+    end else if (!stall) begin
+      pick_valid_q <= any_pick[StreamW];
     end
   end
 
-  assign take         = pick[StreamW] && !stall && !clear_all_i;
-  assign svc_stream_o = pick[StreamW-1:0];
+  always_ff @(posedge clk_i) begin
+    if (!stall) begin
+      if (late_pick[StreamW]) begin
+        pick_stream_q <= late_pick[StreamW-1:0];
+        pick_op_q     <= OpLate;
+      end else begin
+        pick_stream_q <= any_pick[StreamW-1:0];
+        pick_op_q     <= (|(lowest_one(any_free) & svc_good_i)) ? OpGood : OpRearm;
+      end
+    end
+  end
+
+  logic take;
+
+  assign take         = pick_valid_q && !stall && !clear_all_i;
+  assign svc_stream_o = pick_stream_q;
 
   logic [WinW-1:0] win_rdata;
 
@@ -119,7 +140,7 @@ module sl_wd_service
       .waddr_i(win_waddr_i),
       .wdata_i(win_wdata_i),
       .re_i   (take),
-      .raddr_i(pick[StreamW-1:0]),
+      .raddr_i(pick_stream_q),
       .rdata_o(win_rdata)
   );
 
@@ -177,7 +198,7 @@ module sl_wd_service
       drop_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
-      drop_q[0]      <= svc_drop_i || (clear_valid_i && clear_stream_i == pick[StreamW-1:0]);
+      drop_q[0]      <= svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q);
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_valid[i] <= stage_valid[i-1];
         drop_q[i]      <= drop_q[i-1] || kill[i-1];
@@ -189,8 +210,8 @@ module sl_wd_service
 
   always_ff @(posedge clk_i) begin
     if (!stall) begin
-      stage_stream[0] <= pick[StreamW-1:0];
-      op_q[0]         <= pick_op;
+      stage_stream[0] <= pick_stream_q;
+      op_q[0]         <= pick_op_q;
       end_q[0]        <= svc_end_i;
       late_tag_q[0]   <= svc_late_tag_i;
       for (int unsigned i = 1; i < Stages; i++) begin
