@@ -68,6 +68,8 @@ module sl_wd_arm
   sl_wd_sched_t               sched_rdata;
 
   logic         [StreamW-1:0] stream_q;
+  logic         [       31:0] late_q;
+  logic         [       32:0] width_late_q;
 
   assign pick = first_stream(pend_i);
 
@@ -167,9 +169,11 @@ module sl_wd_arm
       ArmEndLow: begin
         end_q[31:0] <= low_sum[31:0];
         carry_q     <= low_sum[32];
+        late_q      <= (sched_q.period - sched_q.width) >> 1;
       end
       ArmEndHigh: begin
         end_q[63:32] <= sched_q.start[63:32] + 32'(carry_q);
+        width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
       end
       ArmAgeLow: begin
         age_q[31:0] <= low_sum[31:0];
@@ -214,16 +218,16 @@ module sl_wd_arm
   assign quiet = step_arm_q && (open_q < now_q);
 
   always_comb begin
-    win_req_o               = (state_q == ArmWrite) && !abort;
-    win_req_addr_o          = stream_q;
-    win_req_data_o.open     = open_q;
-    win_req_data_o.width    = sched_q.width;
-    win_req_data_o.period   = sched_q.period;
-    win_req_data_o.late     = (sched_q.period - sched_q.width) >> 1;
-    win_req_data_o.tag      = tag_i[stream_q];
-    win_req_data_o.quiet    = quiet;
-    win_req_data_o.critical = critical_i[stream_q];
-    win_req_data_o.thresh   = thresh_i[stream_q];
+    win_req_o                 = (state_q == ArmWrite) && !abort;
+    win_req_addr_o            = stream_q;
+    win_req_data_o.open       = open_q;
+    win_req_data_o.width      = sched_q.width;
+    win_req_data_o.period     = sched_q.period;
+    win_req_data_o.width_late = width_late_q;
+    win_req_data_o.tag        = tag_i[stream_q];
+    win_req_data_o.quiet      = quiet;
+    win_req_data_o.critical   = critical_i[stream_q];
+    win_req_data_o.thresh     = thresh_i[stream_q];
   end
 
   assign link_valid_o   = (state_q == ArmLink) && !abort;

@@ -58,8 +58,7 @@ module sl_wd_counters
   // ===========================================================================
 
   // The RAM is not cleared. A counter reads zero until its first step, which
-  // writes it whole, so steps are taken from the first cycle after reset. The
-  // written bit is looked up in the write stage, off the register decode.
+  // writes it whole, so steps are taken from the first cycle after reset.
   logic [NumStreams*NumCounters-1:0] written_q;
 
   // ===========================================================================
@@ -95,10 +94,15 @@ module sl_wd_counters
         {queue_head[a_queue].stream, queue_head[a_queue].index};
   end
 
+  // The chosen address is registered before the RAM read
+  logic             r_step_q;
+  logic             r_read_q;
+  logic [AddrW-1:0] r_addr_q;
   logic             b_step_q;
   logic             b_read_q;
   logic [AddrW-1:0] b_addr_q;
   logic             b_fwd_q;
+  logic             b_blank_q;
   logic [     31:0] b_old;
   logic [     31:0] b_new;
   logic [     31:0] last_new_q;
@@ -116,14 +120,18 @@ module sl_wd_counters
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       turn_q   <= '0;
+      r_step_q <= 1'b0;
+      r_read_q <= 1'b0;
       b_step_q <= 1'b0;
       b_read_q <= 1'b0;
     end else begin
       if (a_step) begin
         turn_q <= a_queue + 2'd1;
       end
-      b_step_q <= a_step;
-      b_read_q <= a_read;
+      r_step_q <= a_step;
+      r_read_q <= a_read;
+      b_step_q <= r_step_q;
+      b_read_q <= r_read_q;
     end
   end
 
@@ -131,9 +139,10 @@ module sl_wd_counters
   // value from the write stage: the new value for a step, the old for a
   // register read, which so sees the counter before that step
   always_ff @(posedge clk_i) begin
-    b_addr_q   <= a_addr;
-    b_fwd_q    <= b_step_q && (b_addr_q == a_addr);
-
+    r_addr_q   <= a_addr;
+    b_addr_q   <= r_addr_q;
+    b_fwd_q    <= b_step_q && (b_addr_q == r_addr_q);
+    b_blank_q  <= !written_q[r_addr_q];
     last_new_q <= b_new;
     last_old_q <= b_old;
   end
@@ -141,7 +150,7 @@ module sl_wd_counters
   always_comb begin
     if (b_fwd_q) begin
       b_old = b_read_q ? last_old_q : last_new_q;
-    end else if (!written_q[b_addr_q]) begin
+    end else if (b_blank_q) begin
       b_old = '0;
     end else begin
       b_old = ram_rdata;
@@ -158,8 +167,8 @@ module sl_wd_counters
       .we_i   (b_step_q),
       .waddr_i(b_addr_q),
       .wdata_i(b_new),
-      .re_i   (a_step || a_read),
-      .raddr_i(a_addr),
+      .re_i   (r_step_q || r_read_q),
+      .raddr_i(r_addr_q),
       .rdata_o(ram_rdata)
   );
 

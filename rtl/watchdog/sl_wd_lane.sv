@@ -157,13 +157,13 @@ module sl_wd_lane
   // prev_close, prev_late | early | 0 on time width | late | late end ... period
   always_comb begin
     thr_width      = (DiffW + 1)'(win.width);
-    thr_late       = (DiffW + 1)'(win.width) + (DiffW + 1)'(win.late);
+    thr_late       = (DiffW + 1)'(win.width_late);
     thr_period     = (DiffW + 1)'(win.period);
     thr_next_close = (DiffW + 1)'(win.period) + (DiffW + 1)'(win.width);
-    thr_next_late  = thr_next_close + (DiffW + 1)'(win.late);
+    thr_next_late  = (DiffW + 1)'(win.width_late) + (DiffW + 1)'(win.period);
     thr_beyond     = (DiffW + 1)'(win.period) << 1;
     thr_prev_close = (DiffW + 1)'(win.width) - (DiffW + 1)'(win.period);
-    thr_prev_late  = thr_late - (DiffW + 1)'(win.period);
+    thr_prev_late  = (DiffW + 1)'(win.width_late) - (DiffW + 1)'(win.period);
   end
 
   logic                      s2_valid_q;

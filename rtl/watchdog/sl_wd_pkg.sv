@@ -52,12 +52,13 @@ package sl_wd_pkg;
   } sl_wd_sched_t;
 
   // Window state of one stream, one copy per verdict lane and one for the
-  // service engine. The late span is half the gap rounded down.
+  // service engine. The late span is half the gap rounded down, kept added to
+  // the width.
   typedef struct packed {
     logic [TimeNsW-1:0] open;
     logic [31:0]        width;
     logic [31:0]        period;
-    logic [31:0]        late;
+    logic [32:0]        width_late;
     logic [WdWinW-1:0]  tag;
     logic               quiet;
     logic               critical;
