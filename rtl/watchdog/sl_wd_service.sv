@@ -1,0 +1,355 @@
+// =============================================================================
+// sl_wd_service.sv: re-arms, missing events and miss counts
+// =============================================================================
+
+`include "sl_assert.svh"
+
+module sl_wd_service
+  import sl_pkg::*;
+  import sl_wd_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic                          time_valid_i,
+    // Requests of the stream state
+    input  logic         [NumStreams-1:0] svc_late_i,
+    input  logic         [NumStreams-1:0] svc_good_i,
+    input  logic         [NumStreams-1:0] svc_rearm_i,
+    output logic         [   StreamW-1:0] svc_stream_o,
+    input  sl_wd_end_e                    svc_end_i,
+    input  logic                          svc_drop_i,
+    input  logic         [    WdWinW-1:0] svc_late_tag_i,
+    output logic                          ack_valid_o,
+    output logic         [   StreamW-1:0] ack_stream_o,
+    output logic                          ack_late_o,
+    output logic                          ack_good_o,
+    output logic                          ack_rearm_o,
+    // Windows dropped by a new configuration or a time step
+    input  logic                          clear_valid_i,
+    input  logic         [   StreamW-1:0] clear_stream_i,
+    input  logic                          clear_all_i,
+    // Window state, own copy
+    input  logic                          win_we_i,
+    input  logic         [   StreamW-1:0] win_waddr_i,
+    input  sl_wd_win_t                    win_wdata_i,
+    output logic                          win_req_o,
+    output logic         [   StreamW-1:0] win_req_addr_o,
+    output sl_wd_win_t                    win_req_data_o,
+    // Next close toward the wheel
+    output logic                          link_req_o,
+    output logic                          link_valid_o,
+    output logic         [   StreamW-1:0] link_stream_o,
+    output logic         [   TimeNsW-1:0] link_close_o,
+    input  logic                          link_ready_i,
+    // Missing events, counter steps and pending bounds
+    output logic                          ev_valid_o,
+    output sl_wd_event_t                  ev_o,
+    input  logic                          ev_ready_i,
+    output logic                          cnt_valid_o,
+    output sl_wd_cnt_t                    cnt_o,
+    input  logic                          cnt_ready_i,
+    output logic                          bound_valid_o,
+    output logic         [   StreamW-1:0] bound_stream_o,
+    output logic         [    WdWinW-1:0] bound_tag_o,
+    output logic         [ DeadlineW-1:0] bound_time_o,
+    input  logic                          bound_ready_i,
+    // Consecutive misses and the alarm threshold
+    output logic                          alarm_valid_o,
+    output logic         [   StreamW-1:0] alarm_stream_o,
+    input  logic         [   StreamW-1:0] miss_raddr_i,
+    output logic         [     MissW-1:0] miss_rdata_o
+);
+
+  typedef enum logic [1:0] {
+    OpLate,
+    OpGood,
+    OpRearm
+  } op_e;
+
+  localparam int unsigned OffW = 35;
+  localparam int unsigned Stages = 4;
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+
+  // One request a cycle is picked, late missings of any stream first, then
+  // the lowest stream, leaving out the streams already picked or in the
+  // pipeline. Within a stream a late missing goes before a good resolution,
+  // and both before the re-arm. The pick is registered before the window is
+  // read.
+  logic [    Stages-1:0] stage_valid;
+  logic [   StreamW-1:0] stage_stream  [Stages];
+  logic [NumStreams-1:0] busy;
+  logic [NumStreams-1:0] late_free;
+  logic [NumStreams-1:0] any_free;
+  logic [     StreamW:0] late_pick;
+  logic [     StreamW:0] any_pick;
+  logic                  stall;
+  logic                  pick_valid_q;
+  logic [   StreamW-1:0] pick_stream_q;
+  op_e                   pick_op_q;
+
+  always_comb begin
+    busy = '0;
+    for (int unsigned i = 0; i < Stages; i++) begin
+      if (stage_valid[i]) busy[stage_stream[i]] = 1'b1;
+    end
+    if (pick_valid_q) busy[pick_stream_q] = 1'b1;
+    late_free = svc_late_i & ~busy;
+    any_free  = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy;
+    late_pick = first_stream(late_free);
+    any_pick  = first_stream(any_free);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pick_valid_q <= 1'b0;
+    end else if (clear_all_i) begin
+      pick_valid_q <= 1'b0;
+    end else if (!stall) begin
+      pick_valid_q <= any_pick[StreamW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stall) begin
+      if (late_pick[StreamW]) begin
+        pick_stream_q <= late_pick[StreamW-1:0];
+        pick_op_q     <= OpLate;
+      end else begin
+        pick_stream_q <= any_pick[StreamW-1:0];
+        pick_op_q     <= (|(lowest_one(any_free) & svc_good_i)) ? OpGood : OpRearm;
+      end
+    end
+  end
+
+  logic take;
+
+  assign take         = pick_valid_q && !stall && !clear_all_i;
+  assign svc_stream_o = pick_stream_q;
+
+  logic [WinW-1:0] win_rdata;
+
+  sl_ram_1r1w #(
+      .Width(WinW),
+      .Depth(NumStreams)
+  ) u_win (
+      .clk_i  (clk_i),
+      .we_i   (win_we_i),
+      .waddr_i(win_waddr_i),
+      .wdata_i(win_wdata_i),
+      .re_i   (take),
+      .raddr_i(pick_stream_q),
+      .rdata_o(win_rdata)
+  );
+
+  // ===========================================================================
+  // Pipeline
+  // ===========================================================================
+
+  // Stage 0 has the window from the RAM, stage 1 the low halves of the sums,
+  // stage 2 the full sums and stage 3 acts. A request of a stream that is
+  // cleared meanwhile still gives its missing event, but changes nothing else.
+  logic [Stages-1:0] kill;
+  logic [Stages-1:0] drop_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Stages; i++) begin
+      kill[i] = clear_all_i || (clear_valid_i && clear_stream_i == stage_stream[i]);
+    end
+  end
+
+  op_e                       op_q           [Stages];
+  sl_wd_end_e                end_q          [Stages];
+  logic        [ WdWinW-1:0] late_tag_q     [Stages];
+  sl_wd_win_t                win_q          [Stages];
+
+  logic signed [   OffW-1:0] off_close_q;
+  logic        [   OffW-1:0] off_next_q;
+  logic        [       32:0] close_lo_q;
+  logic        [       32:0] open_lo_q;
+  logic        [       32:0] next_lo_q;
+  logic        [TimeNsW-1:0] close_q;
+  logic        [TimeNsW-1:0] open_next_q;
+  logic        [TimeNsW-1:0] close_next_q;
+
+  logic        [        2:0] off_close_hi_q;
+  logic        [        2:0] off_next_hi_q;
+  sl_wd_win_t                win0;
+  logic        [ WdWinW-1:0] back;
+  logic        [       33:0] back_span;
+
+  // A late missing lies one to three windows behind the window in the RAM
+  always_comb begin
+    win0 = (stage_valid[0]) ? sl_wd_win_t'(win_rdata) : '0;
+    back = win0.tag - late_tag_q[0];
+    unique case (back[1:0])
+      2'd0:    back_span = '0;
+      2'd1:    back_span = {2'b00, win0.period};
+      2'd2:    back_span = {1'b0, win0.period, 1'b0};
+      default: back_span = {1'b0, win0.period, 1'b0} + {2'b00, win0.period};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stage_valid <= '0;
+      drop_q      <= '0;
+    end else if (!stall) begin
+      stage_valid[0] <= take;
+      drop_q[0]      <= svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q);
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_valid[i] <= stage_valid[i-1];
+        drop_q[i]      <= drop_q[i-1] || kill[i-1];
+      end
+    end else begin
+      drop_q <= drop_q | kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stall) begin
+      stage_stream[0] <= pick_stream_q;
+      op_q[0]         <= pick_op_q;
+      end_q[0]        <= svc_end_i;
+      late_tag_q[0]   <= svc_late_tag_i;
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_stream[i] <= stage_stream[i-1];
+        op_q[i]         <= op_q[i-1];
+        end_q[i]        <= end_q[i-1];
+        late_tag_q[i]   <= late_tag_q[i-1];
+      end
+      win_q[1] <= win0;
+      win_q[2] <= win_q[1];
+      win_q[3] <= win_q[2];
+      off_close_q <= OffW'(win0.width) - ((op_q[0] == OpLate) ? OffW'(back_span) : '0);
+      off_next_q <= OffW'(win0.width) + OffW'(win0.period);
+      off_close_hi_q <= off_close_q[OffW-1:32];
+      off_next_hi_q <= off_next_q[OffW-1:32];
+      close_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_close_q[31:0]};
+      open_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, win_q[1].period};
+      next_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_next_q[31:0]};
+      close_q <= {
+        win_q[2].open[63:32] + {{29{off_close_hi_q[2]}}, off_close_hi_q} + 32'(close_lo_q[32]),
+        close_lo_q[31:0]
+      };
+      open_next_q <= {win_q[2].open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
+      close_next_q <= {
+        win_q[2].open[63:32] + 32'(off_next_hi_q) + 32'(next_lo_q[32]), next_lo_q[31:0]
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Actions
+  // ===========================================================================
+
+  logic                     act;
+  logic                     dropped;
+  logic       [StreamW-1:0] act_stream;
+  op_e                      act_op;
+  sl_wd_end_e               act_end;
+  sl_wd_win_t               act_win;
+  logic                     missing;
+  logic                     need_link;
+  logic                     need_event;
+  logic                     need_bound;
+  logic                     ready;
+  logic                     do_step;
+  logic       [  MissW-1:0] miss_q     [NumStreams];
+  logic       [  MissW-1:0] miss_now;
+  logic       [  MissW-1:0] miss_new;
+
+  assign act = stage_valid[3];
+  assign dropped = drop_q[3] || kill[3];
+  assign act_stream = stage_stream[3];
+  assign act_op = op_q[3];
+  assign act_end = end_q[3];
+  assign act_win = win_q[3];
+  assign miss_now = miss_q[act_stream];
+  assign missing    = (act_op == OpLate) || (act_op == OpRearm && act_end == EndMissing &&
+                                             !act_win.quiet);
+  assign need_link = (act_op == OpRearm) && !dropped;
+  assign need_event = missing;
+  assign need_bound = (act_op == OpRearm) && (act_end == EndPending) && !dropped;
+  assign ready      = (!need_link || link_ready_i) && (!need_event || (ev_ready_i && cnt_ready_i)) &&
+      (!need_bound || bound_ready_i);
+  assign do_step = act && ready;
+  assign stall = act && !ready;
+
+  always_comb begin
+    miss_new = miss_now;
+    if (missing) begin
+      miss_new = (miss_now == '1) ? miss_now : miss_now + MissW'(1);
+    end else if (act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet)) begin
+      miss_new = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        miss_q[s] <= '0;
+      end
+    end else begin
+      if (do_step && !dropped) begin
+        miss_q[act_stream] <= miss_new;
+      end
+      if (clear_valid_i) begin
+        miss_q[clear_stream_i] <= '0;
+      end
+    end
+  end
+
+  assign miss_rdata_o = miss_q[miss_raddr_i];
+
+  always_comb begin
+    win_req_o            = do_step && need_link;
+    win_req_addr_o       = act_stream;
+    win_req_data_o       = act_win;
+    win_req_data_o.open  = open_next_q;
+    win_req_data_o.tag   = act_win.tag + WdWinW'(1);
+    win_req_data_o.quiet = 1'b0;
+  end
+
+  assign link_req_o = act && need_link;
+  assign link_valid_o = do_step && need_link;
+  assign link_stream_o = act_stream;
+  assign link_close_o = close_next_q;
+
+  assign ev_valid_o = do_step && need_event;
+  assign ev_o = '{
+          stream: act_stream,
+          verdict: VerdictMissing,
+          port: '0,
+          stamp: '{ns: close_q, frac: '0},
+          locked: time_valid_i
+      };
+  assign cnt_valid_o = do_step && need_event;
+  assign cnt_o = '{stream: act_stream, index: CntMissing};
+
+  assign bound_valid_o = do_step && need_bound;
+  assign bound_stream_o = act_stream;
+  assign bound_tag_o = act_win.tag;
+  assign bound_time_o = close_q[DeadlineW-1:0] + DeadlineW'(PendBoundNs);
+
+  assign ack_valid_o = do_step;
+  assign ack_stream_o = act_stream;
+  assign ack_late_o = (act_op == OpLate);
+  assign ack_good_o = (act_op == OpGood);
+  assign ack_rearm_o = (act_op == OpRearm);
+
+  assign alarm_valid_o  = do_step && !dropped && missing && act_win.critical && (act_win.thresh != '0) &&
+      (miss_new == MissW'(act_win.thresh)) && (miss_now != miss_new);
+  assign alarm_stream_o = act_stream;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(a_late_back, !(stage_valid[0] && op_q[0] == OpLate) || back <= WdWinW'(3), clk_i,
+             rst_n_i)
+  `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
+
+endmodule
