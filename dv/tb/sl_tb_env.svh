@@ -9,15 +9,27 @@ class sl_tb_env;
   sl_tb_model            model;
   sl_tb_scoreboard       sb;
   sl_tb_coverage         cov;
+  sl_tb_time             clock_model;
+  sl_tb_watchdog         wd;
+  sl_tb_gates            gates;
   virtual sl_tb_xgmii_if port_vif[NumPorts];
   virtual sl_tb_axil_if  core_vif;
+  virtual sl_tb_time_if  time_vif;
 
   bit                    check_levels = 1'b1;
 
-  function new(virtual sl_tb_xgmii_if port_vif[NumPorts], virtual sl_tb_axil_if core_vif);
+  function new(virtual sl_tb_xgmii_if port_vif[NumPorts], virtual sl_tb_axil_if core_vif,
+               virtual sl_tb_time_if time_vif);
     this.port_vif = port_vif;
     this.core_vif = core_vif;
+    this.time_vif = time_vif;
+    clock_model   = new(time_vif);
+    wd            = new(time_vif, clock_model);
+    gates         = new(clock_model);
     model         = new();
+    model.attach(clock_model, wd, gates);
+    wd.estop      = model.estop;
+    wd.model_down = model;
     sb            = new(model);
     axi           = new(core_vif);
     cov           = new();
@@ -29,6 +41,8 @@ class sl_tb_env;
       monitors[p].sb  = sb;
       drivers[p].cov  = cov;
       monitors[p].cov = cov;
+      drivers[p].clock_model = clock_model;
+      model.estop.monitors[p] = monitors[p];
     end
   endfunction
 
@@ -74,6 +88,9 @@ class sl_tb_env;
     end
     fork
       axi.watch();
+      clock_model.run();
+      wd.run();
+      take_ends();
     join_none
 
     // Release every reset after a few cycles of its own clock
@@ -89,6 +106,13 @@ class sl_tb_env;
     for (int p = 0; p < NumPorts; p++) begin
       model.egress_unsure[p]  = 1'b0;
       model.ingress_unsure[p] = 1'b0;
+    end
+  endtask
+
+  task take_ends();
+    forever begin
+      @(posedge core_vif.clk);
+      sb.take_ends();
     end
   endtask
 
@@ -112,6 +136,7 @@ class sl_tb_env;
 
   task write(bit [19:0] addr, bit [31:0] data);
     bit [1:0] resp;
+    model.write_issued = $realtime;
     axi.write(addr, data, resp);
     if (resp != RespOkay)
       sl_tb_log::error($sformatf("write %05h = %08h answered %0d", addr, data, resp));
@@ -120,6 +145,7 @@ class sl_tb_env;
 
   task write_expect(bit [19:0] addr, bit [31:0] data, bit [3:0] strb, bit [1:0] expected);
     bit [1:0] resp;
+    model.write_issued = $realtime;
     axi.write(addr, data, resp, strb);
     if (resp != expected)
       sl_tb_log::error($sformatf("write %05h = %08h (strobes %b) answered %0d, expected %0d", addr,
@@ -301,7 +327,7 @@ class sl_tb_env;
       cov.drops(DropNoDest, value);
 
       range = '{sb.delivered[p] - sb.delivered_uncertain[p],
-                sb.delivered[p] + missing_p + sb.cut_frames[p]};
+                sb.delivered[p] + missing_p + sb.cut_frames[p] + model.estop.tx_extra[p]};
       read_into(reg_counter(p, CntTxFrames), value);
       check_range("TX_FRAMES", p, value, range);
       if (value > range.lo) tx_lost += value - range.lo;
@@ -325,12 +351,13 @@ class sl_tb_env;
       end
     end
 
-    read_into(RegEstopDiscarded, value);
-    check_range("ESTOP_DISCARDED", 0, value, '{model.estop_discarded, model.estop_discarded});
+    read_into(RegEstopReceived, value);
+    check_range("ESTOP_RECEIVED", 0, value, '{model.estop.received, model.estop.received});
 
     // Every missing destination is counted once
     if (sb.uncertain_frames == 0) begin
       if (!model.multicast_may_drop) begin
+        missing_total -= sb.wd_may_missing;
         if (missing_total != queue_full_may + port_down_may + overflow_total + tx_lost)
           sl_tb_log::error($sformatf(
                            "%0d destinations missing, but %0d queue-full, %0d port-down, %0d overflow and %0d transmit-crossing losses counted",
@@ -341,6 +368,118 @@ class sl_tb_env;
                          missing_total, queue_full_may + port_down_may));
       end
     end
+  endtask
+
+  // Counters of the emergency-stop path, the watchdog and the sequence unit
+  task check_unit_counters();
+    bit [31:0]     value;
+    sl_tb_estop    estop = model.estop;
+    sl_tb_seq      seq = model.seq;
+    int unsigned   forwarded = 0;
+
+    // The page of the stop path is read where a test gave the path work
+    foreach (estop.stops[i]) begin
+      bit any = 1'b0;
+      foreach (estop.stops[i].must[p]) if (estop.stops[i].must[p]) any = 1'b1;
+      if (any) forwarded++;
+    end
+    if (estop.copies + estop.copies_may + estop.injected > 0) begin
+      read_into(RegEstopForwarded, value);
+      check_range("ESTOP_FORWARDED", 0, value, '{forwarded, estop.copies + estop.copies_may});
+      read_into(RegEstopInjected, value);
+      check_range("ESTOP_INJECTED", 0, value, '{estop.injected, estop.injected});
+      read_into(RegEstopTruncated, value);
+      check_range("ESTOP_TRUNCATED", 0, value, '{0, estop.cut_copies + estop.copies_may});
+      read_into(RegEstopTooLong, value);
+      check_range("ESTOP_TOO_LONG", 0, value, '{0, estop.long_stops});
+      read_into(RegEstopBadEnd, value);
+      check_range("ESTOP_BAD_END", 0, value,
+                  '{estop.bad_stops > 0 ? 1 : 0,
+                    estop.cut_copies + estop.copies_may + estop.bad_stops});
+    end
+
+    for (int s = 0; s < NumStreams; s++) begin
+      if (wd.touched[s]) begin
+        check_counter("WD_EARLY", s, reg_stream_counter(s, CntWdEarly),
+                      '{wd.event_count[s][VerdictEarly], wd.event_count[s][VerdictEarly]});
+        check_counter("WD_ON_TIME", s, reg_stream_counter(s, CntWdOnTime),
+                      '{wd.event_count[s][VerdictOnTime], wd.event_count[s][VerdictOnTime]});
+        check_counter("WD_LATE", s, reg_stream_counter(s, CntWdLate),
+                      '{wd.event_count[s][VerdictLate], wd.event_count[s][VerdictLate]});
+        check_counter("WD_MISSING", s, reg_stream_counter(s, CntWdMissing),
+                      '{wd.event_count[s][VerdictMissing], wd.event_count[s][VerdictMissing]});
+        check_counter("DROP_WATCHDOG", s, reg_stream_counter(s, CntDropWatchdog),
+                      wd.drop_watchdog[s]);
+        check_counter("WD_NO_VERDICT", s, reg_stream_counter(s, CntWdNoVerdict),
+                      wd.no_verdict[s]);
+      end
+      if (seq.touched[s]) begin
+        check_counter("SEQ_PASSED", s, reg_stream_counter(s, CntSeqPassed), seq.passed[s]);
+        check_counter("SEQ_DUPLICATE", s, reg_stream_counter(s, CntSeqDuplicate), seq.duplicate[s]);
+        check_counter("SEQ_OUT_OF_ORDER", s, reg_stream_counter(s, CntSeqOutOfOrder), seq.out_of_order[s]);
+        check_counter("SEQ_ROGUE", s, reg_stream_counter(s, CntSeqRogue), seq.rogue[s]);
+        check_counter("SEQ_LOST", s, reg_stream_counter(s, CntSeqLost), seq.lost[s]);
+        check_counter("SEQ_RESETS", s, reg_stream_counter(s, CntSeqResets), seq.resets[s]);
+        check_counter("DROP_RECOVERY", s, reg_stream_counter(s, CntDropRecovery), seq.drop_recovery[s]);
+        read_into(reg_stream(s, StreamSeqStatus), value);
+        if (model.fwd_ctrl[s][8] && value[15:0] != seq.next_gen[s])
+          sl_tb_log::error($sformatf("SEQ_STATUS of stream %0d gives %0d as the next number, expected %0d",
+                                     s, value[15:0], seq.next_gen[s]));
+        if (model.fwd_ctrl[s][9] && !seq.fresh[s] && value[31:16] != seq.latest[s])
+          sl_tb_log::error($sformatf("SEQ_STATUS of stream %0d gives %0d as the latest accepted, expected %0d",
+                                     s, value[31:16], seq.latest[s]));
+      end
+    end
+  endtask
+
+  task automatic check_counter(string name, int stream, bit [19:0] addr, sl_tb_range_t range);
+    bit [31:0] data;
+    read_into(addr, data);
+    if (data < range.lo || data > range.hi)
+      sl_tb_log::error($sformatf("%s of stream %0d is %0d, expected %s", name, stream, data,
+                                 sl_tb_range_text(range)));
+  endtask
+
+  // The event log holds the early, late and missing events given on
+  // wd_event_o, and the on-time ones when WD_CTRL[0] is set
+  task check_event_log();
+    sl_wd_event_t logged[$];
+    bit [31:0]    value;
+    bit [31:0]    words[4];
+
+    foreach (wd.events[i])
+      if (wd.events[i].verdict != VerdictOnTime || wd.log_on_time) logged.push_back(wd.events[i]);
+    if (logged.size() == 0 && wd.events.size() == 0) return;
+    read_into(RegEvlogWptr, value);
+    if (logged.size() < EventLogEntries) begin
+      if (value[8:0] != logged.size() || value[16])
+        sl_tb_log::error($sformatf("EVLOG_WPTR reads %08h after %0d logged events", value,
+                                   logged.size()));
+      read_into(RegEvlogOverflow, value);
+      if (value != 0) sl_tb_log::error($sformatf("EVLOG_OVERFLOW reads %0d with the log not full", value));
+    end
+    foreach (logged[i]) begin
+      sl_wd_event_t ev = logged[i];
+      if (i >= EventLogEntries) break;
+      for (int w = 0; w < 4; w++) read_into(reg_event_log(i, w), words[w]);
+      if (words[0][15:0] != 16'(ev.stream) || words[0][18:16] != ev.verdict || !words[0][31] ||
+          (ev.verdict != VerdictMissing && (words[0][22:20] != 3'(ev.port) ||
+                                            words[0][24] != ev.locked)) ||
+          words[1] != ev.stamp.ns[31:0] || words[2] != ev.stamp.ns[63:32] ||
+          words[3][15:0] != ev.stamp.frac)
+        sl_tb_log::error($sformatf("event log entry %0d reads %08h %08h %08h %08h, expected stream %0d %s port %0d stamp %0d.%04h",
+                                   i, words[0], words[1], words[2], words[3], ev.stream,
+                                   sl_tb_verdict_name(ev.verdict), ev.port, ev.stamp.ns,
+                                   ev.stamp.frac));
+    end
+  endtask
+
+  // Streams still armed would keep closing windows while the counters are
+  // read, so they are disarmed first
+  task disarm_watchdog();
+    int streams[$] = wd.enabled;
+    foreach (streams[i]) write(reg_stream(streams[i], StreamWdCtrl), 32'h0);
+    if (streams.size() > 0) axi.cycles(int'(wd.LateMissingBound / 2.5) + 200);
   endtask
 
   // Buffer and queues are empty once traffic has drained
@@ -355,9 +494,14 @@ class sl_tb_env;
   endtask
 
   task finish(string test_name);
+    disarm_watchdog();
     drain();
     sb.close();
+    wd.close_all();
+    model.estop.close();
     check_counters();
+    check_unit_counters();
+    check_event_log();
     if (check_levels) check_idle_levels();
     report(test_name);
   endtask
@@ -366,6 +510,8 @@ class sl_tb_env;
     int unsigned total = 0;
     foreach (monitors[p]) total += monitors[p].frames;
     cov.report(test_name);
+    wd.report(test_name);
+    model.estop.report(test_name);
     $display("%s: AXI responses checked %0d, longest %0d core cycles (bound %0d)", test_name,
              axi.responses_checked, axi.longest_response, axi.ResponseBound);
     $display("%s: %0d frames started, %0d frames left, %0d AXI accesses, %0d errors", test_name,

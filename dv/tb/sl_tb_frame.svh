@@ -5,6 +5,23 @@
 typedef byte unsigned sl_tb_bytes_t[$];
 
 typedef class sl_tb_expect;
+typedef class sl_tb_wd_judgement;
+typedef class sl_tb_stop;
+typedef class sl_tb_model;
+
+// =============================================================================
+// Counter bounds
+// =============================================================================
+
+typedef struct {
+  longint lo;
+  longint hi;
+} sl_tb_range_t;
+
+function automatic string sl_tb_range_text(sl_tb_range_t range);
+  return (range.lo == range.hi) ? $sformatf("%0d", range.lo) :
+      $sformatf("%0d..%0d", range.lo, range.hi);
+endfunction
 
 // =============================================================================
 // Error log
@@ -101,6 +118,8 @@ class sl_tb_frame;
   // Placement on the wire
   int                 gap = 12;
   bit                 immediate;
+  int                 force_lane = -1;
+  realtime            not_before;
 
   // Verdict and scoreboard state
   int                 drop_reason;
@@ -115,10 +134,32 @@ class sl_tb_frame;
   bit                 counted_certain;
   sl_tb_expect        dest[sl_pkg::NumPorts];
   bit                 seen[sl_pkg::NumPorts];
+  bit                 certain_down[sl_pkg::NumPorts];
+  bit                 certain_full[sl_pkg::NumPorts];
 
-  // Driver record
+  // Features of the new units
+  bit                 header_seen;
+  real                stamp;
+  sl_tb_wd_judgement  wd;
+  sl_tb_stop          stop;
+  bit                 recover;
+  bit                 generate_seq;
+  bit [15:0]          seq_out;
+  bit                 seq_judged;
+  int                 seq_decision = -1;
+  bit                 tag_mask_known;
+  bit [sl_pkg::NumPorts-1:0] tag_mask;
+  bit                 vlan_seen;
+  bit                 rtag_seen;
+
+  // Driver record. The delimiter is sampled at t_sfd, and the first DA byte
+  // is on the line from t_first_byte, lane time included.
   realtime            t_start;
   realtime            t_end;
+  realtime            t_sfd;
+  realtime            t_first_byte;
+  int                 start_lane;
+  int                 sfd_lane;
   bit                 started;
   bit                 ended;
   bit                 cut;
@@ -182,6 +223,7 @@ class sl_tb_expect;
   sl_tb_bytes_t bytes;
   bit           tag_added;
   bit           may_drop;
+  bit           wd_may;
   bit           owed;
   bit           done;
   bit           missing;

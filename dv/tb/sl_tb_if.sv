@@ -98,3 +98,16 @@ interface sl_tb_axil_if;
     !$isunknown({awready, wready, bvalid, arready, rvalid}))
   else $error("AXI: unknown value on a slave handshake output");
 endinterface
+
+interface sl_tb_time_if;
+  import sl_pkg::*;
+
+  logic                  clk;
+  logic                  rst_n;
+  sl_time_t              ptp_time;
+  logic                  ptp_time_valid;
+  logic                  wd_event_valid;
+  sl_wd_event_t          wd_event;
+  logic                  wd_alarm;
+  logic [NumStreams-1:0] wd_missing;
+endinterface

@@ -86,20 +86,6 @@ function automatic bit [19:0] reg_queue_full(int port, int queue);
 endfunction
 
 // =============================================================================
-// Counter bounds
-// =============================================================================
-
-typedef struct {
-  longint lo;
-  longint hi;
-} sl_tb_range_t;
-
-function automatic string sl_tb_range_text(sl_tb_range_t range);
-  return (range.lo == range.hi) ? $sformatf("%0d", range.lo) :
-      $sformatf("%0d..%0d", range.lo, range.hi);
-endfunction
-
-// =============================================================================
 // Reference model
 // =============================================================================
 
@@ -124,6 +110,23 @@ class sl_tb_model;
   bit [47:0]              estop_da;
   bit                     estop_enable;
 
+  // Units of the new features
+  sl_tb_time              clock_model;
+  sl_tb_watchdog          wd;
+  sl_tb_estop             estop;
+  sl_tb_seq               seq;
+  sl_tb_gates             gates;
+  realtime                write_issued;
+
+  // Receive reassembly state per port
+  localparam int RxResync = 0;
+  localparam int RxIdle = 1;
+  localparam int RxAssembling = 2;
+  localparam int RxDiscarding = 3;
+  int                     rx_state[NumPorts];
+  int                     rx_count[NumPorts];
+  int                     rx_next[NumPorts];
+
   // Conditions that make per-destination drops possible or certain
   bit                     egress_down[NumPorts];
   bit                     egress_unsure[NumPorts];
@@ -144,8 +147,37 @@ class sl_tb_model;
   bit                     multicast_may_drop;
 
   function new();
+    estop = new();
+    seq   = new();
     reset_config();
     reset_counters();
+  endfunction
+
+  function void attach(sl_tb_time clock_model, sl_tb_watchdog wd, sl_tb_gates gates);
+    this.clock_model = clock_model;
+    this.wd          = wd;
+    this.gates       = gates;
+  endfunction
+
+  // Resets of the new units' state along with a core reset
+  function void core_reset_units();
+    estop.core_reset();
+    seq.core_reset();
+    if (wd != null) wd.core_reset();
+    if (gates != null) gates.core_reset();
+    foreach (rx_state[p]) rx_state[p] = RxResync;
+  endfunction
+
+  function bit [NumPorts-1:0] down_mask();
+    bit [NumPorts-1:0] mask;
+    foreach (egress_down[p]) mask[p] = egress_down[p];
+    return mask;
+  endfunction
+
+  function bit [NumPorts-1:0] unsure_mask();
+    bit [NumPorts-1:0] mask;
+    foreach (egress_unsure[p]) mask[p] = egress_unsure[p];
+    return mask;
   endfunction
 
   function void reset_config();
@@ -183,6 +215,9 @@ class sl_tb_model;
     end
     multicast_may_drop = 1'b0;
     estop_discarded    = 0;
+    estop.reset_counters();
+    seq.reset_counters();
+    if (wd != null) wd.reset_counters();
   endfunction
 
   // ===========================================================================
@@ -204,7 +239,22 @@ class sl_tb_model;
       estop_da[47:32] = data[15:0];
     end else if (addr == RegEstopCtrl) begin
       estop_enable = data[0];
+    end else if (addr == RegEstopMask) begin
+      estop.mask = data[NumPorts-1:0];
+    end else if (addr == RegInjCtrl) begin
+      estop.inject_enable = data[0];
+    end else if (addr >= RegInjTemplate && addr < RegInjTemplate + 4 * InjTemplateWords) begin
+      estop.template_words[(addr - RegInjTemplate) / 4] = data;
+    end else if (addr == RegWdCtrl) begin
+      wd.log_on_time = data[0];
+    end else if (addr == RegRearmThresh) begin
+      wd.rearm_thresh = data;
+    end else if (addr == RegSeqTick) begin
+      seq.tick_ns = data;
+    end else if (addr >= 20'h4_0000 && addr < 20'h4_0000 + NumPorts * 20'h800) begin
+      gates.write(addr, data);
     end else if (addr >= 20'h1_0000 && addr < 20'h1_0000 + NumPorts * 20'h400) begin
+      gates.write(addr, data);
       port   = (addr - 20'h1_0000) / 20'h400;
       offset = (addr - 20'h1_0000) % 20'h400;
       if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
@@ -229,6 +279,9 @@ class sl_tb_model;
           fwd_ctrl[stream] = data;
           fwd_mask[stream] = stage_fwd_mask[stream];
         end
+        StreamSeqCtrl: seq.write_ctrl(stream, data);
+        StreamWdStartLo, StreamWdStartHi, StreamWdPeriod, StreamWdWindow, StreamWdCtrl:
+          wd.write_stream(stream, offset, data, write_issued);
         default: ;
       endcase
     end
@@ -269,6 +322,107 @@ class sl_tb_model;
   endfunction
 
   // ===========================================================================
+  // Receive rules of preemptable fragments
+  // ===========================================================================
+
+  function void count_frame_error(int port);
+    rx_frames[port].lo++;
+    rx_frames[port].hi++;
+    frame_err[port].lo++;
+    frame_err[port].hi++;
+    rx_bytes_known[port] = 1'b0;
+  endfunction
+
+  // A fragment sent by the testbench. Returns 1 when it is a whole frame to
+  // forward; otherwise it is counted or dropped here. Reassembly of several
+  // fragments sent by the testbench is not modelled.
+  function bit fragment(sl_tb_frame frame);
+    int        port = frame.ingress;
+    int        count = -1;
+    int        index = -1;
+    bit        start = 1'b0;
+    bit        fcs_ok = sl_tb_crc::check(frame.data) && frame.xgmii_error_at < 0;
+    bit        mcrc_ok = 1'b0;
+    bit [31:0] value;
+
+    for (int c = 0; c < 4; c++) begin
+      if (frame.delimiter == SmdStart[c] && frame.preamble6 == PreambleByte) begin
+        start = 1'b1;
+        count = c;
+      end
+      if (frame.delimiter == SmdCont[c]) begin
+        count = c;
+        for (int f = 0; f < 4; f++) if (frame.preamble6 == FragCount[f]) index = f;
+      end
+    end
+    if (frame.data.size() > 4 && frame.xgmii_error_at < 0) begin
+      value = sl_tb_crc::fcs(frame.data, frame.data.size() - 4) ^ McrcXor;
+      mcrc_ok = 1'b1;
+      for (int i = 0; i < 4; i++)
+        if (frame.data[frame.data.size()-4+i] != value[8*i+:8]) mcrc_ok = 1'b0;
+    end
+
+    // Unknown delimiters are frame errors
+    frame.drop_reason = DropFrameErr;
+    if (count < 0 || (!start && index < 0)) begin
+      count_frame_error(port);
+      return 1'b0;
+    end
+
+    if (start) begin
+      if (rx_state[port] == RxAssembling) count_frame_error(port);
+      if (fcs_ok) begin
+        rx_state[port]    = RxIdle;
+        frame.drop_reason = 0;
+        return 1'b1;
+      end
+      if (mcrc_ok) begin
+        sl_tb_log::error($sformatf("model: %s opens a reassembly, which the testbench does not model",
+                                   frame.describe()));
+        rx_state[port] = RxAssembling;
+        rx_count[port] = count;
+        rx_next[port]  = 1;
+        return 1'b0;
+      end
+      count_frame_error(port);
+      rx_state[port] = RxDiscarding;
+      rx_count[port] = count;
+      return 1'b0;
+    end
+
+    case (rx_state[port])
+      RxAssembling: begin
+        if (count == rx_count[port] && index == rx_next[port] % 4 && (fcs_ok || mcrc_ok))
+          sl_tb_log::error($sformatf("model: %s continues a reassembly, which the testbench does not model",
+                                     frame.describe()));
+        if (count != rx_count[port]) count_frame_error(port);
+        count_frame_error(port);
+        rx_state[port] = RxDiscarding;
+        rx_count[port] = count;
+      end
+      RxIdle: begin
+        count_frame_error(port);
+        rx_state[port] = RxDiscarding;
+        rx_count[port] = count;
+      end
+      RxDiscarding: begin
+        if (count != rx_count[port]) begin
+          count_frame_error(port);
+          rx_count[port] = count;
+        end else begin
+          frame.drop_reason = -1;
+        end
+      end
+      default: begin
+        frame.drop_reason = -1;
+        rx_state[port]    = RxDiscarding;
+        rx_count[port]    = count;
+      end
+    endcase
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
   // Forwarding decision, taken when the frame starts on the wire
   // ===========================================================================
 
@@ -290,6 +444,9 @@ class sl_tb_model;
     int                cells;
     int                destinations = 0;
     int                port = frame.ingress;
+    bit                header = data.size() >= HeaderBytes &&
+                                (frame.xgmii_error_at < 0 || frame.xgmii_error_at >= HeaderBytes);
+    bit                wd_may_drop = 1'b0;
 
     frame.drop_reason     = 0;
     frame.counted_certain = 1'b0;
@@ -300,23 +457,58 @@ class sl_tb_model;
       return;
     end
 
-    // Emergency stops bypass the buffer and are discarded until the path is built
+    // Emergency stops bypass the buffer
     for (int i = 0; i < 6 && i < data.size(); i++) da = {da[39:0], data[i]};
     if (estop_enable && da == estop_da && data.size() >= 6) begin
       frame.drop_reason = -2;
-      estop_discarded++;
+      void'(estop.received_stop(frame, down_mask(), unsure_mask()));
       rx_frames[port].hi++;
       rx_bytes_known[port] = 1'b0;
       return;
     end
 
+    // Fragments follow the receive rules
+    if (frame.delimiter != SfdExpress && !fragment(frame)) return;
+
     frame.counted_certain = 1'b1;
     rx_frames[port].lo++;
     rx_frames[port].hi++;
 
-    // Frame errors, fragments included
+    // Header fields
+    if (data.size() >= 18) begin
+      offset = 12;
+      vlan   = {data[12], data[13]} == EtherTypeVlan;
+      tci    = vlan ? {data[14], data[15]} : 16'h0;
+      if (vlan) offset += VlanBytes;
+      rtag   = data.size() >= offset + 6 && {data[offset], data[offset+1]} == EtherTypeRtag;
+      handle = rtag ? {data[offset+2], data[offset+3]} : 16'h0;
+      seq    = rtag ? {data[offset+4], data[offset+5]} : 16'h0;
+      vid    = tci[11:0];
+      pcp    = tci[15:13];
+
+      // Stream identification
+      if (rtag) begin
+        if (handle < NumStreams && fwd_ctrl[handle][31]) stream = handle;
+      end else begin
+        for (int s = 0; s < NumStreams; s++)
+          if (key_installed[s] && key_da[s] == da && key_vid[s] == vid) begin
+            if (fwd_ctrl[s][31]) stream = s;
+            break;
+          end
+      end
+    end
+    frame.vlan_seen = vlan;
+    frame.rtag_seen = rtag;
+    frame.is_stream = stream >= 0;
+    frame.stream    = stream;
+
+    // The watchdog judges every stream frame whose header arrived, including
+    // frames that fail later
+    if (stream >= 0 && header && wd != null) frame.wd = wd.judge(frame, stream);
+
+    // Frame errors
     if (frame.len < MinFrameBytes || frame.len > max_frame_len || !sl_tb_crc::check(data) ||
-        frame.xgmii_error_at >= 0 || frame.delimiter != SfdExpress) begin
+        frame.xgmii_error_at >= 0) begin
       frame.drop_reason = DropFrameErr;
       frame_err[port].lo++;
       frame_err[port].hi++;
@@ -324,50 +516,47 @@ class sl_tb_model;
       return;
     end
 
-    // Header fields
-    offset = 12;
-    vlan   = {data[12], data[13]} == EtherTypeVlan;
-    tci    = vlan ? {data[14], data[15]} : 16'h0;
-    if (vlan) offset += VlanBytes;
-    rtag   = {data[offset], data[offset+1]} == EtherTypeRtag;
-    handle = rtag ? {data[offset+2], data[offset+3]} : 16'h0;
-    seq    = rtag ? {data[offset+4], data[offset+5]} : 16'h0;
-    vid    = tci[11:0];
-    pcp    = tci[15:13];
-
     frame.stored_len = stored_len(frame, rtag);
     rx_bytes[port] += frame.stored_len;
-
-    // Stream identification
-    if (rtag) begin
-      if (handle < NumStreams && fwd_ctrl[handle][31]) stream = handle;
-    end else begin
-      for (int s = 0; s < NumStreams; s++)
-        if (key_installed[s] && key_da[s] == da && key_vid[s] == vid) begin
-          if (fwd_ctrl[s][31]) stream = s;
-          break;
-        end
-    end
 
     if (stream >= 0) begin
       mask     = fwd_mask[stream];
       queue    = fwd_ctrl[stream][2:0];
       tag_mask = fwd_ctrl[stream][16+:NumPorts];
+      frame.generate_seq = fwd_ctrl[stream][8];
+      frame.recover      = fwd_ctrl[stream][9] && rtag;
     end else begin
       mask  = default_mask[port];
       queue = pcp_map[port][3*pcp+:3];
     end
     mask[port]      = 1'b0;
-    frame.is_stream = stream >= 0;
-    frame.stream    = stream;
     frame.queue     = queue;
     frame.fanout    = $countones(mask);
+    frame.tag_mask  = tag_mask;
 
     if (mask == '0) begin
       frame.drop_reason = DropNoDest;
       no_dest[port].lo++;
       no_dest[port].hi++;
       return;
+    end
+
+    // Drop on verdict: early and late frames, never one without a verdict
+    if (stream >= 0 && fwd_ctrl[stream][10] && frame.wd != null) begin
+      int early_late = frame.wd.allowed & (VerdictBitEarly | VerdictBitLate);
+      if (early_late != 0 && early_late == frame.wd.allowed) begin
+        frame.drop_reason = DropWatchdog;
+        wd.drop_watchdog[stream].lo++;
+        wd.drop_watchdog[stream].hi++;
+        return;
+      end
+      if (early_late != 0) begin
+        wd_may_drop = 1'b1;
+        wd.drop_watchdog[stream].hi++;
+        if (frame.generate_seq || frame.recover)
+          sl_tb_log::error($sformatf("model: %s may be dropped on its verdict, which leaves its sequence number unknown",
+                                     frame.describe()));
+      end
     end
 
     // Per destination
@@ -379,11 +568,13 @@ class sl_tb_model;
       if (egress_down[egress]) begin
         port_down[egress].lo++;
         port_down[egress].hi++;
+        frame.certain_down[egress] = 1'b1;
         continue;
       end
       if (cells > queue_limit[egress][queue]) begin
         queue_full[egress][queue].lo++;
         queue_full[egress][queue].hi++;
+        frame.certain_full[egress] = 1'b1;
         continue;
       end
       entry           = new();
@@ -392,7 +583,8 @@ class sl_tb_model;
       entry.queue     = queue;
       entry.tag_added = stream >= 0 && tag_mask[egress];
       entry.bytes     = egress_bytes(data, vlan, rtag, entry.tag_added, 16'(stream), seq);
-      entry.may_drop  = egress_unsure[egress] || congested[egress] || exhausted;
+      entry.may_drop  = egress_unsure[egress] || congested[egress] || exhausted || wd_may_drop;
+      entry.wd_may    = wd_may_drop;
       if (egress_unsure[egress]) port_down[egress].hi++;
       if (congested[egress] || exhausted) queue_full[egress][queue].hi++;
       frame.dest[egress] = entry;
@@ -401,6 +593,48 @@ class sl_tb_model;
     if (destinations > 1)
       foreach (frame.dest[e])
         if (frame.dest[e] != null && frame.dest[e].may_drop) multicast_may_drop = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Decisions at the end of a frame, in the order the core takes frame ends
+  // ===========================================================================
+
+  // Returns 1 when the frame is now dropped under reason 5
+  function bit frame_end(sl_tb_frame frame);
+    int s = frame.stream;
+
+    // A failed frame withdraws its on-time verdict
+    if (frame.wd != null && frame.drop_reason == DropFrameErr) wd.withdraw(frame.wd, 1'b1);
+    if (frame.drop_reason != 0 || !frame.is_stream || frame.uncertain) return 1'b0;
+
+    if (frame.recover) begin
+      frame.seq_judged = 1'b1;
+      if (!seq.judge(s, frame.seq, $realtime, frame.describe())) begin
+        frame.drop_reason = DropRecovery;
+        for (int egress = 0; egress < NumPorts; egress++) begin
+          if (frame.certain_down[egress]) begin
+            port_down[egress].lo--;
+            port_down[egress].hi--;
+          end
+          if (frame.certain_full[egress]) begin
+            queue_full[egress][frame.queue].lo--;
+            queue_full[egress][frame.queue].hi--;
+          end
+        end
+        return 1'b1;
+      end
+    end
+
+    // Every replica of a frame carries the same generated number
+    if (frame.generate_seq) begin
+      frame.seq_out = seq.generate_number(s);
+      foreach (frame.dest[egress])
+        if (frame.dest[egress] != null)
+          frame.dest[egress].bytes = egress_bytes(frame.data, frame.vlan_seen, frame.rtag_seen,
+                                                  frame.dest[egress].tag_added, 16'(s),
+                                                  frame.seq_out);
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================

@@ -12,13 +12,20 @@ package sl_tb_pkg;
 
   `include "sl_tb_frame.svh"
   `include "sl_tb_coverage.svh"
+  `include "sl_tb_regs.svh"
+  `include "sl_tb_time.svh"
+  `include "sl_tb_seq.svh"
+  `include "sl_tb_gates.svh"
   `include "sl_tb_xgmii_driver.svh"
   `include "sl_tb_xgmii_monitor.svh"
+  `include "sl_tb_estop.svh"
+  `include "sl_tb_watchdog.svh"
   `include "sl_tb_axil_master.svh"
   `include "sl_tb_model.svh"
   `include "sl_tb_scoreboard.svh"
   `include "sl_tb_env.svh"
   `include "sl_tb_tests.svh"
+  `include "sl_tb_tests_tsn.svh"
 endpackage
 /* verilator lint_on SYMRSVDWORD */
 /* verilator lint_on WIDTHTRUNC */

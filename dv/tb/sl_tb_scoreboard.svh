@@ -20,12 +20,26 @@ class sl_tb_scoreboard;
   int unsigned     missing[NumPorts][NumQueues];
   longint          missing_bytes[NumPorts];
   int unsigned     uncertain_frames;
+  int unsigned     wd_may_missing;
   int unsigned     outstanding;
   int unsigned     started;
   int unsigned     mismatches;
 
   // A frame that ended this long before a port reset may still be lost by it
   realtime         reset_reach_ns = 2000.0;
+
+  // Frame ends waiting to be taken in the core's order
+  sl_tb_frame      ends[$];
+  realtime         stream_end_at[int];
+  int              stream_end_port[int];
+  localparam realtime OrderTieNs = 40.0;
+
+  // Accepted frames of recovery streams per egress port and stream
+  sl_tb_expect     stream_order[int][$];
+
+  // Ports whose preemptable queues must leave in fragment format
+  bit              fragments_required[NumPorts];
+  int unsigned     format_errors;
 
   function new(sl_tb_model model);
     this.model = model;
@@ -45,6 +59,7 @@ class sl_tb_scoreboard;
       for (int q = 0; q < NumQueues; q++) missing[p][q] = 0;
     end
     uncertain_frames = 0;
+    wd_may_missing   = 0;
   endfunction
 
   // ===========================================================================
@@ -76,6 +91,63 @@ class sl_tb_scoreboard;
     end
   endfunction
 
+  // ===========================================================================
+  // Frame ends
+  // ===========================================================================
+
+  function void frame_ended(sl_tb_frame frame);
+    ends.push_back(frame);
+  endfunction
+
+  // Ends of one instant are taken lower port first
+  function void take_ends();
+    sl_tb_frame batch[$];
+    if (ends.size() == 0) return;
+    batch = ends;
+    ends.delete();
+    for (int i = 1; i < batch.size(); i++)
+      for (int j = i; j > 0; j--) begin
+        sl_tb_frame a = batch[j-1];
+        sl_tb_frame b = batch[j];
+        if (a.t_end < b.t_end || (a.t_end == b.t_end && a.ingress <= b.ingress)) break;
+        batch[j-1] = b;
+        batch[j]   = a;
+      end
+    foreach (batch[i]) frame_end(batch[i]);
+  endfunction
+
+  function void frame_end(sl_tb_frame frame);
+    int s = frame.stream;
+    if (frame.drop_reason == 0 && frame.is_stream && (frame.recover || frame.generate_seq)) begin
+      if (stream_end_at.exists(s) && stream_end_port[s] != frame.ingress &&
+          frame.t_end - stream_end_at[s] < OrderTieNs && frame.t_end != stream_end_at[s])
+        sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
+                                   frame.describe(), frame.t_end - stream_end_at[s], s,
+                                   stream_end_port[s]));
+      stream_end_at[s]   = frame.t_end;
+      stream_end_port[s] = frame.ingress;
+    end
+    if (model.frame_end(frame)) begin
+      for (int egress = 0; egress < NumPorts; egress++) begin
+        sl_tb_expect entry = frame.dest[egress];
+        int          list;
+        if (entry == null) continue;
+        settle(entry);
+        list = index(egress, frame.ingress, entry.queue);
+        foreach (pending[list][i]) if (pending[list][i] == entry) begin
+          pending[list].delete(i);
+          break;
+        end
+        frame.dest[egress] = null;
+      end
+      return;
+    end
+    if (frame.recover && frame.seq_judged)
+      foreach (frame.dest[egress])
+        if (frame.dest[egress] != null)
+          stream_order[egress * NumStreams + s].push_back(frame.dest[egress]);
+  endfunction
+
   // An entry stops counting as expected exactly once
   function void settle(sl_tb_expect entry);
     if (!entry.owed) return;
@@ -93,6 +165,7 @@ class sl_tb_scoreboard;
 
   // Entries still queued for an egress port become droppable
   function void flush_egress(int port);
+    model.estop.egress_reset(port);
     for (int ingress = 0; ingress < NumPorts; ingress++)
       for (int queue = 0; queue < NumQueues; queue++) begin
         int list = index(port, ingress, queue);
@@ -112,9 +185,17 @@ class sl_tb_scoreboard;
     realtime now = $realtime;
     foreach (recent[port][i]) begin
       sl_tb_frame frame = recent[port][i];
-      if (frame.started && (!frame.ended || now - frame.t_end < reset_reach_ns)) relax(frame);
+      if (frame.started && (!frame.ended || now - frame.t_end < reset_reach_ns)) begin
+        if (frame.wd != null) model.wd.withdraw(frame.wd, frame == current || !frame.ended);
+        relax(frame);
+      end
     end
-    if (current != null) relax(current);
+    if (current != null) begin
+      if (current.wd != null) model.wd.withdraw(current.wd, 1'b1);
+      if (current.stop != null) model.estop.ingress_cut(current.stop);
+      relax(current);
+    end
+    model.rx_state[port] = model.RxResync;
     model.egress_unsure[port]  = 1'b1;
     model.ingress_unsure[port] = 1'b1;
     flush_egress(port);
@@ -123,6 +204,7 @@ class sl_tb_scoreboard;
   // After a core reset every frame not yet delivered is unknown, and the
   // counters start again
   function void core_reset();
+    model.core_reset_units();
     model.reset_counters();
     model.reset_config();
     reset_epoch();
@@ -314,14 +396,26 @@ class sl_tb_scoreboard;
   // Egress
   // ===========================================================================
 
+  function bit is_stop_bytes(sl_tb_bytes_t bytes);
+    return model.estop.is_stop(bytes);
+  endfunction
+
+  function void egress_stop(int port, sl_tb_tx_frame tx);
+    model.estop.egress(port, tx);
+  endfunction
+
   function void egress_cut(int port, sl_tb_bytes_t bytes);
     int unsigned id = sl_tb_frame_id(bytes);
+    if (model.estop.is_stop(bytes)) begin
+      model.estop.cut(port, bytes);
+      return;
+    end
     cut_frames[port]++;
     if (id != 0 && frames.exists(id)) frames[id].seen[port] = 1'b1;
   endfunction
 
   function void egress_frame(int port, sl_tb_bytes_t bytes, realtime t_start,
-                            realtime idle_from);
+                            realtime idle_from, sl_tb_tx_frame tx = null);
     int unsigned id = sl_tb_frame_id(bytes);
     sl_tb_frame  frame;
     sl_tb_expect entry;
@@ -360,6 +454,8 @@ class sl_tb_scoreboard;
     end
 
     if (priority_check[port]) check_priority(port, entry, t_start, $realtime);
+    if (tx != null) check_format(port, entry, tx);
+    if (frame.recover && frame.seq_judged) check_stream_order(port, entry);
 
     // Order within the ingress port and queue
     list = index(port, frame.ingress, entry.queue);
@@ -376,6 +472,7 @@ class sl_tb_scoreboard;
       for (int i = 0; i < position; i++) begin
         sl_tb_expect skipped = pending[list][0];
         skipped.missing = 1'b1;
+        if (skipped.wd_may) wd_may_missing++;
         missing[port][skipped.queue]++;
         missing_bytes[port] += skipped.frame.stored_len;
         if (!skipped.may_drop) begin
@@ -400,6 +497,39 @@ class sl_tb_scoreboard;
     if (frame.uncertain) delivered_uncertain[port]++;
     if (entry.tag_added && cov != null) cov.tag_inserted(frame.has_vlan);
     compare(port, frame, entry.bytes, bytes);
+  endfunction
+
+  // Express queues leave whole in express format. Preemptable queues leave
+  // as fragments where the port requires it.
+  function void check_format(int port, sl_tb_expect entry, sl_tb_tx_frame tx);
+    bit preemptable = model.queue_preempt[port][entry.queue];
+    if (tx.preemptable && !preemptable) begin
+      format_errors++;
+      sl_tb_log::error($sformatf("egress port %0d: %s of express queue %0d left as %0d preemptable fragments",
+                                 port, entry.frame.describe(), entry.queue, tx.fragments));
+    end else if (!tx.preemptable && preemptable && fragments_required[port]) begin
+      format_errors++;
+      sl_tb_log::error($sformatf("egress port %0d: %s of preemptable queue %0d left with the express delimiter",
+                                 port, entry.frame.describe(), entry.queue));
+    end
+  endfunction
+
+  // Accepted frames of a recovery stream leave in the order they were taken
+  function void check_stream_order(int port, sl_tb_expect entry);
+    int key = port * NumStreams + entry.frame.stream;
+    int position = -1;
+    if (!stream_order.exists(key)) return;
+    foreach (stream_order[key][i]) if (stream_order[key][i] == entry) begin
+      position = i;
+      break;
+    end
+    if (position < 0) return;
+    for (int i = 0; i < position; i++)
+      if (!stream_order[key][i].done && !stream_order[key][i].may_drop)
+        sl_tb_log::error($sformatf("egress port %0d: %s of stream %0d left ahead of %s, accepted before it",
+                                   port, entry.frame.describe(), entry.frame.stream,
+                                   stream_order[key][i].frame.describe()));
+    for (int i = 0; i <= position; i++) void'(stream_order[key].pop_front());
   endfunction
 
   function void compare(int port, sl_tb_frame frame, sl_tb_bytes_t expected, sl_tb_bytes_t seen);
@@ -432,6 +562,7 @@ class sl_tb_scoreboard;
       while (pending[list].size() > 0) begin
         sl_tb_expect entry = pending[list].pop_front();
         entry.missing = 1'b1;
+        if (entry.wd_may) wd_may_missing++;
         missing[entry.egress][entry.queue]++;
         missing_bytes[entry.egress] += entry.frame.stored_len;
         if (!entry.may_drop) begin

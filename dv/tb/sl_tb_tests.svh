@@ -204,13 +204,13 @@ class sl_tb_test_smoke extends sl_tb_test;
                             20'h6_0000, reg_stream(0, 'h20), reg_port(0, 'h0A0),
                             reg_port(NumPorts - 1, 'h100), reg_port(0, 'h3FC)};
 
-  // Emergency stops are discarded and counted until their path is built
+  // Emergency stops with an empty ESTOP_MASK go nowhere and are counted
   task estop_frames();
     bit [47:0] da = {8'h01, 8'h80, 8'hC2, 24'($urandom())};
     env.write(RegEstopDaLo, da[31:0]);
     env.write(RegEstopDaHi, 32'(da[47:32]));
     env.write(RegEstopCtrl, 32'h1);
-    env.write(RegEstopMask, '1);
+    env.write(RegEstopMask, '0);
     wait_ns(port_setting_ns);
     for (int i = 0; i < 2; i++) begin
       sl_tb_frame frame = make(MinFrameBytes, da);
@@ -486,12 +486,21 @@ endclass
 // =============================================================================
 
 class sl_tb_test_errors extends sl_tb_test;
+  // Frame count each receiver discards, or -1 while it resynchronizes. Only
+  // fragments that are counted under reason 1 in every receiver state are
+  // sent: start fragments with a bad trailer, and continuations of another
+  // frame count than the one discarded.
+  int discarding[NumPorts];
+
   function new(sl_tb_env env);
     super.new(env, "errors", 40);
+    foreach (discarding[p]) discarding[p] = -1;
   endfunction
 
-  function sl_tb_frame faulty(int kind, int max_len);
+  function sl_tb_frame faulty(int kind, int max_len, int port);
     sl_tb_frame frame;
+    int         count;
+    if (kind == 9 && discarding[port] < 0) kind = 8;
     case (kind)
       0: frame = make(mixed_len(), unicast_da());
       1: begin
@@ -505,13 +514,18 @@ class sl_tb_test_errors extends sl_tb_test;
       6: frame = make(max_len, unicast_da());
       7: frame = make(MinFrameBytes, unicast_da());
       8: begin
+        count = $urandom_range(3, 0);
         frame = make(mixed_len(), unicast_da());
-        frame.delimiter = SmdStart[$urandom_range(3, 0)];
+        frame.delimiter = SmdStart[count];
+        frame.bad_fcs   = 1'b1;
+        discarding[port] = count;
       end
       9: begin
+        count = (discarding[port] + $urandom_range(3, 1)) % 4;
         frame = make(mixed_len(), unicast_da());
-        frame.delimiter = SmdCont[$urandom_range(3, 0)];
+        frame.delimiter = SmdCont[count];
         frame.preamble6 = FragCount[$urandom_range(3, 0)];
+        discarding[port] = count;
       end
       default: begin
         frame = make(mixed_len(), unicast_da());
@@ -529,7 +543,7 @@ class sl_tb_test_errors extends sl_tb_test;
 
     for (int p = 0; p < NumPorts; p++)
       for (int i = 0; i < frames_per_port; i++) begin
-        sl_tb_frame frame = faulty($urandom_range(10, 0), MaxFrameDefault);
+        sl_tb_frame frame = faulty($urandom_range(10, 0), MaxFrameDefault, p);
         frame.gap = gap_for_load(frame.len, 0.5);
         send(p, frame);
       end
@@ -545,7 +559,7 @@ class sl_tb_test_errors extends sl_tb_test;
     wait_ns(port_setting_ns);
     for (int p = 0; p < NumPorts; p++)
       for (int i = 0; i < 8; i++) begin
-        sl_tb_frame frame = faulty(4 + i % 4, 1000);
+        sl_tb_frame frame = faulty(4 + i % 4, 1000, p);
         if (frame.len > MaxFrameLimit) frame.len = MaxFrameLimit;
         frame.gap = gap_for_load(frame.len, 0.5);
         send(p, frame);
@@ -956,7 +970,7 @@ endclass
 // Test by name
 // =============================================================================
 
-function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
+function automatic sl_tb_test sl_tb_make_base_test(string name, sl_tb_env env);
   sl_tb_test_smoke              smoke;
   sl_tb_test_random_init        random_init;
   sl_tb_test_line_rate          line_rate;

@@ -10,13 +10,16 @@ class sl_tb_xgmii_driver;
   localparam int LongIdle = 1 << 30;
 
   virtual sl_tb_xgmii_if vif;
+  virtual sl_tb_xgmii_if loop_from;
   sl_tb_scoreboard       sb;
   sl_tb_coverage         cov;
+  sl_tb_time             clock_model;
   int                    port;
 
   sl_tb_frame            queue[$];
   sl_tb_frame            current;
   bit [8:0]              lanes[$];
+  int                    lane_index;
   int                    gap;
   int                    deficit;
   bit                    hold;
@@ -82,9 +85,14 @@ class sl_tb_xgmii_driver;
       lanes[8+frame.xgmii_error_at] = {1'b1, XgmiiError};
     lanes.push_back({1'b1, XgmiiTerminate});
 
-    current         = frame;
-    frame.t_start   = $realtime;
-    frame.started   = 1'b1;
+    // The word holding the delimiter is sampled at the edge after it is driven
+    current          = frame;
+    lane_index       = 0;
+    frame.t_start    = $realtime;
+    frame.start_lane = lane;
+    frame.sfd_lane   = (lane + 7) % XgmiiLanes;
+    frame.t_sfd      = $realtime + (lane == 0 ? 1 : 2) * vif.period_ns;
+    frame.started    = 1'b1;
     if (frames_sent == 0) first_start = $realtime;
     frames_sent++;
     wire_bytes += frame.len + 8;
@@ -99,6 +107,7 @@ class sl_tb_xgmii_driver;
     int         wanted;
     if (hold || reset_active || queue.size() == 0) return 1'b0;
     next = queue[0];
+    if ($realtime < next.not_before) return 1'b0;
     if (next.immediate) return 1'b1;
     wanted = next.gap;
     if (gap >= wanted) begin
@@ -133,6 +142,7 @@ class sl_tb_xgmii_driver;
       reset_active = 1'b1;
       reset_start  = $realtime;
       vif.rst_n <= 1'b0;
+      if (clock_model != null) clock_model.port_reset(port, 1'b1);
       if (resets++ > 0 && cov != null) cov.port_reset(reset_phase());
       sb.ingress_reset(port, current);
       if (reset_cut && current != null) begin
@@ -146,6 +156,7 @@ class sl_tb_xgmii_driver;
       released     = 1'b1;
       sb.release_time[port] = $realtime;
       vif.rst_n <= 1'b1;
+      if (clock_model != null) clock_model.port_reset(port, 1'b0);
       if (after_reset != null) begin
         if (current == null) after_reset.immediate = 1'b1;
         queue.push_front(after_reset);
@@ -156,14 +167,19 @@ class sl_tb_xgmii_driver;
 
     // Lanes of this word
     for (int lane = 0; lane < XgmiiLanes; lane++) begin
-      if (lanes.size() == 0 && current == null && (lane == 0 || lane == 4) && may_start())
+      if (lanes.size() == 0 && current == null && (lane == 0 || lane == 4) &&
+          (queue.size() == 0 || queue[0].force_lane < 0 || queue[0].force_lane == lane) &&
+          may_start())
         load(queue.pop_front(), lane);
       if (lanes.size() > 0) begin
         lane_code = lanes.pop_front();
+        if (lane_index == 8) current.t_first_byte = $realtime + 0.8 * lane;
+        lane_index++;
         if (lane_code == {1'b1, XgmiiTerminate}) begin
           current.t_end = $realtime;
           current.ended = 1'b1;
           last_end      = $realtime;
+          sb.frame_ended(current);
           current       = null;
           gap           = 1;
         end
@@ -174,6 +190,16 @@ class sl_tb_xgmii_driver;
       end
       data[8*lane+:8] = lane_code[7:0];
       ctl[lane]       = lane_code[8];
+    end
+
+    // A looped port repeats another port's transmit line, one word later
+    if (loop_from != null && !reset_active) begin
+      data = loop_from.txd;
+      ctl  = loop_from.txc;
+      if ($isunknown({data, ctl})) begin
+        data = {XgmiiLanes{XgmiiIdle}};
+        ctl  = '1;
+      end
     end
 
     vif.rxd <= data;

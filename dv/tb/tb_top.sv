@@ -31,12 +31,12 @@ module tb_top;
     initial port_vif[p] = port_if[p];
   end
 
-  sl_time_t             ptp_time;
-  logic                 ptp_time_valid;
-  logic                 wd_event_valid;
-  sl_wd_event_t         wd_event;
-  logic                 wd_alarm;
-  logic [NumStreams-1:0] wd_missing;
+  sl_tb_time_if          time_if ();
+  virtual sl_tb_time_if  time_vif;
+
+  assign time_if.clk   = core_if.clk;
+  assign time_if.rst_n = core_if.rst_n;
+  initial time_vif = time_if;
 
   sl_tsn_switch u_dut (
     .clk_core_i      (core_if.clk),
@@ -66,35 +66,17 @@ module tb_top;
     .s_axil_rresp_o  (core_if.rresp),
     .s_axil_rvalid_o (core_if.rvalid),
     .s_axil_rready_i (core_if.rready),
-    .ptp_time_i      (ptp_time),
-    .ptp_time_valid_i(ptp_time_valid),
+    .ptp_time_i      (time_if.ptp_time),
+    .ptp_time_valid_i(time_if.ptp_time_valid),
     .irq_o           (core_if.irq),
-    .wd_event_valid_o(wd_event_valid),
-    .wd_event_o      (wd_event),
-    .wd_alarm_o      (wd_alarm),
-    .wd_missing_o    (wd_missing)
+    .wd_event_valid_o(time_if.wd_event_valid),
+    .wd_event_o      (time_if.wd_event),
+    .wd_alarm_o      (time_if.wd_alarm),
+    .wd_missing_o    (time_if.wd_missing)
   );
 
   // ===========================================================================
-  // Time source: 2.5 ns per core cycle from a random start
-  // ===========================================================================
-
-  localparam sl_time_t TimeStep = '{ns: 64'd2, frac: 16'h8000};
-
-  bit time_started;
-
-  always @(posedge core_if.clk) begin
-    if (!time_started) begin
-      ptp_time       <= '{ns: {32'h0, $urandom()}, frac: 16'h0};
-      ptp_time_valid <= 1'b1;
-      time_started   <= 1'b1;
-    end else begin
-      ptp_time <= ptp_time + TimeStep;
-    end
-  end
-
-  // ===========================================================================
-  // Watchdog and outputs that are not built yet
+  // Cycle limit
   // ===========================================================================
 
   longint cycles;
@@ -105,9 +87,6 @@ module tb_top;
       $display("TEST FAILED: watchdog after %0d core cycles", cycles);
       $fatal(1, "watchdog");
     end
-    if (core_if.rst_n === 1'b1 && (wd_event_valid !== 1'b0 || wd_alarm !== 1'b0 ||
-                                   wd_missing !== '0))
-      sl_tb_log::error("watchdog outputs active although the watchdog is not built");
   end
 
   // ===========================================================================
@@ -124,7 +103,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if ($value$plusargs("MAX_CYCLES=%d", limit)) sl_tb_log::max_cycles = limit;
     #1;
-    env  = new(port_vif, core_if);
+    env  = new(port_vif, core_if, time_vif);
     test = sl_tb_make_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);

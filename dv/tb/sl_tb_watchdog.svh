@@ -1,0 +1,747 @@
+// =============================================================================
+// sl_tb_watchdog.svh: arrival watchdog model and its output monitor
+// =============================================================================
+
+localparam int VerdictBitNone    = 1 << 0;
+localparam int VerdictBitEarly   = 1 << 1;
+localparam int VerdictBitOnTime  = 1 << 2;
+localparam int VerdictBitLate    = 1 << 3;
+localparam int VerdictBitsAny    = 4'hF;
+
+function automatic string sl_tb_verdict_name(int verdict);
+  case (verdict)
+    0:       return "none";
+    1:       return "early";
+    2:       return "on time";
+    3:       return "late";
+    4:       return "missing";
+    default: return $sformatf("code %0d", verdict);
+  endcase
+endfunction
+
+// =============================================================================
+// Stream settings and windows
+// =============================================================================
+
+class sl_tb_wd_config;
+  real start;
+  real period;
+  real window;
+  bit  enable;
+  bit  critical;
+  int  threshold;
+endclass
+
+class sl_tb_wd_window;
+  int      stream;
+  longint  k;
+  real     open;
+  real     close;
+  int      good;
+  int      unsure;
+  bit      maybe;
+  bit      settled;
+  bit      missing;
+  bit      late;
+  bit      late_possible;
+  bit      pulse_seen;
+  bit      event_seen;
+  realtime pulse_sim;
+  realtime close_sim = -1.0;
+  realtime deadline_ns = 80.0;
+  realtime withdrawn_sim = -1.0;
+  realtime created_sim;
+
+  function string describe();
+    return $sformatf("stream %0d window %0d [%0.3f, %0.3f)", stream, k, open, close);
+  endfunction
+endclass
+
+// One frame judged by the model
+class sl_tb_wd_judgement;
+  sl_tb_frame     frame;
+  int             stream;
+  int             port;
+  real            stamp;
+  int             verdict;
+  int             allowed;
+  bit             edge_near;
+  bit             matched;
+  int             given = -1;
+  real            given_stamp;
+  bit             failed;
+  sl_tb_wd_window window;
+endclass
+
+// =============================================================================
+// Watchdog model
+// =============================================================================
+
+class sl_tb_watchdog;
+  localparam real StampTolerance = 0.8;
+  localparam real LockedError = 0.25;
+  localparam real MidpointSlack = 1.0;
+  localparam real MissingBound = 80.0;
+  localparam real LateMissingBound = 2000.0;
+  localparam real EngineSlack = 250.0;
+  localparam real Horizon = 4000.0;
+
+  virtual sl_tb_time_if vif;
+  sl_tb_time            clock_model;
+  sl_tb_estop           estop;
+  sl_tb_model           model_down;
+
+  // Settings: staged words and the committed stream
+  bit [31:0]            stage_start_lo[NumStreams];
+  bit [31:0]            stage_start_hi[NumStreams];
+  bit [31:0]            stage_period[NumStreams];
+  bit [31:0]            stage_window[NumStreams];
+  sl_tb_wd_config       cfg[NumStreams];
+  longint               first_k[NumStreams];
+  real                  commit_lo[NumStreams];
+  real                  commit_hi[NumStreams];
+  longint               next_k[NumStreams];
+  bit                   log_on_time;
+  longint               rearm_thresh = RearmThreshReset;
+  bit                   inject_enable;
+
+  // Windows and frames
+  sl_tb_wd_window       windows[NumStreams][$];
+  sl_tb_wd_judgement    judged[NumStreams][$];
+  int                   enabled[$];
+  bit                   touched[NumStreams];
+
+  // Engine high-water marks left by backward steps
+  realtime              back_sim[$];
+  real                  back_high[$];
+  int                   steps_seen;
+
+  // Events as given on wd_event_o, for the event log
+  sl_wd_event_t         events[$];
+  int unsigned          event_count[NumStreams][5];
+  sl_tb_range_t         no_verdict[NumStreams];
+  sl_tb_range_t         drop_watchdog[NumStreams];
+
+  // Alarm
+  int                   consecutive[NumStreams];
+  bit                   alarm_expected;
+  int                   alarm_stream = -1;
+  realtime              alarm_due_sim;
+  bit                   alarm_seen;
+  realtime              alarm_rise_sim;
+  bit                   alarm_level;
+
+  // Figures
+  real                  worst_missing_ns;
+  real                  worst_late_missing_ns;
+  int unsigned          pulses;
+  int unsigned          late_pulses;
+  real                  worst_stamp_error;
+  int unsigned          stamps_checked;
+  int unsigned          edge_verdicts;
+  int unsigned          verdicts_checked;
+
+  function new(virtual sl_tb_time_if vif, sl_tb_time clock_model);
+    this.vif         = vif;
+    this.clock_model = clock_model;
+    for (int s = 0; s < NumStreams; s++) cfg[s] = new();
+    reset_counters();
+  endfunction
+
+  function void reset_counters();
+    for (int s = 0; s < NumStreams; s++) begin
+      foreach (event_count[s][v]) event_count[s][v] = 0;
+      no_verdict[s]    = '{0, 0};
+      drop_watchdog[s] = '{0, 0};
+      consecutive[s]   = 0;
+    end
+    events.delete();
+  endfunction
+
+  // Core reset clears settings and windows
+  function void core_reset();
+    for (int s = 0; s < NumStreams; s++) begin
+      cfg[s] = new();
+      windows[s].delete();
+      judged[s].delete();
+      stage_start_lo[s] = '0;
+      stage_start_hi[s] = '0;
+      stage_period[s]   = '0;
+      stage_window[s]   = '0;
+    end
+    enabled.delete();
+    log_on_time    = 1'b0;
+    rearm_thresh   = RearmThreshReset;
+    inject_enable  = 1'b0;
+    alarm_expected = 1'b0;
+    alarm_stream   = -1;
+    reset_counters();
+  endfunction
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+
+  // Commit with WD_CTRL_S. The commit lies between the request and the
+  // response of the write.
+  function void write_stream(int s, int offset, bit [31:0] data, realtime issued);
+    case (offset)
+      StreamWdStartLo: stage_start_lo[s] = data;
+      StreamWdStartHi: stage_start_hi[s] = data;
+      StreamWdPeriod:  stage_period[s]   = data;
+      StreamWdWindow:  stage_window[s]   = data;
+      StreamWdCtrl: begin
+        sl_tb_wd_config next = new();
+        next.start     = real'({stage_start_hi[s], stage_start_lo[s]});
+        next.period    = real'(stage_period[s]);
+        next.window    = real'(stage_window[s]);
+        next.enable    = data[0];
+        next.critical  = data[1];
+        next.threshold = data[15:8];
+        settle_before_change(s);
+        cfg[s]       = next;
+        commit_lo[s] = clock_model.at(issued);
+        commit_hi[s] = clock_model.now();
+        consecutive[s] = 0;
+        windows[s].delete();
+        touched[s] = 1'b1;
+        if (next.enable) begin
+          first_k[s] = first_after(s, commit_lo[s]);
+          next_k[s]  = first_k[s];
+          if (!(s inside {enabled})) enabled.push_back(s);
+        end else begin
+          foreach (enabled[i]) if (enabled[i] == s) begin
+            enabled.delete(i);
+            break;
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Windows of the old settings that close during the write may or may not
+  // be declared
+  function void settle_before_change(int s);
+    foreach (windows[s][i]) if (!windows[s][i].settled) windows[s][i].maybe = 1'b1;
+    settle(s, 1'b1);
+  endfunction
+
+  // First window whose close lies after time t
+  function longint first_after(int s, real t);
+    longint k = longint'($floor((t - cfg[s].start - cfg[s].window) / cfg[s].period));
+    while (cfg[s].start + k * cfg[s].period + cfg[s].window <= t) k++;
+    while (k > 0 && cfg[s].start + (k - 1) * cfg[s].period + cfg[s].window > t) k--;
+    if (k < 0) k = 0;
+    return k;
+  endfunction
+
+  // ===========================================================================
+  // Verdict from a stamp
+  // ===========================================================================
+
+  // Verdict of stamp t against the stream's windows and the window it names.
+  // allowed adds the neighbouring verdict within the locked error of an open
+  // or close edge, and within the slack of the midpoint of a gap.
+  function int verdict_of(int s, real t, output longint k, output int allowed,
+                          output bit edge_near, output bit midpoint_near);
+    sl_tb_wd_config c = cfg[s];
+    real    rel = t - c.start;
+    longint whole = longint'($floor(rel / c.period));
+    real    offset = rel - whole * c.period;
+    real    middle = c.window + (c.period - c.window) / 2.0;
+    int     verdict;
+
+    if (offset < c.window) begin
+      k       = whole;
+      verdict = VerdictOnTime;
+    end else if (offset < middle) begin
+      k       = whole;
+      verdict = VerdictLate;
+    end else begin
+      k       = whole + 1;
+      verdict = VerdictEarly;
+    end
+    allowed       = 1 << verdict;
+    edge_near     = 1'b0;
+    midpoint_near = 1'b0;
+    if (offset < LockedError) begin
+      allowed |= VerdictBitEarly;
+      edge_near = 1'b1;
+    end
+    if (offset - c.window < LockedError && c.window - offset < LockedError) begin
+      allowed |= VerdictBitOnTime | VerdictBitLate;
+      edge_near = 1'b1;
+    end
+    if (c.period - offset < LockedError) begin
+      allowed |= VerdictBitOnTime;
+      edge_near = 1'b1;
+    end
+    if (offset - middle < MidpointSlack && middle - offset < MidpointSlack) begin
+      allowed |= VerdictBitLate | VerdictBitEarly;
+      midpoint_near = 1'b1;
+    end
+    return verdict;
+  endfunction
+
+  function sl_tb_wd_window window_of(int s, longint k);
+    for (int i = windows[s].size() - 1; i >= 0; i--)
+      if (windows[s][i].k == k) return windows[s][i];
+    if (k < next_k[s]) return null;
+    extend(s, k);
+    for (int i = windows[s].size() - 1; i >= 0; i--)
+      if (windows[s][i].k == k) return windows[s][i];
+    return null;
+  endfunction
+
+  function void extend(int s, longint upto);
+    while (next_k[s] <= upto) begin
+      sl_tb_wd_window w = new();
+      w.stream = s;
+      w.k      = next_k[s];
+      w.open   = cfg[s].start + w.k * cfg[s].period;
+      w.close  = w.open + cfg[s].window;
+      w.created_sim = $realtime;
+      if (w.close <= commit_hi[s]) w.maybe = 1'b1;
+      windows[s].push_back(w);
+      next_k[s]++;
+    end
+  endfunction
+
+  // High-water mark of time at simulation instant t, from backward steps
+  function real high_water(realtime t);
+    real high = -1.0;
+    foreach (back_sim[i]) if (back_sim[i] <= t && back_high[i] > high) high = back_high[i];
+    return high;
+  endfunction
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+
+  // Called when a stream frame starts on the wire. Returns the verdicts the
+  // watchdog may give it.
+  function sl_tb_wd_judgement judge(sl_tb_frame frame, int s);
+    sl_tb_wd_judgement j;
+    longint k;
+    bit     midpoint;
+    int     lock;
+    real    high;
+
+    sync_steps();
+    if (!cfg[s].enable) return null;
+    j        = new();
+    j.frame  = frame;
+    j.stream = s;
+    j.port   = frame.ingress;
+    j.stamp  = clock_model.at(frame.t_sfd) + 0.8 * frame.sfd_lane;
+    frame.stamp = j.stamp;
+    j.verdict   = verdict_of(s, j.stamp, k, j.allowed, j.edge_near, midpoint);
+    j.edge_near = j.edge_near || midpoint;
+
+    // Windows before the first one considered, or marked by a change
+    if (k < first_k[s] || (j.verdict == VerdictLate && k == first_k[s] - 1))
+      j.allowed = VerdictBitsAny;
+    if (j.allowed & VerdictBitOnTime) begin
+      j.window = window_of(s, k);
+      if (j.window == null || j.window.maybe) j.allowed = VerdictBitsAny;
+    end
+
+    // Lock and the engine's high-water mark
+    lock = clock_model.lock_state(frame.ingress, frame.t_sfd);
+    if (lock == 0) j.allowed = VerdictBitNone;
+    else if (lock == 1) j.allowed |= VerdictBitNone;
+    high = high_water(frame.t_sfd);
+    if (high >= 0.0 && j.stamp < high) begin
+      if (j.stamp < high - EngineSlack) j.allowed = VerdictBitNone;
+      else j.allowed |= VerdictBitNone;
+    end
+
+    // Counts toward the window at once when surely on time
+    if (j.window != null) begin
+      if (j.allowed == VerdictBitOnTime) j.window.good++;
+      else if (j.allowed & VerdictBitOnTime) j.window.unsure++;
+    end
+    if (j.allowed & VerdictBitNone) no_verdict[s].hi++;
+    if (j.allowed == VerdictBitNone) no_verdict[s].lo++;
+    judged[s].push_back(j);
+    return j;
+  endfunction
+
+  // A judged frame ended with a frame error or overflow, or was cut
+  function void withdraw(sl_tb_wd_judgement j, bit certain);
+    sl_tb_wd_window w = j.window;
+    if (j.failed || w == null) return;
+    j.failed = 1'b1;
+    if (!certain) begin
+      w.late_possible = 1'b1;
+      return;
+    end
+    if (j.allowed == VerdictBitOnTime || j.given == VerdictOnTime) begin
+      w.good--;
+      if (w.good == 0 && w.unsure == 0 && clock_model.now() >= w.close) begin
+        w.withdrawn_sim = $realtime;
+        if (w.settled && !w.missing) begin
+          w.missing     = 1'b1;
+          w.late        = 1'b1;
+          w.settled     = 1'b0;
+          w.deadline_ns = LateMissingBound;
+        end
+      end
+    end else if (j.allowed & VerdictBitOnTime) begin
+      w.late_possible = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Time steps
+  // ===========================================================================
+
+  function void sync_steps();
+    while (steps_seen < clock_model.step_at.size()) begin
+      realtime at = clock_model.step_at[steps_seen];
+      real     size = clock_model.step_size[steps_seen];
+      real     prior = clock_model.step_before[steps_seen];
+      steps_seen++;
+      if (size < 0.0) begin
+        back_sim.push_back(at);
+        back_high.push_back(prior);
+      end
+      if (size > rearm_thresh || -size > rearm_thresh) rearm(prior, prior + size);
+    end
+  endfunction
+
+  // Every enabled stream starts again from the new time. Windows open across
+  // the step, and those the step passes over, may or may not be declared.
+  function void rearm(real prior, real after);
+    foreach (enabled[i]) begin
+      int s = enabled[i];
+      foreach (windows[s][j]) begin
+        sl_tb_wd_window w = windows[s][j];
+        if (w.settled) continue;
+        if (w.close > prior && w.open < after) w.maybe = 1'b1;
+      end
+      first_k[s] = first_after(s, after);
+      if (after < prior) begin
+        for (int j = windows[s].size() - 1; j >= 0; j--)
+          if (windows[s][j].k >= first_k[s] && windows[s][j].settled) windows[s].delete(j);
+        next_k[s] = first_k[s];
+        for (int j = 0; j < windows[s].size(); j++)
+          if (windows[s][j].k >= next_k[s]) next_k[s] = windows[s][j].k + 1;
+      end
+      extend(s, first_k[s]);
+      foreach (windows[s][j])
+        if (windows[s][j].open < after && windows[s][j].close > after) windows[s][j].maybe = 1'b1;
+    end
+    back_sim.delete();
+    back_high.delete();
+  endfunction
+
+  // First simulation instant after from at which time reached value
+  function realtime crossing(real value, realtime from);
+    for (int i = 0; i < clock_model.seg_sim.size(); i++) begin
+      realtime seg_start = clock_model.seg_sim[i];
+      realtime seg_end = i + 1 < clock_model.seg_sim.size() ? clock_model.seg_sim[i+1] : 1.0e15;
+      real     v0 = clock_model.seg_value[i];
+      real     slope = clock_model.seg_slope[i];
+      realtime t;
+      if (seg_end <= from) continue;
+      if (seg_start < from) begin
+        v0 = v0 + (from - seg_start) * slope;
+        seg_start = from;
+      end
+      if (v0 >= value) return seg_start;
+      t = seg_start + (value - v0) / slope;
+      if (t < seg_end) return t;
+    end
+    return 1.0e15;
+  endfunction
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  function void fail(string msg);
+    sl_tb_log::error($sformatf("watchdog: %s", msg));
+  endfunction
+
+  // Events: a verdict names its frame by stream, port and stamp, a missing
+  // window by its close
+  function void event_in(sl_wd_event_t ev, realtime at);
+    int  s = ev.stream;
+    real stamp = sl_tb_time::decode(ev.stamp);
+    events.push_back(ev);
+    if (ev.verdict <= VerdictNone || ev.verdict > VerdictMissing) begin
+      fail($sformatf("event of stream %0d with verdict code %0d", s, ev.verdict));
+      return;
+    end
+    event_count[s][ev.verdict]++;
+    if (ev.verdict == VerdictMissing) missing_event(s, stamp);
+    else verdict_event(ev, s, stamp);
+  endfunction
+
+  function void missing_event(int s, real close);
+    foreach (windows[s][i]) begin
+      sl_tb_wd_window w = windows[s][i];
+      if (w.close - close < StampTolerance && close - w.close < StampTolerance) begin
+        if (w.event_seen) fail($sformatf("%s: second missing event", w.describe()));
+        w.event_seen = 1'b1;
+        return;
+      end
+    end
+    fail($sformatf("missing event of stream %0d closing at %0.3f names no window of the stream",
+                   s, close));
+  endfunction
+
+  function void verdict_event(sl_wd_event_t ev, int s, real stamp);
+    sl_tb_wd_judgement best;
+    real    best_error = 1.0e9;
+    longint k;
+    int     own_allowed;
+    bit     edge_near;
+    bit     midpoint;
+    int     own;
+
+    foreach (judged[s][i]) begin
+      sl_tb_wd_judgement j = judged[s][i];
+      real error = j.stamp - stamp;
+      if (error < 0) error = -error;
+      if (j.matched || j.port != ev.port) continue;
+      if (error < best_error) begin
+        best       = j;
+        best_error = error;
+      end
+    end
+    if (best == null || best_error > 100.0) begin
+      fail($sformatf("%s event of stream %0d, port %0d, stamp %0.3f, for no frame judged",
+                     sl_tb_verdict_name(ev.verdict), s, ev.port, stamp));
+      return;
+    end
+    best.matched     = 1'b1;
+    best.given       = ev.verdict;
+    best.given_stamp = stamp;
+    stamps_checked++;
+    if (best_error > worst_stamp_error) worst_stamp_error = best_error;
+    if (best_error >= StampTolerance)
+      fail($sformatf("%s: stamp %0.4f differs by %0.4f ns from the model's %0.4f",
+                     best.frame.describe(), stamp, best_error, best.stamp));
+    if (!ev.locked) fail($sformatf("%s: verdict event without the lock flag", best.frame.describe()));
+
+    // Own stamp decides within the locked error of an edge
+    own = verdict_of(s, stamp, k, own_allowed, edge_near, midpoint);
+    verdicts_checked++;
+    if (best.edge_near) edge_verdicts++;
+    if (!(best.allowed & (1 << ev.verdict)))
+      fail($sformatf("%s: verdict %s, model %s (stamp %0.4f, allowed %b)", best.frame.describe(),
+                     sl_tb_verdict_name(ev.verdict), sl_tb_verdict_name(best.verdict), best.stamp,
+                     best.allowed));
+    else if (best.edge_near && !midpoint && own != ev.verdict && best.allowed != VerdictBitsAny)
+      fail($sformatf("%s: verdict %s differs from %s of its own stamp %0.4f at an edge",
+                     best.frame.describe(), sl_tb_verdict_name(ev.verdict),
+                     sl_tb_verdict_name(own), stamp));
+
+    // An unsure on-time frame is now known
+    if (best.window != null && best.allowed != VerdictBitOnTime && (best.allowed & VerdictBitOnTime)) begin
+      best.window.unsure--;
+      if (ev.verdict == VerdictOnTime) begin
+        if (best.failed) best.window.late_possible = 1'b1;
+        else best.window.good++;
+      end
+    end
+  endfunction
+
+  function void pulse_in(int s, realtime at);
+    sl_tb_wd_window best;
+    pulses++;
+    mark_closes(s);
+    if (!(s inside {enabled}) && windows[s].size() == 0) begin
+      fail($sformatf("wd_missing_o[%0d] pulsed for a stream without windows", s));
+      return;
+    end
+    // The oldest closed window that must be missing, else one that may be
+    foreach (windows[s][i]) begin
+      sl_tb_wd_window w = windows[s][i];
+      if (w.pulse_seen || w.close_sim < 0.0 || w.close_sim > at) continue;
+      if (w.good > 0 && w.unsure == 0 && !w.late_possible && !w.maybe && w.withdrawn_sim < 0.0)
+        continue;
+      if (best == null || (w.good == 0 && w.unsure == 0 && (best.good != 0 || best.unsure != 0)))
+        best = w;
+    end
+    if (best == null) begin
+      fail($sformatf("wd_missing_o[%0d] pulsed at %0.1f ns with no window closed and unsatisfied",
+                     s, at));
+      return;
+    end
+    best.pulse_seen = 1'b1;
+    best.pulse_sim  = at;
+    if (best.withdrawn_sim >= 0.0) late_pulses++;
+    missed(best);
+  endfunction
+
+  // Consecutive misses of a critical stream raise the alarm
+  function void missed(sl_tb_wd_window w);
+    int s = w.stream;
+    if (!cfg[s].critical) return;
+    consecutive[s]++;
+    if (consecutive[s] == cfg[s].threshold && !alarm_expected) begin
+      alarm_expected = 1'b1;
+      alarm_stream   = s;
+      alarm_due_sim  = w.pulse_sim;
+      if (estop != null && model_down != null)
+        estop.injected_stop(s, model_down.down_mask(), model_down.unsure_mask());
+    end
+  endfunction
+
+  // ===========================================================================
+  // Window closes
+  // ===========================================================================
+
+  // Windows whose close has passed are given the instant of their close
+  function void mark_closes(int s, bit all = 1'b0);
+    realtime now = $realtime;
+    real     t = clock_model.now();
+    foreach (windows[s][i]) begin
+      sl_tb_wd_window w = windows[s][i];
+      if (w.close_sim >= 0.0) continue;
+      if (w.close > t) begin
+        if (!all) continue;
+        w.close_sim = now;
+      end else begin
+        w.close_sim = crossing(w.close, w.created_sim);
+        if (w.close_sim > now) w.close_sim = now;
+      end
+    end
+  endfunction
+
+  // Windows past their deadline are judged
+  function void settle(int s, bit all = 1'b0);
+    realtime now = $realtime;
+    mark_closes(s, all);
+    foreach (windows[s][i]) begin
+      sl_tb_wd_window w = windows[s][i];
+      realtime due;
+      if (w.settled || w.close_sim < 0.0) continue;
+      due = w.close_sim + w.deadline_ns;
+      if (w.unsure > 0 || w.late_possible || w.maybe || w.withdrawn_sim >= 0.0)
+        due = w.close_sim + LateMissingBound;
+      if (now <= due + 5.0 && !all) continue;
+      judge_window(w, due);
+    end
+    while (windows[s].size() > 64 && windows[s][0].settled) void'(windows[s].pop_front());
+  endfunction
+
+  function void judge_window(sl_tb_wd_window w, realtime due);
+    bit must = w.good == 0 && w.unsure == 0 && !w.maybe && !w.late_possible;
+    bit may = w.good == 0 || w.maybe || w.late_possible;
+    real latency;
+    w.settled = 1'b1;
+    if (w.pulse_seen) begin
+      latency = w.pulse_sim - w.close_sim;
+      if (w.withdrawn_sim >= 0.0) begin
+        if (latency > worst_late_missing_ns) worst_late_missing_ns = latency;
+        if (latency > LateMissingBound)
+          fail($sformatf("%s: late missing flag %0.1f ns after the close, bound %0.0f ns",
+                         w.describe(), latency, LateMissingBound));
+      end else if (!w.maybe && w.unsure == 0 && !w.late_possible) begin
+        if (latency > worst_missing_ns) worst_missing_ns = latency;
+        if (latency > MissingBound)
+          fail($sformatf("%s: missing flag %0.1f ns after the close, bound %0.0f ns",
+                         w.describe(), latency, MissingBound));
+      end
+      if (!may)
+        fail($sformatf("%s: declared missing with %0d on-time frames", w.describe(), w.good));
+      else if (!w.event_seen)
+        fail($sformatf("%s: missing flag without a missing event", w.describe()));
+    end else begin
+      if (must)
+        fail($sformatf("%s: no missing flag within %0.0f ns of the close at %0.1f ns",
+                       w.describe(), w.withdrawn_sim >= 0.0 ? LateMissingBound : MissingBound,
+                       w.close_sim));
+      if (w.event_seen) fail($sformatf("%s: missing event without a missing flag", w.describe()));
+      if (!may && cfg[w.stream].critical) consecutive[w.stream] = 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  task run();
+    longint  cycle;
+    realtime prev_edge = 0.0;
+    bit [NumStreams-1:0] last_missing;
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      sample(prev_edge, last_missing);
+      prev_edge = $realtime;
+      if (cycle % 8 == 0) begin
+        sync_steps();
+        foreach (enabled[i]) begin
+          int s = enabled[i];
+          extend(s, longint'($floor((clock_model.now() + Horizon - cfg[s].start) / cfg[s].period)));
+        end
+        for (int s = 0; s < NumStreams; s++) if (windows[s].size() > 0) settle(s);
+      end
+    end
+  endtask
+
+  // Outputs registered at the previous edge
+  function void sample(realtime at, ref bit [NumStreams-1:0] last_missing);
+    if (vif.rst_n !== 1'b1) begin
+      last_missing = '0;
+      alarm_level  = 1'b0;
+      return;
+    end
+    if ($isunknown({vif.wd_event_valid, vif.wd_alarm, vif.wd_missing})) begin
+      fail("unknown value on wd_event_valid_o, wd_alarm_o or wd_missing_o");
+      return;
+    end
+    if (vif.wd_event_valid) event_in(vif.wd_event, at);
+    if (vif.wd_missing != '0) begin
+      for (int s = 0; s < NumStreams; s++)
+        if (vif.wd_missing[s]) begin
+          if (last_missing[s]) fail($sformatf("wd_missing_o[%0d] high for two cycles", s));
+          else pulse_in(s, at);
+        end
+    end
+    last_missing = vif.wd_missing;
+    if (vif.wd_alarm && !alarm_level) begin
+      alarm_seen     = 1'b1;
+      alarm_rise_sim = at;
+      if (!alarm_expected)
+        fail("wd_alarm_o rose with no critical stream at its miss threshold");
+    end
+    alarm_level = vif.wd_alarm;
+  endfunction
+
+  // Every window closed by now is judged, every frame given its verdict
+  function void close_all();
+    for (int s = 0; s < NumStreams; s++) begin
+      settle(s);
+      foreach (windows[s][i])
+        if (!windows[s][i].settled && windows[s][i].close_sim >= 0.0 &&
+            $realtime > windows[s][i].close_sim + LateMissingBound)
+          judge_window(windows[s][i], 0.0);
+      foreach (judged[s][i]) begin
+        sl_tb_wd_judgement j = judged[s][i];
+        if (!j.matched && !(j.allowed & VerdictBitNone))
+          fail($sformatf("%s: no verdict event, model %s (stamp %0.4f)", j.frame.describe(),
+                         sl_tb_verdict_name(j.verdict), j.stamp));
+      end
+    end
+    if (alarm_expected && !alarm_seen)
+      fail($sformatf("stream %0d reached its miss threshold but wd_alarm_o stayed low",
+                     alarm_stream));
+  endfunction
+
+  function void report(string test_name);
+    if (stamps_checked == 0 && pulses == 0) return;
+    $display("MEASURED %s: stamps checked %0d, worst stamp error %0.4f ns (bound %0.1f), verdicts checked %0d of which %0d at an edge",
+             test_name, stamps_checked, worst_stamp_error, StampTolerance, verdicts_checked,
+             edge_verdicts);
+    $display("MEASURED %s: missing flags %0d, worst close to flag %0.1f ns (bound %0.0f), late missing flags %0d, worst %0.1f ns (bound %0.0f)",
+             test_name, pulses, worst_missing_ns, MissingBound, late_pulses,
+             worst_late_missing_ns, LateMissingBound);
+  endfunction
+endclass
