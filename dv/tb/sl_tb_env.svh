@@ -375,27 +375,19 @@ class sl_tb_env;
     bit [31:0]     value;
     sl_tb_estop    estop = model.estop;
     sl_tb_seq      seq = model.seq;
-    int unsigned   forwarded = 0;
 
     // The page of the stop path is read where a test gave the path work
-    foreach (estop.stops[i]) begin
-      bit any = 1'b0;
-      foreach (estop.stops[i].must[p]) if (estop.stops[i].must[p]) any = 1'b1;
-      if (any) forwarded++;
-    end
     if (estop.copies + estop.copies_may + estop.injected > 0) begin
       read_into(RegEstopForwarded, value);
-      check_range("ESTOP_FORWARDED", 0, value, '{forwarded, estop.copies + estop.copies_may});
+      check_range("ESTOP_FORWARDED", 0, value, '{estop.forwarded_lo, estop.forwarded_hi});
       read_into(RegEstopInjected, value);
       check_range("ESTOP_INJECTED", 0, value, '{estop.injected, estop.injected});
       read_into(RegEstopTruncated, value);
-      check_range("ESTOP_TRUNCATED", 0, value, '{0, estop.cut_copies + estop.copies_may});
+      check_range("ESTOP_TRUNCATED", 0, value, '{0, estop.copies_may});
       read_into(RegEstopTooLong, value);
-      check_range("ESTOP_TOO_LONG", 0, value, '{0, estop.long_stops});
+      check_range("ESTOP_TOO_LONG", 0, value, '{estop.long_stops, estop.long_stops});
       read_into(RegEstopBadEnd, value);
-      check_range("ESTOP_BAD_END", 0, value,
-                  '{estop.bad_stops > 0 ? 1 : 0,
-                    estop.cut_copies + estop.copies_may + estop.bad_stops});
+      check_range("ESTOP_BAD_END", 0, value, '{estop.bad_copies, estop.bad_copies + estop.copies_may});
     end
 
     for (int s = 0; s < NumStreams; s++) begin

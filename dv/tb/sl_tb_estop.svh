@@ -56,10 +56,10 @@ class sl_tb_estop;
   longint             injected;
   longint             copies;
   longint             copies_may;
-  longint             bad_stops;
   longint             bad_copies;
   longint             long_stops;
-  longint             cut_copies;
+  longint             forwarded_lo;
+  longint             forwarded_hi;
   longint             tx_extra[NumPorts];
   real                worst_idle;
   int unsigned        idle_count;
@@ -67,6 +67,10 @@ class sl_tb_estop;
   int unsigned        busy_count;
   real                worst_blocked;
   int unsigned        blocked_count;
+  real                worst_tail;
+  int unsigned        tail_count;
+  real                pair_worst[NumPorts][NumPorts];
+  int unsigned        pair_count[NumPorts][NumPorts];
   int unsigned        delivered;
 
   function void reset_counters();
@@ -74,10 +78,10 @@ class sl_tb_estop;
     injected    = 0;
     copies      = 0;
     copies_may  = 0;
-    bad_stops   = 0;
     bad_copies  = 0;
     long_stops  = 0;
-    cut_copies  = 0;
+    forwarded_lo = 0;
+    forwarded_hi = 0;
     foreach (tx_extra[p]) tx_extra[p] = 0;
   endfunction
 
@@ -111,8 +115,8 @@ class sl_tb_estop;
     stop.bad_end  = !sl_tb_crc::check(frame.data) || frame.xgmii_error_at >= 0;
     stop.too_long = frame.len > LengthLimit;
     stop.may_cut  = stop.too_long;
+    if (stop.too_long) stop.bad_end = 1'b1;
     received++;
-    if (stop.bad_end) bad_stops++;
     if (stop.too_long) long_stops++;
     bind_ports(stop, down, unsure, frame.ingress);
     by_id[stop.id] = stop;
@@ -135,18 +139,25 @@ class sl_tb_estop;
 
   function void bind_ports(sl_tb_stop stop, bit [NumPorts-1:0] down, bit [NumPorts-1:0] unsure,
                            int ingress);
+    bit any_must = 1'b0;
+    bit any_may = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       if (!mask[p] || p == ingress || down[p]) continue;
       if (unsure[p]) begin
         stop.may[p] = 1'b1;
         copies_may++;
-        tx_extra[p]++;
+        any_may = 1'b1;
       end else begin
         stop.must[p] = 1'b1;
         copies++;
-        tx_extra[p]++;
+        any_must = 1'b1;
       end
+      tx_extra[p]++;
       order[p].push_back(stop);
+    end
+    if (!stop.injected) begin
+      if (any_must) forwarded_lo++;
+      if (any_must || any_may) forwarded_hi++;
     end
     stops.push_back(stop);
   endfunction
@@ -242,13 +253,12 @@ class sl_tb_estop;
         fail($sformatf("%s left egress port %0d with %0d bytes that differ from the %0d received",
                        stop.describe(), port, body.size(), stop.data.size()));
     end else if (tx.fcs == FcsComplemented) begin
-      cut_copies++;
       if (!stop.bad_end && !stop.may_cut && !stop.may[port])
         fail($sformatf("%s left egress port %0d with a complemented FCS", stop.describe(), port));
       else if (!same(body, stop.data, stop.bad_end && !stop.may_cut))
         fail($sformatf("%s left egress port %0d with bytes that differ from those received",
                        stop.describe(), port));
-      if (stop.bad_end) bad_copies++;
+      bad_copies++;
     end else begin
       fail($sformatf("%s left egress port %0d with neither a good nor a complemented FCS",
                      stop.describe(), port));
@@ -307,12 +317,25 @@ class sl_tb_estop;
     if (idle) begin
       idle_count++;
       if (latency > worst_idle) worst_idle = latency;
+      if (stop.ingress >= 0) begin
+        pair_count[stop.ingress][port]++;
+        if (latency > pair_worst[stop.ingress][port]) pair_worst[stop.ingress][port] = latency;
+      end
       if (latency > IdleBound)
         fail($sformatf("%s reached idle egress port %0d after %0.1f ns, bound %0.0f ns",
                        stop.describe(), port, latency, IdleBound));
     end else if (preempt_only && busy_bound > 0.0) begin
       busy_count++;
       if (latency > worst_busy) worst_busy = latency;
+
+      // Arrived while the last fragment had at most the unsplittable tail,
+      // its FCS included, left to send
+      if (on_line != null && on_line.kind != PacketExpress && !on_line.is_stop &&
+          on_line.t_end > 0.0 && on_line.t_end - t_in <= 131 * 0.8 &&
+          on_line.last) begin
+        tail_count++;
+        if (latency > worst_tail) worst_tail = latency;
+      end
       if (latency > busy_bound)
         fail($sformatf("%s reached egress port %0d busy with preemptable traffic after %0.1f ns, bound %0.0f ns",
                        stop.describe(), port, latency, busy_bound));
@@ -351,10 +374,10 @@ class sl_tb_estop;
   endfunction
 
   function void report(string test_name);
-    if (stops.size() == 0) return;
-    $display("MEASURED %s: stops %0d, copies delivered %0d, idle egress %0d worst %0.1f ns (bound %0.0f), busy with preemptable frames %0d worst %0.1f ns%s, behind other frames %0d worst %0.1f ns",
+    if (copies + copies_may + injected == 0) return;
+    $display("MEASURED %s: stops %0d, copies delivered %0d, idle egress %0d worst %0.1f ns (bound %0.0f), busy with preemptable frames %0d worst %0.1f ns%s of which %0d in the tail worst %0.1f ns, behind other frames %0d worst %0.1f ns",
              test_name, stops.size(), delivered, idle_count, worst_idle, IdleBound, busy_count,
              worst_busy, busy_bound > 0.0 ? $sformatf(" (bound %0.0f)", busy_bound) : "",
-             blocked_count, worst_blocked);
+             tail_count, worst_tail, blocked_count, worst_blocked);
   endfunction
 endclass

@@ -138,7 +138,6 @@ class sl_tb_frame;
   bit                 certain_full[sl_pkg::NumPorts];
 
   // Features of the new units
-  bit                 header_seen;
   real                stamp;
   sl_tb_wd_judgement  wd;
   sl_tb_stop          stop;
@@ -146,8 +145,6 @@ class sl_tb_frame;
   bit                 generate_seq;
   bit [15:0]          seq_out;
   bit                 seq_judged;
-  int                 seq_decision = -1;
-  bit                 tag_mask_known;
   bit [sl_pkg::NumPorts-1:0] tag_mask;
   bit                 vlan_seen;
   bit                 rtag_seen;
@@ -224,6 +221,8 @@ class sl_tb_expect;
   bit           tag_added;
   bit           may_drop;
   bit           wd_may;
+  realtime      t_out;
+  int           fragments;
   bit           owed;
   bit           done;
   bit           missing;

@@ -20,7 +20,6 @@ localparam bit [19:0] RegEstopCtrl      = 20'h0_003C;
 localparam bit [19:0] RegEstopMask      = 20'h0_0040;
 localparam bit [19:0] RegFreeCells      = 20'h0_0044;
 localparam bit [19:0] RegPortStatus     = 20'h0_0048;
-localparam bit [19:0] RegEstopDiscarded = 20'h0_004C;
 localparam bit [19:0] RegTimeStepThresh = 20'h0_0050;
 localparam bit [19:0] RegRearmThresh    = 20'h0_0054;
 
@@ -143,7 +142,6 @@ class sl_tb_model;
   sl_tb_range_t           no_dest[NumPorts];
   sl_tb_range_t           port_down[NumPorts];
   sl_tb_range_t           queue_full[NumPorts][NumQueues];
-  longint                 estop_discarded;
   bit                     multicast_may_drop;
 
   function new();
@@ -214,7 +212,6 @@ class sl_tb_model;
       for (int q = 0; q < NumQueues; q++) queue_full[p][q] = '{0, 0};
     end
     multicast_may_drop = 1'b0;
-    estop_discarded    = 0;
     estop.reset_counters();
     seq.reset_counters();
     if (wd != null) wd.reset_counters();

@@ -4,6 +4,7 @@
 
 // Global page
 localparam bit [19:0] RegEstopReceived  = 20'h0_004C;
+localparam bit [19:0] RegTimeStatus     = 20'h0_0058;
 localparam bit [19:0] RegWdCtrl         = 20'h0_0100;
 localparam bit [19:0] RegWdAlarm        = 20'h0_0104;
 localparam bit [19:0] RegEvlogWptr      = 20'h0_0110;

@@ -37,12 +37,15 @@ class sl_tb_scoreboard;
   // Accepted frames of recovery streams per egress port and stream
   sl_tb_expect     stream_order[int][$];
 
+  // Transmit lines looped back into another port's receive line
+  int              loop_to[NumPorts];
+
   // Ports whose preemptable queues must leave in fragment format
   bit              fragments_required[NumPorts];
-  int unsigned     format_errors;
 
   function new(sl_tb_model model);
     this.model = model;
+    foreach (loop_to[p]) loop_to[p] = -1;
   endfunction
 
   function int index(int egress, int ingress, int queue);
@@ -232,10 +235,9 @@ class sl_tb_scoreboard;
   // preamble and crossing.
   //
   // A preemptable frame can be selected long before its start, because express
-  // frames that arrive after the selection still go first. Its bound is the
-  // first moment after its own arrival and its class being free at which no
-  // express frame held the class. An express frame holds it from admission to
-  // 200 ns before its end.
+  // frames that arrive after the selection still go first. Each class selects
+  // on its own, so its bound is the first moment after its own arrival and its
+  // class being free.
   localparam realtime AdmitNs = 400.0;
   localparam realtime SelectNs = 200.0;
   localparam realtime IdleNs = 40.0;
@@ -252,13 +254,11 @@ class sl_tb_scoreboard;
   int              wire_cells[NumPorts];
   realtime         class_bound[NumPorts][2];
 
-  // Preemptable class and the express frames that held it
+  // Preemptable class
   bit              preempt_used[NumPorts];
   realtime         preempt_end[NumPorts];
   int              preempt_cells[NumPorts];
   realtime         preempt_select[NumPorts];
-  realtime         express_hold_from[NumPorts][$];
-  realtime         express_hold_until[NumPorts][$];
 
   // True when queue first is served ahead of queue second at the port
   function bit outranks(int port, int first, int second);
@@ -285,7 +285,6 @@ class sl_tb_scoreboard;
   function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start,
                                       output sl_tb_expect held);
     realtime from = entry.frame.t_end;
-    bit      moved;
 
     // Own arrival, own class free, idle line
     if (preempt_used[port]) begin
@@ -296,16 +295,6 @@ class sl_tb_scoreboard;
     end
     if ((!wire_used[port] || t_start - wire_end[port] > IdleNs) && t_start - SelectNs > from)
       from = t_start - SelectNs;
-
-    // Express frames that have left
-    do begin
-      moved = 1'b0;
-      for (int i = 0; i < express_hold_from[port].size(); i++)
-        if (express_hold_from[port][i] <= from && from < express_hold_until[port][i]) begin
-          from  = express_hold_until[port][i];
-          moved = 1'b1;
-        end
-    end while (moved);
 
     // Express frames still waiting
     held = null;
@@ -344,9 +333,6 @@ class sl_tb_scoreboard;
       preempt_end[port]    = t_end;
       preempt_cells[port]  = wire_cells[port];
       preempt_select[port] = class_select;
-    end else if (entry.frame.t_end + AdmitNs < t_end - SelectNs) begin
-      express_hold_from[port].push_back(entry.frame.t_end + AdmitNs);
-      express_hold_until[port].push_back(t_end - SelectNs);
     end
 
     for (int ingress = 0; ingress < NumPorts; ingress++)
@@ -491,12 +477,36 @@ class sl_tb_scoreboard;
                                  port, t_start - idle_from, frame.describe(), t_start - frame.t_end));
 
     settle(entry);
-    entry.done = 1'b1;
+    entry.done  = 1'b1;
+    entry.t_out = t_start;
+    if (tx != null) entry.fragments = tx.fragments;
     delivered[port]++;
     delivered_bytes[port] += frame.stored_len;
     if (frame.uncertain) delivered_uncertain[port]++;
     if (entry.tag_added && cov != null) cov.tag_inserted(frame.has_vlan);
     compare(port, frame, entry.bytes, bytes);
+    if (loop_to[port] >= 0) loop_frame(port, frame, bytes, tx);
+  endfunction
+
+  // A frame sent on a looped line arrives again on the other port's receive
+  // line, one word later, and is owed there from then on
+  function void loop_frame(int port, sl_tb_frame frame, sl_tb_bytes_t bytes, sl_tb_tx_frame tx);
+    sl_tb_frame again = new();
+    again.id         = frame.id;
+    again.ingress    = loop_to[port];
+    again.len        = bytes.size();
+    again.data       = bytes;
+    again.da         = frame.da;
+    again.sa         = frame.sa;
+    again.has_vlan   = frame.has_vlan;
+    again.tci        = frame.tci;
+    again.started    = 1'b1;
+    again.ended      = 1'b1;
+    again.t_start    = tx != null ? tx.t_start : $realtime;
+    again.t_sfd      = again.t_start;
+    again.t_end      = $realtime;
+    frame_started(again);
+    frame_ended(again);
   endfunction
 
   // Express queues leave whole in express format. Preemptable queues leave
@@ -504,11 +514,9 @@ class sl_tb_scoreboard;
   function void check_format(int port, sl_tb_expect entry, sl_tb_tx_frame tx);
     bit preemptable = model.queue_preempt[port][entry.queue];
     if (tx.preemptable && !preemptable) begin
-      format_errors++;
       sl_tb_log::error($sformatf("egress port %0d: %s of express queue %0d left as %0d preemptable fragments",
                                  port, entry.frame.describe(), entry.queue, tx.fragments));
     end else if (!tx.preemptable && preemptable && fragments_required[port]) begin
-      format_errors++;
       sl_tb_log::error($sformatf("egress port %0d: %s of preemptable queue %0d left with the express delimiter",
                                  port, entry.frame.describe(), entry.queue));
     end

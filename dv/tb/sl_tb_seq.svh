@@ -19,7 +19,6 @@ class sl_tb_seq;
 
   // Recovery state
   bit          fresh[NumStreams];
-  bit          fresh_by_write[NumStreams];
   bit [15:0]   latest[NumStreams];
   bit [31:0]   history[NumStreams];
   realtime     last_accept[NumStreams];
@@ -49,7 +48,6 @@ class sl_tb_seq;
       history_len[s] = 0;
       timeout[s]     = 0;
       fresh[s]       = 1'b1;
-      fresh_by_write[s] = 1'b0;
       latest[s]      = '0;
       history[s]     = '0;
       next_gen[s]    = '0;
@@ -72,10 +70,9 @@ class sl_tb_seq;
 
   // SEQ_CTRL: a write restarts the stream's recovery
   function void write_ctrl(int s, bit [31:0] data);
-    history_len[s]    = data[5:0];
+    history_len[s]    = data[5:0] == 0 ? 1 : data[5:0] > 32 ? 32 : data[5:0];
     timeout[s]        = data[31:16];
     fresh[s]          = 1'b1;
-    fresh_by_write[s] = 1'b1;
     history[s]        = '0;
   endfunction
 
@@ -88,7 +85,7 @@ class sl_tb_seq;
   function int timed_out(int s, realtime now);
     real ticks;
     if (fresh[s]) return 1;
-    if (timeout[s] == 0) return 0;
+    if (timeout[s] == 0 || tick_ns == 0) return 0;
     ticks = (now - last_accept[s]) / tick_ns;
     if (ticks >= timeout[s] + 2) return 1;
     if (ticks < timeout[s] - 1) return 0;
@@ -112,15 +109,13 @@ class sl_tb_seq;
 
     if (expired != 0) begin
       decision = SeqAcceptReset;
-      if (fresh_by_write[s]) resets[s].hi++;
-      else begin
+      if (!fresh[s]) begin
         resets[s].lo++;
         resets[s].hi++;
       end
       latest[s]  = number;
       history[s] = 32'h1;
       fresh[s]   = 1'b0;
-      fresh_by_write[s] = 1'b0;
     end else if (distance >= length || -distance >= length) begin
       decision = SeqRogue;
     end else if (distance <= 0) begin
@@ -161,7 +156,6 @@ class sl_tb_seq;
         out_of_order[s].lo++;
         out_of_order[s].hi++;
       end
-      SeqAcceptAhead: out_of_order[s].hi++;
       default: ;
     endcase
     passed[s].lo++;

@@ -41,6 +41,7 @@ class sl_tb_time;
   realtime     unlock_release[NumPorts][$];
   bit          core_in_reset;
   bit          valid_low;
+  bit          port_held[NumPorts];
 
   function new(virtual sl_tb_time_if vif);
     this.vif = vif;
@@ -115,31 +116,31 @@ class sl_tb_time;
   endfunction
 
   function void set_valid(bit value);
-    if (value == valid) return;
-    valid = value;
-    if (!value) begin
-      valid_low = 1'b1;
-      for (int p = 0; p < NumPorts; p++) begin
-        unlock_from[p].push_back($realtime);
-        unlock_release[p].push_back(Forever);
-      end
-    end else begin
-      valid_low = 1'b0;
-      for (int p = 0; p < NumPorts; p++) unlock_release[p][$] = $realtime;
-    end
+    valid     = value;
+    valid_low = !value;
+    for (int p = 0; p < NumPorts; p++) update_lock(p);
   endfunction
 
   // ===========================================================================
   // Lock
   // ===========================================================================
 
-  function void port_reset(int port, bit asserted);
-    if (asserted) begin
+  // A replica is unlocked while its port or the core is in reset or the time
+  // is not valid, and may stay so for LockNs after the last of them ends
+  function void update_lock(int port);
+    bit down = port_held[port] || core_in_reset || valid_low;
+    bit open = unlock_release[port].size() > 0 && unlock_release[port][$] == Forever;
+    if (down && !open) begin
       unlock_from[port].push_back($realtime);
       unlock_release[port].push_back(Forever);
-    end else if (unlock_release[port].size() > 0) begin
+    end else if (!down && open) begin
       unlock_release[port][$] = $realtime;
     end
+  endfunction
+
+  function void port_reset(int port, bit asserted);
+    port_held[port] = asserted;
+    update_lock(port);
   endfunction
 
   // 0 surely unlocked, 1 possibly unlocked, 2 locked
@@ -182,12 +183,9 @@ class sl_tb_time;
     real     value;
 
     // Core reset counts as a loss of lock for every port
-    if (vif.rst_n !== 1'b1 && !core_in_reset) begin
-      core_in_reset = 1'b1;
-      for (int p = 0; p < NumPorts; p++) port_reset(p, 1'b1);
-    end else if (vif.rst_n === 1'b1 && core_in_reset) begin
-      core_in_reset = 1'b0;
-      for (int p = 0; p < NumPorts; p++) port_reset(p, 1'b0);
+    if ((vif.rst_n !== 1'b1) != core_in_reset) begin
+      core_in_reset = vif.rst_n !== 1'b1;
+      for (int p = 0; p < NumPorts; p++) update_lock(p);
     end
 
     if (!started) begin

@@ -42,7 +42,6 @@ class sl_tb_wd_window;
   bit      maybe;
   bit      settled;
   bit      missing;
-  bit      late;
   bit      late_possible;
   bit      pulse_seen;
   bit      event_seen;
@@ -80,7 +79,6 @@ endclass
 class sl_tb_watchdog;
   localparam real StampTolerance = 0.8;
   localparam real LockedError = 0.25;
-  localparam real MidpointSlack = 1.0;
   localparam real MissingBound = 80.0;
   localparam real LateMissingBound = 2000.0;
   localparam real EngineSlack = 250.0;
@@ -241,8 +239,8 @@ class sl_tb_watchdog;
   // ===========================================================================
 
   // Verdict of stamp t against the stream's windows and the window it names.
-  // allowed adds the neighbouring verdict within the locked error of an open
-  // or close edge, and within the slack of the midpoint of a gap.
+  // allowed adds the neighbouring verdict within the locked error of an edge:
+  // the open, the close and the midpoint of the gap, which counts as early.
   function int verdict_of(int s, real t, output longint k, output int allowed,
                           output bit edge_near, output bit midpoint_near);
     sl_tb_wd_config c = cfg[s];
@@ -277,7 +275,7 @@ class sl_tb_watchdog;
       allowed |= VerdictBitOnTime;
       edge_near = 1'b1;
     end
-    if (offset - middle < MidpointSlack && middle - offset < MidpointSlack) begin
+    if (offset - middle < LockedError && middle - offset < LockedError) begin
       allowed |= VerdictBitLate | VerdictBitEarly;
       midpoint_near = 1'b1;
     end
@@ -308,11 +306,28 @@ class sl_tb_watchdog;
     end
   endfunction
 
-  // High-water mark of time at simulation instant t, from backward steps
-  function real high_water(realtime t);
-    real high = -1.0;
-    foreach (back_sim[i]) if (back_sim[i] <= t && back_high[i] > high) high = back_high[i];
-    return high;
+  // Verdicts possible after small backward steps. Engine time holds at the
+  // time reached before the step until time passes it again, so a stamp
+  // taken after the step below that mark gets none. Stamps near the mark,
+  // and frames whose delimiter came just before the step and are judged
+  // after it, may get one or not.
+  function int engine_allowed(realtime t_sfd, real stamp);
+    int allowed = 0;
+    foreach (back_sim[i]) begin
+      if (stamp >= back_high[i]) continue;
+      if (t_sfd >= back_sim[i]) begin
+        allowed = VerdictBitNone;
+      end else if (t_sfd >= back_sim[i] - EngineSlack) begin
+        allowed = VerdictBitNone;
+      end
+    end
+    return allowed;
+  endfunction
+
+  function bit sure_none(realtime t_sfd, real stamp);
+    foreach (back_sim[i])
+      if (t_sfd >= back_sim[i] && stamp < back_high[i] - EngineSlack) return 1'b1;
+    return 1'b0;
   endfunction
 
   // ===========================================================================
@@ -326,10 +341,12 @@ class sl_tb_watchdog;
     longint k;
     bit     midpoint;
     int     lock;
-    real    high;
 
     sync_steps();
-    if (!cfg[s].enable) return null;
+    if (!cfg[s].enable) begin
+      if (touched[s]) no_verdict[s].hi++;
+      return null;
+    end
     j        = new();
     j.frame  = frame;
     j.stream = s;
@@ -351,11 +368,8 @@ class sl_tb_watchdog;
     lock = clock_model.lock_state(frame.ingress, frame.t_sfd);
     if (lock == 0) j.allowed = VerdictBitNone;
     else if (lock == 1) j.allowed |= VerdictBitNone;
-    high = high_water(frame.t_sfd);
-    if (high >= 0.0 && j.stamp < high) begin
-      if (j.stamp < high - EngineSlack) j.allowed = VerdictBitNone;
-      else j.allowed |= VerdictBitNone;
-    end
+    if (sure_none(frame.t_sfd, j.stamp)) j.allowed = VerdictBitNone;
+    else if (engine_allowed(frame.t_sfd, j.stamp) != 0) j.allowed |= VerdictBitNone;
 
     // Counts toward the window at once when surely on time
     if (j.window != null) begin
@@ -383,7 +397,6 @@ class sl_tb_watchdog;
         w.withdrawn_sim = $realtime;
         if (w.settled && !w.missing) begin
           w.missing     = 1'b1;
-          w.late        = 1'b1;
           w.settled     = 1'b0;
           w.deadline_ns = LateMissingBound;
         end
@@ -552,20 +565,23 @@ class sl_tb_watchdog;
 
   function void pulse_in(int s, realtime at);
     sl_tb_wd_window best;
+    bit             best_must;
     pulses++;
     mark_closes(s);
     if (!(s inside {enabled}) && windows[s].size() == 0) begin
       fail($sformatf("wd_missing_o[%0d] pulsed for a stream without windows", s));
       return;
     end
-    // The oldest closed window that must be missing, else one that may be
+    // The oldest open window that must be missing, else one that may be
     foreach (windows[s][i]) begin
       sl_tb_wd_window w = windows[s][i];
-      if (w.pulse_seen || w.close_sim < 0.0 || w.close_sim > at) continue;
-      if (w.good > 0 && w.unsure == 0 && !w.late_possible && !w.maybe && w.withdrawn_sim < 0.0)
-        continue;
-      if (best == null || (w.good == 0 && w.unsure == 0 && (best.good != 0 || best.unsure != 0)))
-        best = w;
+      bit must = w.good == 0 && w.unsure == 0 && !w.maybe && !w.late_possible;
+      if (w.settled || w.pulse_seen || w.close_sim < 0.0 || w.close_sim > at) continue;
+      if (w.good > 0 && !w.maybe && !w.late_possible) continue;
+      if (best == null || (must && !best_must)) begin
+        best      = w;
+        best_must = must;
+      end
     end
     if (best == null) begin
       fail($sformatf("wd_missing_o[%0d] pulsed at %0.1f ns with no window closed and unsatisfied",
@@ -627,7 +643,8 @@ class sl_tb_watchdog;
       if (now <= due + 5.0 && !all) continue;
       judge_window(w, due);
     end
-    while (windows[s].size() > 64 && windows[s][0].settled) void'(windows[s].pop_front());
+    while (windows[s].size() > 64 && windows[s][0].settled &&
+           windows[s][0].pulse_seen == windows[s][0].event_seen) void'(windows[s].pop_front());
   endfunction
 
   function void judge_window(sl_tb_wd_window w, realtime due);
@@ -650,14 +667,11 @@ class sl_tb_watchdog;
       end
       if (!may)
         fail($sformatf("%s: declared missing with %0d on-time frames", w.describe(), w.good));
-      else if (!w.event_seen)
-        fail($sformatf("%s: missing flag without a missing event", w.describe()));
     end else begin
       if (must)
         fail($sformatf("%s: no missing flag within %0.0f ns of the close at %0.1f ns",
                        w.describe(), w.withdrawn_sim >= 0.0 ? LateMissingBound : MissingBound,
                        w.close_sim));
-      if (w.event_seen) fail($sformatf("%s: missing event without a missing flag", w.describe()));
       if (!may && cfg[w.stream].critical) consecutive[w.stream] = 0;
     end
   endfunction
@@ -723,6 +737,13 @@ class sl_tb_watchdog;
         if (!windows[s][i].settled && windows[s][i].close_sim >= 0.0 &&
             $realtime > windows[s][i].close_sim + LateMissingBound)
           judge_window(windows[s][i], 0.0);
+      foreach (windows[s][i]) begin
+        sl_tb_wd_window w = windows[s][i];
+        if (w.pulse_seen && !w.event_seen)
+          fail($sformatf("%s: missing flag without a missing event", w.describe()));
+        if (w.event_seen && !w.pulse_seen)
+          fail($sformatf("%s: missing event without a missing flag", w.describe()));
+      end
       foreach (judged[s][i]) begin
         sl_tb_wd_judgement j = judged[s][i];
         if (!j.matched && !(j.allowed & VerdictBitNone))

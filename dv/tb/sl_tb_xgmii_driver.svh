@@ -20,6 +20,7 @@ class sl_tb_xgmii_driver;
   sl_tb_frame            current;
   bit [8:0]              lanes[$];
   int                    lane_index;
+  realtime               last_step;
   int                    gap;
   int                    deficit;
   bit                    hold;
@@ -136,6 +137,8 @@ class sl_tb_xgmii_driver;
     logic [XgmiiCtlW-1:0]  ctl;
     bit   [8:0]            lane_code;
     bit                    released = 1'b0;
+
+    last_step = $realtime;
 
     // Reset sequence
     if (reset_cycles > 0 && !reset_active) begin
