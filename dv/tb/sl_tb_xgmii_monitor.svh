@@ -74,7 +74,9 @@ class sl_tb_xgmii_monitor;
   realtime               frame_idle_from;
   sl_tb_packet           packet;
 
-  // Reassembly of preemptable frames
+  // Reassembly of preemptable frames. The frame count restarts at 0 with a
+  // reset of the port.
+  int                    next_count;
   bit                    open;
   int                    open_count;
   int                    next_fragment;
@@ -154,6 +156,7 @@ class sl_tb_xgmii_monitor;
     // A port in reset transmits nothing that is checked
     if (vif.rst_n !== 1'b1) begin
       if (state != MonIdle || open) sb.egress_cut(port, open ? open_bytes : buffer);
+      next_count = 0;
       state = MonIdle;
       buffer.delete();
       reset_reassembly();
@@ -336,6 +339,10 @@ class sl_tb_xgmii_monitor;
       end
 
       PacketStart: begin
+        if (packet.frame_count != next_count)
+          fail($sformatf("start fragment with frame count %0d, expected %0d", packet.frame_count,
+                         next_count));
+        next_count = (packet.frame_count + 1) % 4;
         if (open) begin
           fail($sformatf("start fragment with frame count %0d while frame count %0d is open",
                          packet.frame_count, open_count));
@@ -358,6 +365,7 @@ class sl_tb_xgmii_monitor;
           packet.last     = 1'b1;
           deliver(frame);
         end else if (trailer == 2) begin
+          check_cut(buffer.size() - 4);
           open            = 1'b1;
           open_count      = packet.frame_count;
           next_fragment   = 1;
@@ -388,6 +396,10 @@ class sl_tb_xgmii_monitor;
           if (buffer.size() < MinFragBytes)
             fail($sformatf("fragment of %0d bytes is shorter than 64", buffer.size()));
           trailer = trailer_of(open_bytes, buffer);
+          if (trailer == 2) check_cut(buffer.size() - 4);
+          if (trailer == 1 && buffer.size() - 4 < MinPayloadBytes)
+            fail($sformatf("last fragment carries %0d frame bytes, fewer than 60",
+                           buffer.size() - 4));
           for (int i = 0; i < buffer.size() - 4; i++) open_bytes.push_back(buffer[i]);
           open_fragments++;
           next_fragment++;
@@ -420,6 +432,13 @@ class sl_tb_xgmii_monitor;
       end
     endcase
     buffer.delete();
+  endfunction
+
+  // A fragment is cut only after a whole 8-byte word of the frame
+  function void check_cut(int bytes);
+    if (bytes % 8 != 0 || bytes < MinFragBytes)
+      fail($sformatf("fragment ending with an mCRC carries %0d frame bytes, not a multiple of 8 of at least 64",
+                     bytes));
   endfunction
 
   function void deliver(sl_tb_tx_frame frame);
