@@ -479,6 +479,10 @@ virtual class sl_tb_test_wd extends sl_tb_test_tsn;
 
   function int pick_stream(ref int used[$]);
     int s;
+    if (used.size() >= NumStreams) begin
+      sl_tb_log::error("the test asks for more streams than the build has");
+      return 0;
+    end
     do s = $urandom_range(NumStreams - 1, 0); while (s inside {used});
     used.push_back(s);
     return s;
@@ -594,8 +598,10 @@ class sl_tb_test_wd_missing_latency extends sl_tb_test_wd;
     for (int p = 0; p < NumPorts; p++) void'(send_at(p, stream_frame(stream, p, 64), t, 0));
   endtask
 
+  // The same 32 streams serve both groups, so the small build has room
   virtual task body();
     int     used[$];
+    int     group[$];
     int     busy;
     real    spread_from;
     real    instant;
@@ -603,23 +609,21 @@ class sl_tb_test_wd_missing_latency extends sl_tb_test_wd;
 
     wait_locked();
     spread_from = $ceil(env.clock_model.now() + 20000.0);
-    instant     = spread_from + 8000.0;
-
     busy = pick_stream(used);
     tag_stream(busy, NumPorts'(1) << Dest, 0, '0, 3'b000);
-    watch_stream(busy, longint'(spread_from) - 3000, Period, 20000);
+    watch_stream(busy, longint'(spread_from) - 3000, Period, 30000);
     for (int i = 0; i < Group; i++) begin
-      int s = pick_stream(used);
-      watch_stream(s, longint'(spread_from) + longint'(i * 31.25) - Window, Period, Window);
-    end
-    for (int i = 0; i < Group; i++) begin
-      int s = pick_stream(used);
-      watch_stream(s, longint'(instant) - Window, Period, Window);
+      group.push_back(pick_stream(used));
+      watch_stream(group[i], longint'(spread_from) + longint'(i * 31.25) - Window, Period, Window);
     end
     before_count = env.wd.pulses;
-
     wait_until(sim_at(spread_from + 500.0) - 400.0);
     headers_together(busy, spread_from + 500.0);
+    wait_until(sim_at(spread_from + 1500.0));
+
+    // Then all 32 at one instant
+    instant = $ceil(env.clock_model.now() + 12000.0);
+    foreach (group[i]) watch_stream(group[i], longint'(instant) - Window, Period, Window);
     wait_until(sim_at(instant) - 400.0);
     headers_together(busy, instant);
     wait_until(sim_at(instant) + 2500.0);
@@ -629,6 +633,7 @@ class sl_tb_test_wd_missing_latency extends sl_tb_test_wd;
     if (env.wd.pulses - before_count != 2 * Group)
       sl_tb_log::error($sformatf("%0d missing flags, expected %0d", env.wd.pulses - before_count,
                                  2 * Group));
+    check_irq(IrqWdMissing, "missing windows");
   endtask
 endclass
 
