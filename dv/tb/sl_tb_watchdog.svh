@@ -40,6 +40,8 @@ class sl_tb_wd_window;
   int      good;
   int      unsure;
   bit      maybe;
+  bit      stale;
+  bit      had_unsure;
   bit      settled;
   bit      missing;
   bit      late_possible;
@@ -201,7 +203,6 @@ class sl_tb_watchdog;
         commit_lo[s] = clock_model.at(issued);
         commit_hi[s] = clock_model.now();
         consecutive[s] = 0;
-        windows[s].delete();
         touched[s] = 1'b1;
         if (next.enable) begin
           first_k[s] = first_after(s, commit_lo[s]);
@@ -218,11 +219,13 @@ class sl_tb_watchdog;
     endcase
   endfunction
 
-  // Windows of the old settings that close during the write may or may not
-  // be declared
+  // Windows of the old settings are kept for flags still on their way, and
+  // may or may not be declared
   function void settle_before_change(int s);
-    foreach (windows[s][i]) if (!windows[s][i].settled) windows[s][i].maybe = 1'b1;
-    settle(s, 1'b1);
+    foreach (windows[s][i]) begin
+      windows[s][i].stale = 1'b1;
+      if (!windows[s][i].settled) windows[s][i].maybe = 1'b1;
+    end
   endfunction
 
   // First window whose close lies after time t
@@ -284,11 +287,11 @@ class sl_tb_watchdog;
 
   function sl_tb_wd_window window_of(int s, longint k);
     for (int i = windows[s].size() - 1; i >= 0; i--)
-      if (windows[s][i].k == k) return windows[s][i];
+      if (windows[s][i].k == k && !windows[s][i].stale) return windows[s][i];
     if (k < next_k[s]) return null;
     extend(s, k);
     for (int i = windows[s].size() - 1; i >= 0; i--)
-      if (windows[s][i].k == k) return windows[s][i];
+      if (windows[s][i].k == k && !windows[s][i].stale) return windows[s][i];
     return null;
   endfunction
 
@@ -613,26 +616,22 @@ class sl_tb_watchdog;
   // ===========================================================================
 
   // Windows whose close has passed are given the instant of their close
-  function void mark_closes(int s, bit all = 1'b0);
+  function void mark_closes(int s);
     realtime now = $realtime;
     real     t = clock_model.now();
     foreach (windows[s][i]) begin
       sl_tb_wd_window w = windows[s][i];
-      if (w.close_sim >= 0.0) continue;
-      if (w.close > t) begin
-        if (!all) continue;
-        w.close_sim = now;
-      end else begin
-        w.close_sim = crossing(w.close, w.created_sim);
-        if (w.close_sim > now) w.close_sim = now;
-      end
+      if (w.close_sim >= 0.0 || w.close > t) continue;
+      w.had_unsure = w.unsure > 0;
+      w.close_sim = crossing(w.close, w.created_sim);
+      if (w.close_sim > now) w.close_sim = now;
     end
   endfunction
 
   // Windows past their deadline are judged
-  function void settle(int s, bit all = 1'b0);
+  function void settle(int s);
     realtime now = $realtime;
-    mark_closes(s, all);
+    mark_closes(s);
     foreach (windows[s][i]) begin
       sl_tb_wd_window w = windows[s][i];
       realtime due;
@@ -640,14 +639,14 @@ class sl_tb_watchdog;
       due = w.close_sim + w.deadline_ns;
       if (w.unsure > 0 || w.late_possible || w.maybe || w.withdrawn_sim >= 0.0)
         due = w.close_sim + LateMissingBound;
-      if (now <= due + 5.0 && !all) continue;
-      judge_window(w, due);
+      if (now <= due + 5.0) continue;
+      judge_window(w);
     end
     while (windows[s].size() > 64 && windows[s][0].settled &&
            windows[s][0].pulse_seen == windows[s][0].event_seen) void'(windows[s].pop_front());
   endfunction
 
-  function void judge_window(sl_tb_wd_window w, realtime due);
+  function void judge_window(sl_tb_wd_window w);
     bit must = w.good == 0 && w.unsure == 0 && !w.maybe && !w.late_possible;
     bit may = w.good == 0 || w.maybe || w.late_possible;
     real latency;
@@ -659,7 +658,7 @@ class sl_tb_watchdog;
         if (latency > LateMissingBound)
           fail($sformatf("%s: late missing flag %0.1f ns after the close, bound %0.0f ns",
                          w.describe(), latency, LateMissingBound));
-      end else if (!w.maybe && w.unsure == 0 && !w.late_possible) begin
+      end else if (!w.maybe && !w.had_unsure && w.unsure == 0 && !w.late_possible) begin
         if (latency > worst_missing_ns) worst_missing_ns = latency;
         if (latency > MissingBound)
           fail($sformatf("%s: missing flag %0.1f ns after the close, bound %0.0f ns",
@@ -733,10 +732,6 @@ class sl_tb_watchdog;
   function void close_all();
     for (int s = 0; s < NumStreams; s++) begin
       settle(s);
-      foreach (windows[s][i])
-        if (!windows[s][i].settled && windows[s][i].close_sim >= 0.0 &&
-            $realtime > windows[s][i].close_sim + LateMissingBound)
-          judge_window(windows[s][i], 0.0);
       foreach (windows[s][i]) begin
         sl_tb_wd_window w = windows[s][i];
         if (w.pulse_seen && !w.event_seen)
