@@ -282,8 +282,8 @@ class sl_tb_test_estop_v1 extends sl_tb_test_tsn;
     int ports_apart[] = '{0, 1};
     int ports_together[] = '{2, 3};
     env.random_clocks();
-    same_clock(ports_apart, $urandom_range(100, 0) - 50, 1.0);
-    same_clock(ports_together, $urandom_range(100, 0) - 50, 0.0);
+    same_clock(ports_apart, int'($urandom_range(100, 0)) - 50, 1.0);
+    same_clock(ports_together, int'($urandom_range(100, 0)) - 50, 0.0);
   endfunction
 
   // Stops from ports a and b, started at one edge of a
@@ -344,7 +344,7 @@ class sl_tb_test_estop_errors extends sl_tb_test_tsn;
   virtual function void clocks();
     int together[] = '{2, 3};
     env.random_clocks();
-    same_clock(together, $urandom_range(100, 0) - 50, 0.0);
+    same_clock(together, int'($urandom_range(100, 0)) - 50, 0.0);
   endfunction
 
   virtual task body();
@@ -545,22 +545,34 @@ class sl_tb_test_wd_verdicts extends sl_tb_test_wd;
                    periods[i], windows[i]);
     end
 
-    // Random arrivals from every port but the destination and the edge port
+    // Random arrivals from every port but the destination and the edge port,
+    // spaced so that together they stay below line rate at the destination
     stop_at = $realtime + 30000.0;
-    for (int p = 1; p < edge_port; p++) random_frames(p, streams, $realtime + 2000.0, stop_at);
+    for (int p = 1; p < edge_port; p++)
+      random_frames(p, streams, $realtime + 2000.0, stop_at, 150 * edge_port / 2,
+                    700 * edge_port / 2);
 
-    // Frames within a nanosecond of an open, a close or a midpoint, each on
-    // its own stream placed around the frame's known stamp
+    // Frames within 0.2 ns before or after an open, a close or a midpoint,
+    // each on its own stream placed around the frame's known stamp. The start
+    // edge is chosen among the next ones for the fraction of its stamp.
     for (int c = 0; c < EdgeCases; c++) begin
       int      s = pick_stream(used);
       int      lane = (c % 2) * 4;
+      bit      below = (c / 3) % 2;
       longint  period = 4096;
       longint  window = 1024;
       realtime start_edge = next_edge(edge_port, $realtime + 3000.0 + c * 1500.0);
       real     stamp = stamp_for(edge_port, start_edge, lane);
-      longint  mark = (c / 3) % 2 ? longint'($ceil(stamp)) : longint'($floor(stamp));
+      longint  mark;
       longint  start;
       sl_tb_frame frame;
+      for (int tries = 0; tries < 64; tries++) begin
+        real fraction = stamp - $floor(stamp);
+        if (below ? fraction > 0.8 : fraction < 0.2) break;
+        start_edge += env.port_vif[edge_port].period_ns;
+        stamp = stamp_for(edge_port, start_edge, lane);
+      end
+      mark = below ? longint'($ceil(stamp)) : longint'($floor(stamp));
       case (c % 3)
         0:       start = mark - period;
         1:       start = mark - window - period;
@@ -666,7 +678,8 @@ class sl_tb_test_wd_time_step extends sl_tb_test_wd;
     watch_stream(streams[1], start_after(env.clock_model.now() + 3000.0, 3072), 3072, 1000);
 
     from = $realtime;
-    for (int p = 1; p < NumPorts; p++) random_frames(p, streams, from + 1000.0, from + 60000.0, 200, 900);
+    for (int p = 1; p < NumPorts; p++)
+      random_frames(p, streams, from + 1000.0, from + 60000.0, 100 * NumPorts, 450 * NumPorts);
 
     wait_until(from + 5000.0);
     step_in_flight(-100.0);
@@ -708,7 +721,7 @@ class sl_tb_test_wd_replicas extends sl_tb_test_wd;
   virtual function void clocks();
     int pair[] = '{1, 2};
     env.random_clocks();
-    same_clock(pair, $urandom_range(100, 0) - 50, 0.0);
+    same_clock(pair, int'($urandom_range(100, 0)) - 50, 0.0);
   endfunction
 
   virtual task body();
@@ -848,8 +861,9 @@ class sl_tb_test_wd_alarm extends sl_tb_test_wd;
           measured($sformatf("injected stop on port %0d %0.1f ns after the alarm, reason code %0d",
                              p, stop.t_out[p] - env.wd.alarm_rise_sim, stop.reason_seen));
     end
-    measured($sformatf("alarm %0.1f ns after the flag of the window reaching the threshold",
-                       env.wd.alarm_rise_sim - env.wd.alarm_due_sim));
+    if (env.wd.alarm_seen)
+      measured($sformatf("alarm %0.1f ns after the flag of the window reaching the threshold",
+                         env.wd.alarm_rise_sim - env.wd.alarm_due_sim));
     if (env.model.estop.injected != 1)
       sl_tb_log::error($sformatf("%0d injected stops expected, 1 wanted", env.model.estop.injected));
   endtask
@@ -880,8 +894,8 @@ class sl_tb_test_wd_v2 extends sl_tb_test_wd;
       else second.push_back(s);
     end
     from = $realtime;
-    random_frames(1, first, from + 1000.0, from + 24000.0, 100, 400);
-    random_frames(2, second, from + 1000.0, from + 24000.0, 100, 400);
+    random_frames(1, first, from + 1000.0, from + 24000.0, 200, 600);
+    random_frames(2, second, from + 1000.0, from + 24000.0, 200, 600);
     wait_until(from + 9000.0);
     reset_port(1, 20, 1'b1, null);
     settle_port(1);
@@ -1033,7 +1047,7 @@ class sl_tb_test_preempt_loopback extends sl_tb_test_preempt;
   virtual function void clocks();
     int pair[] = '{Looped, Receiver};
     env.random_clocks();
-    same_clock(pair, $urandom_range(100, 0) - 50, 1.0);
+    same_clock(pair, int'($urandom_range(100, 0)) - 50, 1.0);
   endfunction
 
   virtual task body();
@@ -1067,7 +1081,7 @@ class sl_tb_test_preempt_loopback extends sl_tb_test_preempt;
     // Maximum-size preemptable frames with express frames in between
     for (int i = 0; i < frames_per_port; i++) begin
       sl_tb_frame frame = make(i % 4 == 3 ? $urandom_range(1518, 128) : 1518, unicast_da());
-      frame.gap = 24;
+      frame.gap = 100;
       send(Source, frame);
     end
     for (int i = 0; i < frames_per_port; i++) begin
@@ -1325,7 +1339,7 @@ class sl_tb_test_seq_recovery extends sl_tb_test_tsn;
   virtual function void clocks();
     int pair[] = '{PathA, PathB};
     env.random_clocks();
-    same_clock(pair, $urandom_range(100, 0) - 50, 0.0);
+    same_clock(pair, int'($urandom_range(100, 0)) - 50, 0.0);
   endfunction
 
   // One sequence number on the paths asked for. The second path follows the
@@ -1440,6 +1454,8 @@ class sl_tb_test_resets_new extends sl_tb_test_tsn;
 
   int wd_stream;
   int seq_stream;
+  int next_seq;
+  int map[NumPorts];
 
   function new(sl_tb_env env);
     super.new(env, "top_resets_new", 30);
@@ -1466,9 +1482,9 @@ class sl_tb_test_resets_new extends sl_tb_test_tsn;
         sl_tb_frame frame;
         if (i % 3 == 0) frame = stream_frame(wd_stream, i, $urandom_range(300, MinFrameBytes));
         else if (i % 3 == 1 && p == 0)
-          frame = stream_frame(seq_stream, i, $urandom_range(300, MinFrameBytes));
+          frame = stream_frame(seq_stream, next_seq++, $urandom_range(300, MinFrameBytes));
         else frame = make(mixed_len(), unicast_da());
-        frame.gap = gap_for_load(frame.len, 0.3);
+        frame.gap = gap_for_load(frame.len, 0.15);
         send(p, frame);
       end
   endfunction
@@ -1534,6 +1550,8 @@ class sl_tb_test_resets_new extends sl_tb_test_tsn;
   virtual task body();
     int order[NumPorts];
 
+    derangement(map);
+    unicast_masks(map);
     wait_locked();
     configure();
     traffic(frames_per_port);
@@ -1542,6 +1560,7 @@ class sl_tb_test_resets_new extends sl_tb_test_tsn;
     wait_ns(2000.0);
     core_reset();
 
+    unicast_masks(map);
     wait_locked();
     configure();
     traffic(frames_per_port / 2);
