@@ -14,6 +14,8 @@ class sl_tb_gate_list;
 endclass
 
 class sl_tb_gates;
+  localparam real ChangeDelay = 512.0;
+
   sl_tb_time      clock_model;
 
   // Administrative words and the operational lists in order of effect
@@ -77,7 +79,7 @@ class sl_tb_gates;
   endfunction
 
   // A change takes effect at the first cycle start of the administrative
-  // list at or after the later of its base and now
+  // list at or after the later of its base and 512 ns after the request
   function void control(int port, bit [31:0] data);
     sl_tb_gate_list list;
     real            now = clock_model.now();
@@ -102,8 +104,8 @@ class sl_tb_gates;
       list.hold[e]     = admin_bits[port][e][8];
     end
     list.from = list.base;
-    if (list.cycle > 0.0 && list.from < now)
-      list.from = list.base + $ceil((now - list.base) / list.cycle) * list.cycle;
+    if (list.cycle > 0.0 && list.from < now + ChangeDelay)
+      list.from = list.base + $ceil((now + ChangeDelay - list.base) / list.cycle) * list.cycle;
     oper[port].push_back(list);
     scheduled[port] = data[0];
   endfunction

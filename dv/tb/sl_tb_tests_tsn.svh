@@ -1158,8 +1158,8 @@ virtual class sl_tb_test_gate extends sl_tb_test_preempt;
     super.new(env, name, default_frames);
   endfunction
 
-  // Write a list and request the change, then wait until it is in force,
-  // which is at its base at the latest since the base lies ahead
+  // Enable the engine, write a list and request the change, then wait until
+  // it is in force, which is at its base since the base lies ahead
   task schedule(int port, longint base, longint cycle, longint intervals[$], bit [8:0] bits[$]);
     bit [31:0] status;
     env.write(reg_port(port, PortAdminBaseLo), base[31:0]);
@@ -1170,9 +1170,13 @@ virtual class sl_tb_test_gate extends sl_tb_test_preempt;
       env.write(reg_gate_entry(port, e, 0), 32'(intervals[e]));
       env.write(reg_gate_entry(port, e, 1), 32'(bits[e]));
     end
+    env.write(reg_port(port, PortGateCtrl), 32'h1);
     env.write(reg_port(port, PortGateCtrl), 32'h3);
     env.read_check(reg_port(port, PortGateCtrl), 32'h3, '1, "GATE_CTRL with a change pending");
-    wait_until(sim_at(real'(base)) + 100.0);
+
+    // The change stays pending until the list is copied back, about 70
+    // core cycles after it takes effect
+    wait_until(sim_at(real'(base)) + 400.0);
     env.read_into(reg_port(port, PortGateStatus), status);
     if (!status[0] || status[1])
       sl_tb_log::error($sformatf("port %0d: GATE_STATUS %08h after the base of the new list", port,
@@ -1238,8 +1242,10 @@ endclass
 class sl_tb_test_gate_schedule extends sl_tb_test_gate;
   localparam longint Cycle = 20000;
   localparam longint Closed = 12000;
-  localparam longint HoldAdvance = 300;
-  localparam real    GateSlack = 10.0;
+  localparam longint HoldAdvance = 250;
+
+  // A gate or hold change is never early and at most 12.5 ns late
+  localparam real    GateSlack = 12.5;
   localparam int     Cycles = 4;
 
   function new(sl_tb_env env);
@@ -1293,7 +1299,7 @@ class sl_tb_test_gate_schedule extends sl_tb_test_gate;
       real         open = cycle_start + Closed;
       if (start < base) continue;
       if (packet.kind == PacketExpress) begin
-        if (offset < Closed - GateSlack)
+        if (offset < Closed - 0.01)
           sl_tb_log::error($sformatf("express frame started %0.1f ns into the cycle, its gate opens at %0d",
                                      offset, Closed));
         else if (finish > cycle_start + Cycle + GateSlack)
