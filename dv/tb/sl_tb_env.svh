@@ -442,14 +442,16 @@ class sl_tb_env;
     foreach (wd.events[i])
       if (wd.events[i].verdict != VerdictOnTime || wd.log_on_time) logged.push_back(wd.events[i]);
     if (logged.size() == 0 && wd.events.size() == 0) return;
+    // Nothing is read out during a test, so the log fills from entry 0 and
+    // events past 512 are lost
     read_into(RegEvlogWptr, value);
-    if (logged.size() < EventLogEntries) begin
-      if (value[8:0] != logged.size() || value[16])
-        sl_tb_log::error($sformatf("EVLOG_WPTR reads %08h after %0d logged events", value,
-                                   logged.size()));
-      read_into(RegEvlogOverflow, value);
-      if (value != 0) sl_tb_log::error($sformatf("EVLOG_OVERFLOW reads %0d with the log not full", value));
-    end
+    if (value[8:0] != logged.size() % EventLogEntries || value[16] != (logged.size() >= EventLogEntries))
+      sl_tb_log::error($sformatf("EVLOG_WPTR reads %08h after %0d logged events", value,
+                                 logged.size()));
+    read_into(RegEvlogOverflow, value);
+    if (value != (logged.size() > EventLogEntries ? logged.size() - EventLogEntries : 0))
+      sl_tb_log::error($sformatf("EVLOG_OVERFLOW reads %0d after %0d logged events", value,
+                                 logged.size()));
     foreach (logged[i]) begin
       sl_wd_event_t ev = logged[i];
       if (i >= EventLogEntries) break;
