@@ -34,6 +34,7 @@ endclass
 class sl_tb_estop;
   localparam real IdleBound = 100.0;
   localparam real TieNs = 20.0;
+  // Payload limit from the DA, 260 bytes on the wire
   localparam int  LengthLimit = 256;
 
   sl_tb_xgmii_monitor monitors[NumPorts];
@@ -113,7 +114,7 @@ class sl_tb_estop;
     stop.t_decided = $realtime;
     for (int i = 0; i < frame.data.size() - FcsBytes; i++) stop.data.push_back(frame.data[i]);
     stop.bad_end  = !sl_tb_crc::check(frame.data) || frame.xgmii_error_at >= 0;
-    stop.too_long = frame.len > LengthLimit;
+    stop.too_long = frame.len > LengthLimit + FcsBytes;
     stop.may_cut  = stop.too_long;
     if (stop.too_long) stop.bad_end = 1'b1;
     received++;
@@ -255,6 +256,9 @@ class sl_tb_estop;
     end else if (tx.fcs == FcsComplemented) begin
       if (!stop.bad_end && !stop.may_cut && !stop.may[port])
         fail($sformatf("%s left egress port %0d with a complemented FCS", stop.describe(), port));
+      else if (stop.too_long && body.size() != LengthLimit)
+        fail($sformatf("%s, too long, left egress port %0d with %0d bytes, expected its first %0d",
+                       stop.describe(), port, body.size(), LengthLimit));
       else if (!same(body, stop.data, stop.bad_end && !stop.may_cut))
         fail($sformatf("%s left egress port %0d with bytes that differ from those received",
                        stop.describe(), port));

@@ -30,10 +30,12 @@ class sl_tb_time;
   bit          valid = 1'b1;
   bit          started;
 
-  // Steps as applied: the edge first sampling the new value, and the size
+  // Steps as applied: the edge after which the new value is presented, and
+  // the size. Rate changes and slews are kept apart.
   realtime     step_at[$];
   real         step_size[$];
   real         step_before[$];
+  realtime     slope_changes[$];
 
   // Lock: stamps are surely unlocked in [from, release) and may be unlocked
   // until release + LockNs
@@ -175,10 +177,10 @@ class sl_tb_time;
     end
   endtask
 
-  // The value driven here is sampled at the next edge, so it is the time of
-  // that edge
+  // The value presented after an edge is the time of that edge. Requests
+  // take effect at the edge that follows them.
   function void on_edge();
-    realtime next = $realtime + CycleNs;
+    realtime now = $realtime;
     bit      change = 1'b0;
     real     value;
 
@@ -190,12 +192,12 @@ class sl_tb_time;
 
     if (!started) begin
       started = 1'b1;
-      add_segment(next, real'($urandom()), slope_now());
+      add_segment(now, real'($urandom()), slope_now());
     end else begin
-      value = at(next);
+      value = at(now);
       if (step_pending) begin
         step_pending = 1'b0;
-        step_at.push_back(next);
+        step_at.push_back(now);
         step_size.push_back(step_request);
         step_before.push_back(value);
         value += step_request;
@@ -213,10 +215,20 @@ class sl_tb_time;
         change         = 1'b1;
       end
       if (slew_left > 0 && --slew_left == 0) change = 1'b1;
-      if (change) add_segment(next, value, slope_now());
+      if (change) begin
+        add_segment(now, value, slope_now());
+        if (!step_at.size() || step_at[$] != now) slope_changes.push_back(now);
+      end
     end
 
-    vif.ptp_time       <= encode(at(next));
+    vif.ptp_time       <= encode(at(now));
     vif.ptp_time_valid <= valid;
+  endfunction
+
+  // True when the slope of time changed within [t - ahead, t + after]
+  function bit slope_changed_near(realtime t, realtime ahead, realtime after);
+    foreach (slope_changes[i])
+      if (slope_changes[i] >= t - ahead && slope_changes[i] <= t + after) return 1'b1;
+    return 1'b0;
   endfunction
 endclass

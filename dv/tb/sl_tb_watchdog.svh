@@ -84,6 +84,7 @@ class sl_tb_watchdog;
   localparam real MissingBound = 80.0;
   localparam real LateMissingBound = 2000.0;
   localparam real EngineSlack = 250.0;
+  localparam real SlewSlack = 300.0;
   localparam real Horizon = 4000.0;
 
   virtual sl_tb_time_if vif;
@@ -374,6 +375,10 @@ class sl_tb_watchdog;
     if (sure_none(frame.t_sfd, j.stamp)) j.allowed = VerdictBitNone;
     else if (engine_allowed(frame.t_sfd, j.stamp) != 0) j.allowed |= VerdictBitNone;
 
+    // A fast rate change starts an epoch every few cycles until the new rate
+    // is measured, and a stamp can fall behind the epoch history
+    if (clock_model.slope_changed_near(frame.t_sfd, 100.0, SlewSlack)) j.allowed |= VerdictBitNone;
+
     // Counts toward the window at once when surely on time
     if (j.window != null) begin
       if (j.allowed == VerdictBitOnTime) j.window.good++;
@@ -637,7 +642,7 @@ class sl_tb_watchdog;
       realtime due;
       if (w.settled || w.close_sim < 0.0) continue;
       due = w.close_sim + w.deadline_ns;
-      if (w.unsure > 0 || w.late_possible || w.maybe || w.withdrawn_sim >= 0.0)
+      if (w.unsure > 0 || w.had_unsure || w.late_possible || w.maybe || w.withdrawn_sim >= 0.0)
         due = w.close_sim + LateMissingBound;
       if (now <= due + 5.0) continue;
       judge_window(w);
@@ -669,7 +674,8 @@ class sl_tb_watchdog;
     end else begin
       if (must)
         fail($sformatf("%s: no missing flag within %0.0f ns of the close at %0.1f ns",
-                       w.describe(), w.withdrawn_sim >= 0.0 ? LateMissingBound : MissingBound,
+                       w.describe(),
+                       w.withdrawn_sim >= 0.0 || w.had_unsure ? LateMissingBound : MissingBound,
                        w.close_sim));
       if (!may && cfg[w.stream].critical) consecutive[w.stream] = 0;
     end
