@@ -1,11 +1,12 @@
 // =============================================================================
-// sl_time_core.sv: core time tracking for the port replicas
+// sl_time_core.sv: core copy of replica time, offsets and epochs
 // =============================================================================
 
 `include "sl_assert.svh"
 
 module sl_time_core
   import sl_pkg::*;
+  import sl_time_pkg::*;
 (
     input  logic            clk_i,
     input  logic            rst_n_i,
@@ -15,12 +16,614 @@ module sl_time_core
     output sl_time_epochs_t epochs_o
 );
 
-  assign ctl_o    = '{sample: ptp_time_i, rate: '0, offset: '0, epoch: '0, valid: ptp_time_valid_i};
-  assign epochs_o = '0;
+  localparam int unsigned HalfW = AccHalfW;
+  localparam int unsigned TotHalfW = TimeW / 2;
+  localparam int unsigned LeadW = RateW + 3;
+  localparam int unsigned ConvW = RateW + 2 + 8;
+  localparam int unsigned ConvFracW = 8;
+  localparam int unsigned ConvHalfW = ConvW / 2;
+  localparam int unsigned ConvStages = 4;
+  localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
+  localparam int unsigned FineLoW = TimeFineW - 16;
+  localparam int unsigned DepLoW = HalfW - FineLoW;
+  localparam int unsigned QuarterW = HalfW / 2;
+  localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{clk_i, rst_n_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
+  // first measurement
+  localparam logic [RateW-1:0] RateNominal = RateW'(64'd10737418240);
+  localparam logic [RateW-1:0] RatePortNominal = RateW'(64'd27487790694);
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic [AccW-1:0] ptp_q;
+  logic            ptp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ptp_q       <= '0;
+      ptp_valid_q <= 1'b0;
+    end else begin
+      ptp_q       <= {ptp_time_i, 16'h0000};
+      ptp_valid_q <= ptp_time_valid_i;
+    end
+  end
+
+  // ===========================================================================
+  // Rate
+  // ===========================================================================
+
+  logic [RateW-1:0] rate_q;
+  logic             meas_update;
+  logic [RateW-1:0] meas_rate;
+
+  sl_time_rate u_rate (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .time_lo_i   (ptp_q[TimeFineW-16+:IncW]),
+      .time_valid_i(ptp_valid_q),
+      .rate_i      (rate_q),
+      .update_o    (meas_update),
+      .rate_o      (meas_rate)
+  );
+
+  // Pending rate, the next step toward it and that step's value per nominal
+  // port period. The port value is 2.56 times the core value, as
+  // 2 + 2^-1 + 2^-4 - 2^-9 - 2^-11 - 2^-14 + 2^-19 + 2^-21 (0.02 ppm low),
+  // and the core value travels beside it, so that a strobe takes a matching
+  // pair. Eight fraction bits below the rate's own keep the truncation of the
+  // small terms under 2^-37 ns. A step is usable only if it was made from the
+  // rate in use, so the
+  // stages are marked stale from a take until the new rate has gone through.
+  logic                             pend_q;
+  logic [     RateW-1:0]            pend_rate_q;
+  logic [     RateW-1:0]            rate_above_q;
+  logic [     RateW-1:0]            rate_below_q;
+  logic [           2:0]            fresh_q;
+  logic [     RateW-1:0]            next_rate_q;
+  logic                             next_final_q;
+  logic                             next_ok_q;
+  logic [     ConvW-1:0]            next_wide;
+  logic [           3:0][ConvW-1:0] conv1_q;
+  logic [           1:0][ConvW-1:0] conv2_q;
+  logic [ConvStages-1:0][RateW-1:0] conv_src_q;
+  logic [ConvStages-1:0]            conv_final_q;
+  logic [ConvStages-1:0]            conv_ok_q;
+  logic [     RateW-1:0]            port_next_q;
+
+  logic                             strobe_next;
+  logic                             take_rate;
+  logic                             stale;
+  logic [     RateW-1:0]            switch_rate_q;
+  logic [   SwitchW-1:0]            switch_q;
+  logic                             switch_now;
+  logic [     RateW-1:0]            rate_port_q;
+
+  assign switch_now = (switch_q == SwitchW'(1));
+  assign stale      = take_rate || (switch_q != '0) || (fresh_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rate_above_q <= RateNominal + RateChangeMax;
+      rate_below_q <= RateNominal - RateChangeMax;
+      fresh_q      <= '0;
+      next_rate_q  <= RateNominal;
+      next_final_q <= 1'b1;
+      next_ok_q    <= 1'b0;
+    end else begin
+      rate_above_q <= rate_q + RateChangeMax;
+      rate_below_q <= rate_q - RateChangeMax;
+      // The bounds follow a new rate one edge after it
+      fresh_q      <= {fresh_q[1:0], switch_now};
+      next_ok_q    <= pend_q && !stale;
+      if (pend_rate_q > rate_above_q) begin
+        next_rate_q  <= rate_above_q;
+        next_final_q <= 1'b0;
+      end else if (pend_rate_q < rate_below_q) begin
+        next_rate_q  <= rate_below_q;
+        next_final_q <= 1'b0;
+      end else begin
+        next_rate_q  <= pend_rate_q;
+        next_final_q <= 1'b1;
+      end
+    end
+  end
+
+  assign next_wide = ConvW'(next_rate_q);
+
+  // The last sum takes two edges, its lower half first; the rounding of the
+  // extra fraction bits rides on the smallest term
+  logic [      ConvHalfW:0] conv3_lo_q;
+  logic [ConvW-1:ConvHalfW] conv3_a_q;
+  logic [ConvW-1:ConvHalfW] conv3_b_q;
+  logic [ConvW-1:ConvHalfW] conv3_hi;
+
+  assign conv3_hi = conv3_a_q + conv3_b_q + (ConvW - ConvHalfW)'(conv3_lo_q[ConvHalfW]);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      conv1_q      <= '0;
+      conv2_q      <= '0;
+      conv3_lo_q   <= '0;
+      conv3_a_q    <= '0;
+      conv3_b_q    <= '0;
+      conv_src_q   <= '0;
+      conv_final_q <= '0;
+      conv_ok_q    <= '0;
+      port_next_q  <= RatePortNominal;
+    end else begin
+      conv1_q[0] <= (next_wide << (ConvFracW + 1)) + (next_wide << (ConvFracW - 1));
+      conv1_q[1] <= (next_wide << (ConvFracW - 4)) - (next_wide >> (9 - ConvFracW));
+      conv1_q[2] <= (next_wide >> (19 - ConvFracW)) - (next_wide >> (11 - ConvFracW));
+      conv1_q[3]   <= (next_wide >> (21 - ConvFracW)) - (next_wide >> (14 - ConvFracW)) +
+          ConvW'(1 << (ConvFracW - 1));
+      conv2_q[0] <= conv1_q[0] + conv1_q[1];
+      conv2_q[1] <= conv1_q[2] + conv1_q[3];
+      conv3_lo_q <= {1'b0, conv2_q[0][ConvHalfW-1:0]} + {1'b0, conv2_q[1][ConvHalfW-1:0]};
+      conv3_a_q <= conv2_q[0][ConvW-1:ConvHalfW];
+      conv3_b_q <= conv2_q[1][ConvW-1:ConvHalfW];
+      port_next_q <= RateW'({conv3_hi, conv3_lo_q[ConvHalfW-1:0]} >> ConvFracW);
+      conv_src_q <= {conv_src_q[ConvStages-2:0], next_rate_q};
+      conv_final_q <= {conv_final_q[ConvStages-2:0], next_final_q};
+      conv_ok_q <= {conv_ok_q[ConvStages-2:0] & {(ConvStages - 1) {!stale}}, next_ok_q && !stale};
+    end
+  end
+
+  // Strobe interval and the sweep restart
+  logic [StrideW-1:0] stride_cnt_q;
+  logic [ SweepW-1:0] sweep_cnt_q;
+  logic [ SweepW-1:0] lfsr_q;
+  logic [StrideW-1:0] gap_q;
+
+  assign strobe_next = (stride_cnt_q == gap_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stride_cnt_q <= '0;
+      sweep_cnt_q  <= '0;
+      lfsr_q       <= '1;
+      gap_q        <= StrideW'(Stride - 1);
+    end else begin
+      stride_cnt_q <= strobe_next ? '0 : stride_cnt_q + 1'b1;
+      if (strobe_next) begin
+        sweep_cnt_q <= sweep_cnt_q + 1'b1;
+        if (sweep_cnt_q == '1) begin
+          // x^6 + x^5 + 1
+          lfsr_q <= {lfsr_q[SweepW-2:0], lfsr_q[SweepW-1] ^ lfsr_q[SweepW-2]};
+          gap_q  <= StrideW'(Stride - 1) + StrideW'(lfsr_q);
+        end else begin
+          gap_q <= StrideW'(Stride - 1);
+        end
+      end
+    end
+  end
+
+  // Rate switch at a strobe: the strobe word carries the new port rate, and
+  // the copy takes the new core rate SwitchLag increments after the sampled
+  // edge. No switch is announced at a strobe before a longer gap, so the next
+  // strobe comes before the switch and the one after it well behind, and no
+  // sample extends the copy across a switch.
+  assign take_rate = strobe_next && conv_ok_q[ConvStages-1] && (sweep_cnt_q != '1);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pend_q        <= 1'b0;
+      pend_rate_q   <= RateNominal;
+      switch_rate_q <= RateNominal;
+      switch_q      <= '0;
+      rate_q        <= RateNominal;
+      rate_port_q   <= RatePortNominal;
+    end else begin
+      if (meas_update) begin
+        pend_q      <= 1'b1;
+        pend_rate_q <= meas_rate;
+      end else if (take_rate && conv_final_q[ConvStages-1]) begin
+        pend_q <= 1'b0;
+      end
+
+      if (take_rate) begin
+        switch_q      <= SwitchW'(SwitchLag + 2);
+        switch_rate_q <= conv_src_q[ConvStages-1];
+        rate_port_q   <= port_next_q;
+      end else if (switch_q != '0) begin
+        switch_q <= switch_q - 1'b1;
+      end
+      if (switch_now) begin
+        rate_q <= switch_rate_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Copy of replica time
+  // ===========================================================================
+
+  // The copy is {hi, lo} plus a carry of lo that hi takes at the next edge.
+  // After edge k it stands for ptp time at edge k-1, as the input register.
+  logic [HalfW-1:0] copy_lo_q;
+  logic [      1:0] copy_cy_q;
+  logic [HalfW-1:0] copy_hi_q;
+  logic             seeded_q;
+  logic             seed;
+  logic             land_q;
+  logic [ AccW-1:0] off_q;
+  logic [HalfW+1:0] lo_sum;
+
+  assign seed = ptp_valid_q && !seeded_q;
+  assign lo_sum = (HalfW + 2)'(copy_lo_q) + (HalfW + 2)'(rate_q) +
+      (HalfW + 2)'(land_q ? off_q[HalfW-1:0] : '0);
+
+  // The high half takes the carry and the offset as two quarters, the upper
+  // one for each carry that the lower can pass, 0 to 2
+  logic [HalfW-1:0] off_hi_in;
+  logic [QuarterW+1:0] hi_q0;
+  logic [QuarterW-1:0] hi_q1;
+  logic [QuarterW-1:0] hi_q1_one;
+  logic [QuarterW-1:0] hi_q1_two;
+  logic [HalfW-1:0] hi_sum;
+
+  assign off_hi_in = land_q ? off_q[AccW-1:HalfW] : '0;
+  assign hi_q0 = (QuarterW + 2)'(copy_hi_q[QuarterW-1:0]) + (QuarterW + 2)'(off_hi_in[QuarterW-1:0]) +
+      (QuarterW + 2)'(copy_cy_q);
+  assign hi_q1 = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW];
+  assign hi_q1_one = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW] + 1'b1;
+  assign hi_q1_two = hi_q1_one + 1'b1;
+
+  always_comb begin
+    unique case (hi_q0[QuarterW+1:QuarterW])
+      2'd0:    hi_sum = {hi_q1, hi_q0[QuarterW-1:0]};
+      2'd1:    hi_sum = {hi_q1_one, hi_q0[QuarterW-1:0]};
+      default: hi_sum = {hi_q1_two, hi_q0[QuarterW-1:0]};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      copy_lo_q <= '0;
+      copy_cy_q <= '0;
+      copy_hi_q <= '0;
+      seeded_q  <= 1'b0;
+    end else if (seed) begin
+      copy_lo_q <= ptp_q[HalfW-1:0];
+      copy_cy_q <= '0;
+      copy_hi_q <= ptp_q[AccW-1:HalfW];
+      seeded_q  <= 1'b1;
+    end else begin
+      copy_lo_q <= lo_sum[HalfW-1:0];
+      copy_cy_q <= lo_sum[HalfW+1:HalfW];
+      copy_hi_q <= hi_sum;
+      seeded_q  <= ptp_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Departure and offsets
+  // ===========================================================================
+
+  // Slope of the departure, the change of ptp time in one cycle less the
+  // rate, taken only while it is below a quarter of a ns, which leaves out
+  // steps. Half a slope more than the edges the departure takes to land is
+  // the prediction added to it: while ptp time runs away from the copy, the
+  // offsets then leave it in a band around zero instead of on one side.
+  logic [HalfW-1:0] ptp_prev_q;
+  logic             ptp_prev_valid_q;
+  logic [HalfW-1:0] slope_q;
+  logic             slope_ok_q;
+  logic [HalfW-1:0] pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ptp_prev_q       <= '0;
+      ptp_prev_valid_q <= 1'b0;
+      slope_q          <= '0;
+      slope_ok_q       <= 1'b0;
+      pred_q           <= '0;
+    end else begin
+      ptp_prev_q       <= ptp_q[HalfW-1:0];
+      ptp_prev_valid_q <= ptp_valid_q;
+      slope_q          <= ptp_q[HalfW-1:0] - ptp_prev_q - HalfW'(rate_q);
+      slope_ok_q       <= ptp_valid_q && ptp_prev_valid_q;
+      if (slope_ok_q && ((slope_q + SlopeLimit) < (SlopeLimit << 1))) begin
+        pred_q <= slope_q + HalfW'(signed'(slope_q) >>> 1);
+      end else begin
+        pred_q <= '0;
+      end
+    end
+  end
+
+  // Lower half with the prediction, whose carry into the high half lies in
+  // -2 to 1, and the high half of the copy with its own carry
+  logic [DepLoW+1:0] dep_lo;
+  logic [DepLoW-1:0] dep_lo_q;
+  logic [       2:0] dep_cy_q;
+  logic [ HalfW-1:0] copy_al_hi_q;
+  logic [ HalfW-1:0] diff_hi_q;
+  logic              dep_ok_q;
+
+  // The departure leaves out the copy's fraction below 2^-16 ns, which ptp
+  // time lacks, so that its carry chain is 32 bits long; the offsets are whole
+  // 2^-16 ns anyway, and the copy keeps less than 2^-15 ns of residue.
+  assign dep_lo = {2'b00, ptp_q[HalfW-1:FineLoW]} - {2'b00, copy_lo_q[HalfW-1:FineLoW]} +
+      {2'b00, pred_q[HalfW-1:FineLoW]};
+
+  // Difference of the high halves as two quarters, the upper one for both
+  // borrows of the lower, to keep the carry chain within the core cycle
+  logic [QuarterW:0]   diff_q0;
+  logic [QuarterW-1:0] diff_q1;
+  logic [QuarterW-1:0] diff_q1_borrow;
+  logic [HalfW-1:0]    diff_hi;
+
+  assign diff_q0 = {1'b0, ptp_q[HalfW+:QuarterW]} - {1'b0, copy_hi_q[QuarterW-1:0]} -
+      (QuarterW + 1)'(copy_cy_q);
+  assign diff_q1 = ptp_q[AccW-1-:QuarterW] - copy_hi_q[HalfW-1:QuarterW];
+  assign diff_q1_borrow = diff_q1 - 1'b1;
+  assign diff_hi = {diff_q0[QuarterW] ? diff_q1_borrow : diff_q1, diff_q0[QuarterW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      dep_lo_q     <= '0;
+      dep_cy_q     <= '0;
+      copy_al_hi_q <= '0;
+      diff_hi_q    <= '0;
+      dep_ok_q     <= 1'b0;
+    end else begin
+      dep_lo_q     <= dep_lo[DepLoW-1:0];
+      dep_cy_q     <= {dep_lo[DepLoW+1], dep_lo[DepLoW+1:DepLoW]} - {2'b00, pred_q[HalfW-1]};
+      copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
+      diff_hi_q    <= diff_hi;
+      dep_ok_q     <= ptp_valid_q && seeded_q;
+    end
+  end
+
+  // Decision on the full departure. An offset lands in the copy at the next
+  // edge, and the two decisions after it still see the copy without it, so
+  // they are skipped.
+  logic        [HalfW-1:0] dep_hi;
+  logic                    dep_small;
+  logic                    issue;
+  logic        [      1:0] hold_q;
+
+  // The high half is zero or all ones when the difference of the high halves
+  // equals minus the carry, or minus one minus the carry, so the decision
+  // needs no adder
+  logic signed [      2:0] neg_cy;
+  logic                    hi_zero;
+  logic                    hi_ones;
+
+  assign neg_cy  = -signed'(dep_cy_q);
+  assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
+  assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
+
+  // The offset's high half by quarters too: the lower quarter's carry, -1 to
+  // 1, picks one of three upper quarters made from the register alone
+  logic [QuarterW+1:0] dep_q0;
+  logic [QuarterW-1:0] dep_q1;
+
+  assign dep_q0 = {2'b00, diff_hi_q[QuarterW-1:0]} + (QuarterW + 2)'(signed'(dep_cy_q));
+
+  always_comb begin
+    unique case (dep_q0[QuarterW+1:QuarterW])
+      2'b01:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] + 1'b1;
+      2'b11:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] - 1'b1;
+      default: dep_q1 = diff_hi_q[HalfW-1:QuarterW];
+    endcase
+  end
+
+  assign dep_hi = {dep_q1, dep_q0[QuarterW-1:0]};
+  assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
+      (hi_ones && (dep_lo_q >= -DepartLimit));
+  assign issue = dep_ok_q && !dep_small && (hold_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      land_q <= 1'b0;
+      off_q  <= '0;
+      hold_q <= '0;
+    end else begin
+      land_q <= issue;
+      // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact.
+      // The offset register loads every cycle and counts only with land_q.
+      off_q  <= {dep_hi, dep_lo_q, FineLoW'(0)};
+      if (issue) begin
+        hold_q <= 2'd2;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Epoch and offset sum
+  // ===========================================================================
+
+  // The epoch counts after edge k the offsets in the copy after edge k. The
+  // offset sum takes its high half one edge after its low half.
+  logic [  EpochW-1:0] epoch_q;
+  logic [TotHalfW-1:0] tot_lo_q;
+  logic                tot_cy_q;
+  logic [TotHalfW-1:0] tot_hi_q;
+  logic [TotHalfW-1:0] off_hi_q;
+  logic                tot_hi_add_q;
+  logic [  TotHalfW:0] tot_lo_sum;
+  logic [   TimeW-1:0] off_time;
+
+  assign off_time   = off_q[AccW-1:16];
+  assign tot_lo_sum = {1'b0, tot_lo_q} + {1'b0, off_time[TotHalfW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      epoch_q      <= '0;
+      tot_lo_q     <= '0;
+      tot_cy_q     <= 1'b0;
+      tot_hi_q     <= '0;
+      off_hi_q     <= '0;
+      tot_hi_add_q <= 1'b0;
+    end else begin
+      if (land_q || seed) begin
+        epoch_q <= epoch_q + 1'b1;
+      end
+      tot_hi_add_q <= land_q;
+      if (land_q) begin
+        tot_lo_q <= tot_lo_sum[TotHalfW-1:0];
+        tot_cy_q <= tot_lo_sum[TotHalfW];
+        off_hi_q <= off_time[TimeW-1:TotHalfW];
+      end
+      if (tot_hi_add_q) begin
+        tot_hi_q <= tot_hi_q + off_hi_q + TotHalfW'(tot_cy_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Control word
+  // ===========================================================================
+
+  // The copy is held invalid for a while after it is seeded, which covers the
+  // first offset: a seed takes ptp time of the edge before
+  logic [SettleW-1:0] settle_q;
+  logic               copy_valid;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      settle_q <= '0;
+    end else if (seed || !seeded_q) begin
+      settle_q <= '0;
+    end else if (settle_q != SettleW'(SettleCycles)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign copy_valid = seeded_q && ptp_valid_q && (settle_q == SettleW'(SettleCycles));
+
+  // Sample: the copy after edge k plus SampleLead rates, shown after edge k+3.
+  // The copy after edge k stands for edge k-1, so the sample is ptp time of
+  // edge k+4, the edge at which a replica takes the word.
+  logic [           LeadW-1:0] lead_q;
+  logic [             HalfW:0] smp_lo;
+  logic [HalfW-1:TimeFineW-16] smp_lo_q;
+  logic                        smp_cy_q;
+  logic [HalfW-1:TimeFineW-16] smp_lo_d_q;
+  logic [           HalfW-1:0] smp_hi_q;
+  logic [          EpochW-1:0] epoch_d1_q;
+  logic [          EpochW-1:0] epoch_d2_q;
+  logic [        TotHalfW-1:0] tot_lo_d1_q;
+  logic [           TimeW-1:0] tot_al_q;
+  logic                        valid_d1_q;
+  logic                        valid_d2_q;
+  logic [           TimeW-1:0] smp_full;
+
+  assign smp_lo   = {1'b0, copy_lo_q} + (HalfW + 1)'(lead_q);
+  assign smp_full = {smp_hi_q, smp_lo_d_q};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      lead_q      <= '0;
+      smp_lo_q    <= '0;
+      smp_cy_q    <= 1'b0;
+      smp_lo_d_q  <= '0;
+      smp_hi_q    <= '0;
+      epoch_d1_q  <= '0;
+      epoch_d2_q  <= '0;
+      tot_lo_d1_q <= '0;
+      tot_al_q    <= '0;
+      valid_d1_q  <= 1'b0;
+      valid_d2_q  <= 1'b0;
+      ctl_o       <= '0;
+    end else begin
+      lead_q          <= LeadW'(rate_q) * LeadW'(SampleLead);
+      smp_lo_q        <= smp_lo[HalfW-1:TimeFineW-16];
+      smp_cy_q        <= smp_lo[HalfW];
+      smp_lo_d_q      <= smp_lo_q;
+      smp_hi_q        <= copy_al_hi_q + HalfW'(smp_cy_q);
+      epoch_d1_q      <= epoch_q;
+      epoch_d2_q      <= epoch_d1_q;
+      tot_lo_d1_q     <= tot_lo_q;
+      tot_al_q        <= {tot_hi_q, tot_lo_d1_q};
+      valid_d1_q      <= copy_valid;
+      valid_d2_q      <= valid_d1_q;
+
+      ctl_o.strobe    <= strobe_next;
+      ctl_o.valid     <= valid_d2_q;
+      ctl_o.sample    <= smp_full;
+      ctl_o.rate      <= take_rate ? port_next_q : rate_port_q;
+      ctl_o.rate_step <= take_rate;
+      ctl_o.offset    <= tot_al_q;
+      ctl_o.epoch     <= epoch_d2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Epoch history
+  // ===========================================================================
+
+  // Correction of age a is the sum of the a newest offsets; the sums take two
+  // edges, and offsets are at least three edges apart
+  logic [EpochHist-1:0][TotHalfW-1:0] hist_lo_q;
+  logic [EpochHist-1:0]               hist_cy_q;
+  logic                               hist_add_q;
+  logic [    TimeW-1:0]               hist_off_q;
+  logic [EpochHist-1:0][   TimeW-1:0] corr_q;
+  logic [EpochHist-1:0]               hist_valid_q;
+  logic [   EpochW-1:0]               hist_epoch_q;
+  logic                               hist_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hist_lo_q    <= '0;
+      hist_cy_q    <= '0;
+      hist_add_q   <= 1'b0;
+      hist_off_q   <= '0;
+      corr_q       <= '0;
+      hist_valid_q <= '0;
+      hist_epoch_q <= '0;
+      hist_clear_q <= 1'b0;
+    end else begin
+      hist_add_q   <= land_q;
+      hist_clear_q <= seed;
+      if (land_q) begin
+        hist_off_q <= off_time;
+        for (int age = 1; age < EpochHist; age++) begin
+          {hist_cy_q[age], hist_lo_q[age]} <=
+              {1'b0, corr_q[age-1][TotHalfW-1:0]} + {1'b0, off_time[TotHalfW-1:0]};
+        end
+      end
+      if (hist_add_q) begin
+        corr_q[0] <= hist_off_q;
+        for (int age = 1; age < EpochHist; age++) begin
+          corr_q[age] <= {
+            corr_q[age-1][TimeW-1:TotHalfW] + hist_off_q[TimeW-1:TotHalfW] +
+                          TotHalfW'(hist_cy_q[age]),
+            hist_lo_q[age]
+          };
+        end
+        hist_valid_q <= {hist_valid_q[EpochHist-2:0], 1'b1};
+        hist_epoch_q <= epoch_q;
+      end
+      // A seed starts a time base that no earlier one relates to
+      if (hist_clear_q) begin
+        hist_valid_q <= '0;
+        hist_epoch_q <= epoch_q;
+      end
+    end
+  end
+
+  assign epochs_o.epoch      = hist_epoch_q;
+  assign epochs_o.hist_valid = hist_valid_q;
+  assign epochs_o.corr       = corr_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SL_ASSERT(OffsetSpacing, land_q |=> !land_q ##1 !land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(SeedWithOffset, seed && land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
+  `SL_ASSERT(CtlKnown, ctl_o.strobe |-> !$isunknown(ctl_o), clk_i, rst_n_i)
+  `SL_ASSERT(OneSwitchAtATime, take_rate |-> (switch_q == '0), clk_i, rst_n_i)
+  `SL_COVER(OffsetCover, land_q, clk_i, rst_n_i)
+  `SL_COVER(RateSwitchCover, take_rate, clk_i, rst_n_i)
 
 endmodule
