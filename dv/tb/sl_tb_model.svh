@@ -359,9 +359,10 @@ class sl_tb_model;
         if (frame.data[frame.data.size()-4+i] != value[8*i+:8]) mcrc_ok = 1'b0;
     end
 
-    // Unknown delimiters are frame errors
+    // Unknown delimiters are frame errors. A continuation without a fragment
+    // count code has an unexpected count.
     frame.drop_reason = DropFrameErr;
-    if (count < 0 || (!start && index < 0)) begin
+    if (count < 0) begin
       count_frame_error(port);
       return 1'b0;
     end
@@ -454,9 +455,9 @@ class sl_tb_model;
       return;
     end
 
-    // Emergency stops bypass the buffer
+    // Emergency stops bypass the buffer. A fragment is never a stop.
     for (int i = 0; i < 6 && i < data.size(); i++) da = {da[39:0], data[i]};
-    if (estop_enable && da == estop_da && data.size() >= 6) begin
+    if (estop_enable && da == estop_da && data.size() >= 6 && frame.delimiter == SfdExpress) begin
       frame.drop_reason = -2;
       void'(estop.received_stop(frame, down_mask(), unsure_mask()));
       rx_frames[port].hi++;

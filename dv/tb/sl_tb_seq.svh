@@ -152,7 +152,7 @@ class sl_tb_seq;
         drop_recovery[s].hi++;
         return 1'b0;
       end
-      SeqAcceptOutOfOrder: begin
+      SeqAcceptOutOfOrder, SeqAcceptAhead: begin
         out_of_order[s].lo++;
         out_of_order[s].hi++;
       end

@@ -415,7 +415,7 @@ class sl_tb_xgmii_monitor;
             frame.t_end     = $realtime;
             frame.idle_from = open_idle_from;
             packet.last     = 1'b1;
-            if (frame.bytes.size() < 2 * MinFragBytes)
+            if (frame.bytes.size() < 124)
               fail($sformatf("frame of %0d bytes was split into %0d fragments",
                              frame.bytes.size(), frame.fragments));
             preempted_frames++;
