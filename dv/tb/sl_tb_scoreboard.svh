@@ -17,10 +17,10 @@ class sl_tb_scoreboard;
   int unsigned     delivered_uncertain[NumPorts];
   longint          delivered_bytes[NumPorts];
   int unsigned     cut_frames[NumPorts];
-  int unsigned     estop_delivered[NumPorts];
   int unsigned     missing[NumPorts][NumQueues];
   longint          missing_bytes[NumPorts];
   int unsigned     uncertain_frames;
+  int unsigned     wd_may_missing;
   int unsigned     outstanding;
   int unsigned     started;
   int unsigned     mismatches;
@@ -28,8 +28,24 @@ class sl_tb_scoreboard;
   // A frame that ended this long before a port reset may still be lost by it
   realtime         reset_reach_ns = 2000.0;
 
+  // Frame ends waiting to be taken in the core's order
+  sl_tb_frame      ends[$];
+  realtime         stream_end_at[int];
+  int              stream_end_port[int];
+  localparam realtime OrderTieNs = 40.0;
+
+  // Accepted frames of recovery streams per egress port and stream
+  sl_tb_expect     stream_order[int][$];
+
+  // Transmit lines looped back into another port's receive line
+  int              loop_to[NumPorts];
+
+  // Ports whose preemptable queues must leave in fragment format
+  bit              fragments_required[NumPorts];
+
   function new(sl_tb_model model);
     this.model = model;
+    foreach (loop_to[p]) loop_to[p] = -1;
   endfunction
 
   function int index(int egress, int ingress, int queue);
@@ -42,11 +58,11 @@ class sl_tb_scoreboard;
       delivered_uncertain[p] = 0;
       delivered_bytes[p]     = 0;
       cut_frames[p]          = 0;
-      estop_delivered[p]     = 0;
       missing_bytes[p]       = 0;
       for (int q = 0; q < NumQueues; q++) missing[p][q] = 0;
     end
     uncertain_frames = 0;
+    wd_may_missing   = 0;
   endfunction
 
   // ===========================================================================
@@ -78,6 +94,63 @@ class sl_tb_scoreboard;
     end
   endfunction
 
+  // ===========================================================================
+  // Frame ends
+  // ===========================================================================
+
+  function void frame_ended(sl_tb_frame frame);
+    ends.push_back(frame);
+  endfunction
+
+  // Ends of one instant are taken lower port first
+  function void take_ends();
+    sl_tb_frame batch[$];
+    if (ends.size() == 0) return;
+    batch = ends;
+    ends.delete();
+    for (int i = 1; i < batch.size(); i++)
+      for (int j = i; j > 0; j--) begin
+        sl_tb_frame a = batch[j-1];
+        sl_tb_frame b = batch[j];
+        if (a.t_end < b.t_end || (a.t_end == b.t_end && a.ingress <= b.ingress)) break;
+        batch[j-1] = b;
+        batch[j]   = a;
+      end
+    foreach (batch[i]) frame_end(batch[i]);
+  endfunction
+
+  function void frame_end(sl_tb_frame frame);
+    int s = frame.stream;
+    if (frame.drop_reason == 0 && frame.is_stream && (frame.recover || frame.generate_seq)) begin
+      if (stream_end_at.exists(s) && stream_end_port[s] != frame.ingress &&
+          frame.t_end - stream_end_at[s] < OrderTieNs && frame.t_end != stream_end_at[s])
+        sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
+                                   frame.describe(), frame.t_end - stream_end_at[s], s,
+                                   stream_end_port[s]));
+      stream_end_at[s]   = frame.t_end;
+      stream_end_port[s] = frame.ingress;
+    end
+    if (model.frame_end(frame)) begin
+      for (int egress = 0; egress < NumPorts; egress++) begin
+        sl_tb_expect entry = frame.dest[egress];
+        int          list;
+        if (entry == null) continue;
+        settle(entry);
+        list = index(egress, frame.ingress, entry.queue);
+        foreach (pending[list][i]) if (pending[list][i] == entry) begin
+          pending[list].delete(i);
+          break;
+        end
+        frame.dest[egress] = null;
+      end
+      return;
+    end
+    if (frame.recover && frame.seq_judged)
+      foreach (frame.dest[egress])
+        if (frame.dest[egress] != null)
+          stream_order[egress * NumStreams + s].push_back(frame.dest[egress]);
+  endfunction
+
   // An entry stops counting as expected exactly once
   function void settle(sl_tb_expect entry);
     if (!entry.owed) return;
@@ -95,6 +168,7 @@ class sl_tb_scoreboard;
 
   // Entries still queued for an egress port become droppable
   function void flush_egress(int port);
+    model.estop.egress_reset(port);
     for (int ingress = 0; ingress < NumPorts; ingress++)
       for (int queue = 0; queue < NumQueues; queue++) begin
         int list = index(port, ingress, queue);
@@ -114,9 +188,17 @@ class sl_tb_scoreboard;
     realtime now = $realtime;
     foreach (recent[port][i]) begin
       sl_tb_frame frame = recent[port][i];
-      if (frame.started && (!frame.ended || now - frame.t_end < reset_reach_ns)) relax(frame);
+      if (frame.started && (!frame.ended || now - frame.t_end < reset_reach_ns)) begin
+        if (frame.wd != null) model.wd.withdraw(frame.wd, frame == current || !frame.ended);
+        relax(frame);
+      end
     end
-    if (current != null) relax(current);
+    if (current != null) begin
+      if (current.wd != null) model.wd.withdraw(current.wd, 1'b1);
+      if (current.stop != null) model.estop.ingress_cut(current.stop);
+      relax(current);
+    end
+    model.rx_state[port] = model.RxResync;
     model.egress_unsure[port]  = 1'b1;
     model.ingress_unsure[port] = 1'b1;
     flush_egress(port);
@@ -125,6 +207,7 @@ class sl_tb_scoreboard;
   // After a core reset every frame not yet delivered is unknown, and the
   // counters start again
   function void core_reset();
+    model.core_reset_units();
     model.reset_counters();
     model.reset_config();
     reset_epoch();
@@ -152,10 +235,9 @@ class sl_tb_scoreboard;
   // preamble and crossing.
   //
   // A preemptable frame can be selected long before its start, because express
-  // frames that arrive after the selection still go first. Its bound is the
-  // first moment after its own arrival and its class being free at which no
-  // express frame held the class. An express frame holds it from admission to
-  // 200 ns before its end.
+  // frames that arrive after the selection still go first. Each class selects
+  // on its own, so its bound is the first moment after its own arrival and its
+  // class being free.
   localparam realtime AdmitNs = 400.0;
   localparam realtime SelectNs = 200.0;
   localparam realtime IdleNs = 40.0;
@@ -172,13 +254,11 @@ class sl_tb_scoreboard;
   int              wire_cells[NumPorts];
   realtime         class_bound[NumPorts][2];
 
-  // Preemptable class and the express frames that held it
+  // Preemptable class
   bit              preempt_used[NumPorts];
   realtime         preempt_end[NumPorts];
   int              preempt_cells[NumPorts];
   realtime         preempt_select[NumPorts];
-  realtime         express_hold_from[NumPorts][$];
-  realtime         express_hold_until[NumPorts][$];
 
   // True when queue first is served ahead of queue second at the port
   function bit outranks(int port, int first, int second);
@@ -205,7 +285,6 @@ class sl_tb_scoreboard;
   function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start,
                                       output sl_tb_expect held);
     realtime from = entry.frame.t_end;
-    bit      moved;
 
     // Own arrival, own class free, idle line
     if (preempt_used[port]) begin
@@ -216,16 +295,6 @@ class sl_tb_scoreboard;
     end
     if ((!wire_used[port] || t_start - wire_end[port] > IdleNs) && t_start - SelectNs > from)
       from = t_start - SelectNs;
-
-    // Express frames that have left
-    do begin
-      moved = 1'b0;
-      for (int i = 0; i < express_hold_from[port].size(); i++)
-        if (express_hold_from[port][i] <= from && from < express_hold_until[port][i]) begin
-          from  = express_hold_until[port][i];
-          moved = 1'b1;
-        end
-    end while (moved);
 
     // Express frames still waiting
     held = null;
@@ -264,9 +333,6 @@ class sl_tb_scoreboard;
       preempt_end[port]    = t_end;
       preempt_cells[port]  = wire_cells[port];
       preempt_select[port] = class_select;
-    end else if (entry.frame.t_end + AdmitNs < t_end - SelectNs) begin
-      express_hold_from[port].push_back(entry.frame.t_end + AdmitNs);
-      express_hold_until[port].push_back(t_end - SelectNs);
     end
 
     for (int ingress = 0; ingress < NumPorts; ingress++)
@@ -316,14 +382,26 @@ class sl_tb_scoreboard;
   // Egress
   // ===========================================================================
 
+  function bit is_stop_bytes(sl_tb_bytes_t bytes);
+    return model.estop.is_stop(bytes);
+  endfunction
+
+  function void egress_stop(int port, sl_tb_tx_frame tx);
+    model.estop.egress(port, tx);
+  endfunction
+
   function void egress_cut(int port, sl_tb_bytes_t bytes);
     int unsigned id = sl_tb_frame_id(bytes);
+    if (model.estop.is_stop(bytes)) begin
+      model.estop.cut(port, bytes);
+      return;
+    end
     cut_frames[port]++;
     if (id != 0 && frames.exists(id)) frames[id].seen[port] = 1'b1;
   endfunction
 
   function void egress_frame(int port, sl_tb_bytes_t bytes, realtime t_start,
-                            realtime idle_from);
+                            realtime idle_from, sl_tb_tx_frame tx = null);
     int unsigned id = sl_tb_frame_id(bytes);
     sl_tb_frame  frame;
     sl_tb_expect entry;
@@ -345,15 +423,6 @@ class sl_tb_scoreboard;
     frame.seen[port] = 1'b1;
     entry = frame.dest[port];
 
-    // Emergency stops bypass the queues and leave on every other port
-    if (frame.drop_reason == -2) begin
-      if (port == frame.ingress)
-        sl_tb_log::error($sformatf("egress port %0d: %s left on its ingress port", port,
-                                   frame.describe()));
-      estop_delivered[port]++;
-      return;
-    end
-
     // Queues and receive crossings are cleared by a core reset
     if (frame.before_core_reset && core_release_time >= 0.0 && t_start > core_release_time)
       sl_tb_log::error($sformatf("egress port %0d: %s, received before the core reset, left after it at %0.1f ns",
@@ -371,6 +440,8 @@ class sl_tb_scoreboard;
     end
 
     if (priority_check[port]) check_priority(port, entry, t_start, $realtime);
+    if (tx != null) check_format(port, entry, tx);
+    if (frame.recover && frame.seq_judged) check_stream_order(port, entry);
 
     // Order within the ingress port and queue
     list = index(port, frame.ingress, entry.queue);
@@ -387,6 +458,7 @@ class sl_tb_scoreboard;
       for (int i = 0; i < position; i++) begin
         sl_tb_expect skipped = pending[list][0];
         skipped.missing = 1'b1;
+        if (skipped.wd_may) wd_may_missing++;
         missing[port][skipped.queue]++;
         missing_bytes[port] += skipped.frame.stored_len;
         if (!skipped.may_drop) begin
@@ -405,12 +477,67 @@ class sl_tb_scoreboard;
                                  port, t_start - idle_from, frame.describe(), t_start - frame.t_end));
 
     settle(entry);
-    entry.done = 1'b1;
+    entry.done  = 1'b1;
+    entry.t_out = t_start;
+    if (tx != null) entry.fragments = tx.fragments;
     delivered[port]++;
     delivered_bytes[port] += frame.stored_len;
     if (frame.uncertain) delivered_uncertain[port]++;
     if (entry.tag_added && cov != null) cov.tag_inserted(frame.has_vlan);
     compare(port, frame, entry.bytes, bytes);
+    if (loop_to[port] >= 0) loop_frame(port, frame, bytes, tx);
+  endfunction
+
+  // A frame sent on a looped line arrives again on the other port's receive
+  // line, one word later, and is owed there from then on
+  function void loop_frame(int port, sl_tb_frame frame, sl_tb_bytes_t bytes, sl_tb_tx_frame tx);
+    sl_tb_frame again = new();
+    again.id         = frame.id;
+    again.ingress    = loop_to[port];
+    again.len        = bytes.size();
+    again.data       = bytes;
+    again.da         = frame.da;
+    again.sa         = frame.sa;
+    again.has_vlan   = frame.has_vlan;
+    again.tci        = frame.tci;
+    again.started    = 1'b1;
+    again.ended      = 1'b1;
+    again.t_start    = tx != null ? tx.t_start : $realtime;
+    again.t_sfd      = again.t_start;
+    again.t_end      = $realtime;
+    frame_started(again);
+    frame_ended(again);
+  endfunction
+
+  // Express queues leave whole in express format. Preemptable queues leave
+  // as fragments where the port requires it.
+  function void check_format(int port, sl_tb_expect entry, sl_tb_tx_frame tx);
+    bit preemptable = model.queue_preempt[port][entry.queue];
+    if (tx.preemptable && !preemptable) begin
+      sl_tb_log::error($sformatf("egress port %0d: %s of express queue %0d left as %0d preemptable fragments",
+                                 port, entry.frame.describe(), entry.queue, tx.fragments));
+    end else if (!tx.preemptable && preemptable && fragments_required[port]) begin
+      sl_tb_log::error($sformatf("egress port %0d: %s of preemptable queue %0d left with the express delimiter",
+                                 port, entry.frame.describe(), entry.queue));
+    end
+  endfunction
+
+  // Accepted frames of a recovery stream leave in the order they were taken
+  function void check_stream_order(int port, sl_tb_expect entry);
+    int key = port * NumStreams + entry.frame.stream;
+    int position = -1;
+    if (!stream_order.exists(key)) return;
+    foreach (stream_order[key][i]) if (stream_order[key][i] == entry) begin
+      position = i;
+      break;
+    end
+    if (position < 0) return;
+    for (int i = 0; i < position; i++)
+      if (!stream_order[key][i].done && !stream_order[key][i].may_drop)
+        sl_tb_log::error($sformatf("egress port %0d: %s of stream %0d left ahead of %s, accepted before it",
+                                   port, entry.frame.describe(), entry.frame.stream,
+                                   stream_order[key][i].frame.describe()));
+    for (int i = 0; i <= position; i++) void'(stream_order[key].pop_front());
   endfunction
 
   function void compare(int port, sl_tb_frame frame, sl_tb_bytes_t expected, sl_tb_bytes_t seen);
@@ -443,6 +570,7 @@ class sl_tb_scoreboard;
       while (pending[list].size() > 0) begin
         sl_tb_expect entry = pending[list].pop_front();
         entry.missing = 1'b1;
+        if (entry.wd_may) wd_may_missing++;
         missing[entry.egress][entry.queue]++;
         missing_bytes[entry.egress] += entry.frame.stored_len;
         if (!entry.may_drop) begin
