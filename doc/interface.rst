@@ -245,11 +245,20 @@ and each later fragment carries a continuation delimiter with the same frame
 count and a fragment count (1 for the first continuation, then incrementing
 modulo 4). Every fragment but the last ends with an mCRC instead of the FCS.
 The mCRC is the CRC-32 register over all frame bytes sent so far in the frame,
-complemented as for an FCS and then XORed with 0x0000FFFF. The last fragment
-ends with the normal FCS of the whole frame. Every fragment except the last
-holds at least 64 bytes counting its mCRC, and the last holds at least 64
-bytes counting its FCS, so a frame shorter than 128 bytes is never split.
-The minimum fragment is fixed at 64 bytes.
+complemented as for an FCS and then XORed with 0x0000FFFF. It is sent in the
+byte order of the FCS, so its first two bytes on the wire are those of the FCS
+inverted and its last two are those of the FCS. The last fragment ends with
+the normal FCS of the whole frame. Every fragment except the last holds at
+least 64 bytes counting its mCRC, and the last holds at least 64 bytes
+counting its FCS, so a frame shorter than 128 bytes is never split. The
+minimum fragment is fixed at 64 bytes.
+
+The transmit MAC sends every preemptable frame with a start delimiter, split
+or not. It cuts a fragment only after a whole 8-byte word of the frame
+(counted after tag insertion and padding) and only where at least 60 frame
+bytes remain, so every fragment but the last carries a multiple of 8 frame
+bytes, at least 64, and the last at least 60. The frame count is 0 after a
+reset of the port and advances with every preemptable frame.
 
 Neither the redundancy tag nor the fragment marking claims conformance to a
 public standard.
@@ -429,10 +438,17 @@ arrived.
 Each egress port has an express class and a preemptable class. A queue
 belongs to the preemptable class when its ``QUEUE_PREEMPT`` bit is set. Each
 class selects its next frame on its own when its previous frame has been read
-out and its transmit crossing holds at most four cells. The frame selected is
-the head of the highest-numbered non-empty queue of the class whose gate is
-open at that moment (section 7.2). While hold is raised the preemptable class
-selects no new frame.
+out, its transmit crossing holds at most four cells and it has no selection
+still waiting for its read to start. The frame selected is the head of the
+highest-numbered eligible queue of the class at that moment (section 7.2).
+While hold is raised the preemptable class selects no new frame. When both
+classes select in one cycle, the express class goes first and the
+preemptable class in the next cycle.
+
+Both classes can therefore be in flight on one port, and the transmit MAC
+decides which is on the wire (section 7.4). A preemptable frame selected early
+can wait behind express traffic while a higher preemptable queue fills, at
+most one such frame per port.
 
 7.2 Gate lists and hold
 -----------------------
@@ -445,22 +461,41 @@ entries end before it, the gates of the last entry stay until the cycle ends.
 A port whose gate engine is disabled (``GATE_CTRL[0]`` clear, the reset state)
 has every gate open and never holds.
 
-An express frame is selected only if it can end before its gate closes,
-judged at the current time plus ``LATENCY_COMP``. Its duration is taken as its
-stored length plus the inserted tag, padding to 60 bytes, the FCS, the
-preamble and a 12-byte gap, at 0.8 ns per byte.
+A queue is eligible when it is non-empty, its gate is open and, for an
+express queue, its head frame can end before the gate closes. The frame's
+wire bytes are taken as max(length, 54) + 30, which counts a redundancy tag
+whether or not one is inserted, padding to 60 bytes, the FCS, the preamble
+with its delimiter and a 12-byte gap. It fits when 4 x bytes <= 5 x (close -
+T - ``LATENCY_COMP``), with T the core time in whole ns. The close is found
+in the current entry and the next two, and a gate open in all three counts as
+closing at the end of the third unless it is open in every entry of the list.
 
-Hold is raised ``HOLD_ADVANCE`` ns before an entry with its hold bit begins and
-dropped when an entry without it begins, so a port with no schedule never
-holds. While hold is raised the transmit MAC preempts a preemptable frame at
+Hold is high during an entry with its hold bit, and from ``HOLD_ADVANCE`` ns
+before the start of the next entry when that entry has its hold bit. It drops
+when an entry without the hold bit begins, so a port with no schedule never
+holds. An enabled port with no operational list has every gate open and never
+holds either. While hold is raised the transmit MAC preempts a preemptable frame at
 the earliest legal point and starts no new one, so an express frame starts on
 time at its gate opening.
 
 The administrative list and settings replace the operational ones when
 software requests a change in ``GATE_CTRL``. The change takes effect at the
 first cycle start of the administrative schedule at or after the later of
-``ADMIN_BASE`` and the time of the request. Gate changes take effect within
-a few core cycles of their scheduled time.
+``ADMIN_BASE`` and the time of the request plus 512 ns, and cuts the entry
+running at that moment. The change stays pending until the new list has also
+been copied back into the administrative half, about 70 core cycles after it
+took effect.
+
+A gate or hold change never comes early and comes at most 12.5 ns late, when
+every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
+of a cycle or by a change, can delay the entries after it by up to 25 ns more.
+Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
+
+When core time jumps so that the current entry ended more than one cycle ago
+or ends more than one cycle ahead, the engine holds its gates and hold and
+restarts the list at the first cycle start at or after the time of detection
+plus 512 ns. Smaller forward steps are caught up entry by entry. A step is not
+detected while a change is pending.
 
 7.3 Frame form
 --------------
@@ -492,7 +527,17 @@ continuation fragment once no express frame or stop is waiting and hold is
 low.
 
 An express frame never waits on a preemptable one for longer than the
-unsplittable tail of 127 bytes, its mCRC and one gap.
+unsplittable tail of 127 bytes, its mCRC and one gap of at most 15 bytes, 146
+bytes or 116.8 ns in all. The wait is measured from the port cycle in which
+the express frame is ready (whole, or two cells in its crossing) to its Start
+character, less the 16 bytes that a frame takes from ready to Start on an idle
+line. A frame is committed one port cycle before its Start character, and
+anything that becomes ready after that waits for it.
+
+A reset of the port truncates the fragment on the wire, which ends in Idle
+rather than Terminate, abandons the frame for good and restarts the frame
+count at 0. If the crossing runs empty inside a fragment, the fragment ends at
+once with the complemented FCS, which matches neither the mCRC nor the FCS.
 
 8 Time and timestamps
 =====================
@@ -657,8 +702,10 @@ lower port first on a tie and an injected stop after the ports, and copies
 each stop with its own read pointer. A stop therefore waits only for stops
 bound to the same egress, and no stop is dropped because another is in flight.
 
-The egress MAC starts a stop once four words or the whole frame are in its
-crossing, ahead of any frame that has not started. It waits for an express
+The egress MAC starts a stop once four words, or the whole frame, are in its
+crossing, ahead of any frame that has not started. A stop word that carries
+the ingress error ends the stop at once with the complemented FCS and without
+padding. It waits for an express
 frame already on the wire and preempts a preemptable frame at the earliest
 legal point. The FCS is regenerated.
 
@@ -1343,7 +1390,8 @@ state, so its next frame is accepted, and leaves its generator as it is.
 
 Port p has the gate registers below at 0x10000 + p x 0x400. A change request
 with ``ADMIN_CYCLE`` or ``ADMIN_LEN`` out of range answers SLVERR and changes
-nothing.
+nothing. While a change is pending, writes to the administrative settings and
+list answer SLVERR. Writes to the read-only registers are ignored.
 
 .. list-table:: Gate registers
    :header-rows: 1
@@ -1358,12 +1406,15 @@ nothing.
      - ``GATE_CTRL``
      - RW
      - 0
-     - [0] enable the gate engine. [1] change request, written 1 to request
-       and read 1 while pending
+     - [0] enable the gate engine. Clearing it opens every gate, drops hold,
+       cancels a pending change and leaves no active list. [1] change
+       request, written 1 to request and read 1 while pending. A request
+       while the engine is disabled answers SLVERR, and one while a change
+       is pending has no effect.
    * - 0x104
      - ``GATE_STATUS``
      - RO
-     - 0
+     - 0x00FF0000
      - [0] operational list active, [1] change pending, [13:8] current entry,
        [23:16] current gates, [24] hold
    * - 0x108
@@ -1394,7 +1445,9 @@ nothing.
 
 The gate lists of port p are at 0x40000 + p x 0x800. Administrative entry e
 is at offset 8e (interval in ns) and 8e + 4 ([7:0] gate bits, [8] hold). The
-operational list is readable at offset 0x400 + 8e in the same layout.
+operational list is readable at offset 0x400 + 8e in the same layout. Entries
+have no reset value and must be written before a change request uses them.
+Offsets 0x200 to 0x3FF and 0x600 to 0x7FF answer SLVERR.
 
 13.11 Stream counters
 ---------------------
