@@ -20,6 +20,7 @@ typedef enum int {
   RuleFwdCtrl,
   RuleWdCtrl,
   RuleGateCtrl,
+  RuleGateAdmin,
   RuleGateInterval,
   RuleGateBits
 } rule_e;
@@ -70,7 +71,8 @@ class regs_top_map;
   // Stream keys: {VID, DA} held by each stream
   bit   [59:0] key_of              [int];
   int          key_owner           [bit [59:0]];
-  bit          gate_touched        [int];
+  bit          gate_pending        [int];
+  bit          gate_active         [int];
   bit          interval_written    [addr_t];
 
   int unsigned open_writes;
@@ -178,11 +180,11 @@ class regs_top_map;
       port_table['h0E0+4*q] = ro($sformatf("QUEUE_DEPTH[%0d]", q), "queues", '0, '1);
     end
     port_table['h100] = rw("GATE_CTRL", "gate engine", '0, 32'h0000_0003, RuleGateCtrl);
-    port_table['h104] = ro("GATE_STATUS", "gate engine", '0, 32'h01FF_3F03);
-    port_table['h108] = rw("ADMIN_BASE_LO", "gate engine", '0, '1);
-    port_table['h10C] = rw("ADMIN_BASE_HI", "gate engine", '0, '1);
-    port_table['h110] = rw("ADMIN_CYCLE", "gate engine", '0, '1);
-    port_table['h114] = rw("ADMIN_LEN", "gate engine", '0, 32'h0000_007F);
+    port_table['h104] = ro("GATE_STATUS", "gate engine", 32'h00FF_0000, 32'h01FF_3F03);
+    port_table['h108] = rw("ADMIN_BASE_LO", "gate engine", '0, '1, RuleGateAdmin);
+    port_table['h10C] = rw("ADMIN_BASE_HI", "gate engine", '0, '1, RuleGateAdmin);
+    port_table['h110] = rw("ADMIN_CYCLE", "gate engine", '0, '1, RuleGateAdmin);
+    port_table['h114] = rw("ADMIN_LEN", "gate engine", '0, 32'h0000_007F, RuleGateAdmin);
     port_table['h120] = ro("OPER_BASE_LO", "gate engine", '0, '1);
     port_table['h124] = ro("OPER_BASE_HI", "gate engine", '0, '1);
     port_table['h128] = ro("OPER_CYCLE", "gate engine", '0, '1);
@@ -372,7 +374,8 @@ class regs_top_map;
     staged_compare.delete();
     key_of.delete();
     key_owner.delete();
-    gate_touched.delete();
+    gate_pending.delete();
+    gate_active.delete();
     interval_written.delete();
   endfunction
 
@@ -457,6 +460,11 @@ class regs_top_map;
     if (!r.mapped || strb != 4'hF) return SlvErr;
     touch(addr);
     if (r.access == Ro) return Okay;
+
+    // The administrative settings and list are refused while a change is pending
+    if (r.rule inside {RuleGateAdmin, RuleGateInterval, RuleGateBits} &&
+        gate_pending.exists(r.index))
+      return SlvErr;
 
     case (r.rule)
       RuleW1c: value[addr] &= ~(data & r.writable);
@@ -590,29 +598,57 @@ class regs_top_map;
     compare[status] = 32'hFFFF_00FE | {31'h0, stored[0] & mask[0]};
   endfunction
 
-  // A change request with ADMIN_CYCLE or ADMIN_LEN out of range is refused
+  // A change request is refused with ADMIN_CYCLE or ADMIN_LEN out of range
+  // and with the engine disabled, and has no effect while a change is
+  // pending. Clearing the enable cancels a pending change and opens every gate.
   function bit [1:0] gate_request(reg_t r, bit [31:0] data);
     addr_t     base = r.addr - 'h100;
+    int        port = r.index;
     bit [31:0] cycle = get(base + 'h110);
     bit [31:0] length = get(base + 'h114);
+    bit        enabled = value[r.addr][0];
 
     if (data[1]) begin
       if (cycle < 1024 || cycle > 32'h8000_0000 || length < 1 || length > GateEntries)
         return SlvErr;
-      value[r.addr]   = data & r.writable;
-      compare[r.addr] = ~32'h2;
-      open_gate(r.index, base);
-    end else begin
-      value[r.addr][0] = data[0];
-      if (data[0]) open_gate(r.index, base);
+      if (!data[0]) return SlvErr;
+      if (gate_pending.exists(port)) return Okay;
+      gate_pending[port] = 1'b1;
+      value[r.addr]      = 32'h3;
+      compare[r.addr]    = ~32'h2;
+      release_bits(base + 'h104, 32'h01FF_3F03);
+      for (int offset = 'h120; offset < 'h130; offset += 4) release_bits(base + offset, '1);
+
+      // Whether "disabled" means before or after this write is not given
+      if (!enabled) begin
+        compare[r.addr] = '0;
+        open_writes++;
+        return Either;
+      end
+      return Okay;
+    end
+
+    value[r.addr] = {30'h0, gate_pending.exists(port), data[0]};
+    if (!data[0]) begin
+      gate_pending.delete(port);
+      gate_active.delete(port);
+      value[r.addr]   = '0;
+      compare[r.addr] = '1;
+      set(base + 'h104, 32'h00FF_0000, ~32'h0000_3F00);
+    end else if (!gate_pending.exists(port) && !gate_active.exists(port)) begin
+      set(base + 'h104, 32'h00FF_0000, ~32'h0000_3F00);
     end
     return Okay;
   endfunction
 
-  function void open_gate(int port, addr_t base);
-    gate_touched[port] = 1'b1;
-    release_bits(base + 'h104, 32'h01FF_3F03);
-    for (int offset = 'h120; offset < 'h130; offset += 4) release_bits(base + offset, '1);
+  // The test saw a change take effect: the list is active, its entry and
+  // gates follow the time
+  function void gate_settled(int port);
+    addr_t base = port_address(port, 0);
+    gate_pending.delete(port);
+    gate_active[port] = 1'b1;
+    set(base + 'h100, 32'h1);
+    set(base + 'h104, 32'h1, 32'hFE00_C0FF);
   endfunction
 
   // ===========================================================================

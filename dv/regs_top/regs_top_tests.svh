@@ -227,8 +227,10 @@ task automatic check_gate_refusals(int port);
       '{32'd2048, 32'h80}
   };
 
+  // The base lies far ahead, so a request that is wrongly taken stays pending
   wr(port_address(port, AdminBaseLo), 32'h0);
-  wr(port_address(port, AdminBaseHi), 32'h0);
+  wr(port_address(port, AdminBaseHi), 32'h0000_1000);
+  wr(port_address(port, GateCtrl), 32'h1);
   foreach (cases[i]) begin
     wr(port_address(port, AdminCycle), cases[i].cycle);
     wr(port_address(port, AdminLen), cases[i].length);
@@ -238,8 +240,17 @@ task automatic check_gate_refusals(int port);
     for (int offset = OperBaseLo; offset <= OperLen; offset += 4)
       rd_check(port_address(port, offset));
   end
+
+  // A request with the engine disabled is refused even with valid settings
+  wr(port_address(port, AdminCycle), 32'd1024);
+  wr(port_address(port, AdminLen), 32'd1);
+  wr(port_address(port, GateCtrl), 32'h0000_0002);
+  rd_check(port_address(port, GateCtrl));
+  rd_check(port_address(port, GateStatus));
+  wr(port_address(port, GateCtrl), 32'h0);
   wr(port_address(port, AdminCycle), 32'h0);
   wr(port_address(port, AdminLen), 32'h0);
+  wr(port_address(port, AdminBaseHi), 32'h0);
 endtask
 
 task automatic check_history_field(int stream);
@@ -1043,6 +1054,9 @@ task automatic check_interrupts(int stream_a, int stream_b);
   wr(EstopDaLo, stop[31:0]);
   wr(EstopDaHi, 32'(stop[47:32]));
   wr(EstopCtrl, 32'h1);
+
+  // The ports take the new settings within 100 ns of the write response
+  wait_ns(150);
   ports[sender].send(make_frame(stop, 64));
   map.count(counter_address(sender, CntRxFrames), 0, 1);
   map.count(counter_address(sender, CntRxBytesLo), 0, 60);
@@ -1268,7 +1282,8 @@ task automatic check_log_overflow();
     total += data;
   end
   check(total == LogEntries + lost, "watchdog", $sformatf(
-        "%0d missing windows, %0d logged and %0d lost", total, LogEntries, lost));
+        "%0d missing windows, expected the %0d logged plus the %0d lost", total, LogEntries,
+        lost));
   check(missing_pulses - pulses == total, "watchdog", $sformatf(
         "wd_missing_o pulsed %0d times for %0d missing windows", missing_pulses - pulses, total));
   map.set(EvlogOverflow, lost);
@@ -1331,41 +1346,49 @@ endtask
 // Gate engine
 // ===========================================================================
 
-// Expected gates at a time, from a list of two entries (300 ns, 400 ns) in a
-// 1024 ns cycle; -1 where the time is within 40 ns of an edge
-function automatic int gates_at(longint unsigned now, longint unsigned base, output int entry);
+// Gates and hold at a time in a 1024 ns cycle of three entries (300 ns
+// 0x81, 400 ns 0x42, then 0x3C with hold, cut at the cycle end). Changes
+// come up to 12.5 ns late and a read samples a few cycles after it starts,
+// so times near an edge are skipped and give -1.
+function automatic int gates_at(longint unsigned now, longint unsigned base, output int entry,
+                                output bit hold);
   longint unsigned phase = (now - base) % 1024;
-  entry = -1;
-  if (phase < 40 || phase > 984 || (phase > 260 && phase < 340) || (phase > 660 && phase < 740))
-    return -1;
-  if (phase < 300) begin
-    entry = 0;
-    return 'h81;
-  end
-  if (phase < 700) entry = 1;
-  return 'h42;
+  int              edges[4] = '{0, 300, 700, 1024};
+  foreach (edges[i]) if (phase + 10 >= edges[i] && phase < edges[i] + 40) return -1;
+  entry = phase < 300 ? 0 : phase < 700 ? 1 : 2;
+  hold  = entry == 2;
+  return entry == 0 ? 'h81 : entry == 1 ? 'h42 : 'h3C;
 endfunction
 
 task automatic check_gate(int port);
   longint unsigned base;
   bit [31:0]       data;
-  bit [31:0]       want[4][2] = '{'{300, 'h081}, '{400, 'h042}, '{2000, 'h13C}, '{12345, 'h1AB}};
-  int              entries[4] = '{0, 1, 2, GateEntries - 1};
+  bit [31:0]       intervals[4] = '{300, 400, 2000, 12345};
+  bit [31:0]       bits[4] = '{'h081, 'h042, 'h13C, 'h1AB};
   int              entry;
+  bit              hold;
   int              expected;
   int              compared = 0;
   longint unsigned read_at;
 
-  foreach (entries[i]) begin
-    wr(gate_address(port, entries[i], 0, 0), want[i][0]);
-    wr(gate_address(port, entries[i], 0, 1), want[i][1]);
+  wr(port_address(port, GateCtrl), 32'h0);
+  wr(port_address(port, 'h048), 32'h0);
+  for (int e = 0; e < GateEntries; e++) begin
+    wr(gate_address(port, e, 0, 0), e < 3 ? intervals[e] : e == GateEntries - 1 ? intervals[3] :
+                                     32'd100 + e);
+    wr(gate_address(port, e, 0, 1), e < 3 ? bits[e] : e == GateEntries - 1 ? bits[3] : 32'hFF);
   end
-  foreach (entries[i]) begin
-    rd_check(gate_address(port, entries[i], 0, 0));
-    rd_check(gate_address(port, entries[i], 0, 1));
+  for (int e = 0; e < GateEntries; e += 7) begin
+    rd_check(gate_address(port, e, 0, 0));
+    rd_check(gate_address(port, e, 0, 1));
   end
 
-  // A request waits for its base time, and a second one replaces it
+  // An enabled engine with no list opens every gate
+  wr(port_address(port, GateCtrl), 32'h1);
+  rd_check(port_address(port, GateStatus));
+
+  // A request waits for its base time. Meanwhile the administrative words
+  // are refused and a second request has no effect.
   base = now_ns() + 6000;
   wr(port_address(port, AdminBaseLo), base[31:0]);
   wr(port_address(port, AdminBaseHi), base[63:32]);
@@ -1373,54 +1396,85 @@ task automatic check_gate(int port);
   wr(port_address(port, AdminLen), 32'd3);
   wr(port_address(port, GateCtrl), 32'h3);
   rd_expect(port_address(port, GateCtrl), 32'h3, '1, "gate engine", "GATE_CTRL while pending");
-  rd_expect(port_address(port, GateStatus), 32'h2, 32'hFE00_C0FF, "gate engine",
+  rd_expect(port_address(port, GateStatus), 32'h00FF_0002, ~32'h0000_3F00, "gate engine",
             "GATE_STATUS while pending");
   wr(port_address(port, AdminLen), 32'd2);
+  wr(port_address(port, AdminCycle), 32'd2048);
+  wr(gate_address(port, 0, 0, 0), 32'd999);
+  wr(gate_address(port, 0, 0, 1), 32'h0FF);
+  rd_check(port_address(port, AdminLen));
+  rd_check(port_address(port, AdminCycle));
+  rd_check(gate_address(port, 0, 0, 0));
+  rd_check(gate_address(port, 0, 0, 1));
   wr(port_address(port, GateCtrl), 32'h3);
-  wait_until(base + 200);
 
-  rd_expect(port_address(port, GateCtrl), 32'h1, '1, "gate engine", "GATE_CTRL after the change");
-  rd_expect(port_address(port, GateStatus), 32'h1, 32'hFE00_C0FF, "gate engine",
-            "GATE_STATUS after the change");
-  rd_expect(port_address(port, OperBaseLo), base[31:0], '1, "gate engine", "OPER_BASE_LO");
-  rd_expect(port_address(port, OperBaseHi), base[63:32], '1, "gate engine", "OPER_BASE_HI");
-  rd_expect(port_address(port, OperCycle), 32'd1024, '1, "gate engine", "OPER_CYCLE");
-  rd_expect(port_address(port, OperLen), 32'd2, '1, "gate engine", "OPER_LEN");
-  for (int e = 0; e < 2; e++) begin
-    rd_expect(gate_address(port, e, 1, 0), want[e][0], '1, "gate engine",
+  // The change takes effect at the base and stays pending about 70 cycles more
+  wait_until(base + 400);
+  map.gate_settled(port);
+  rd_check(port_address(port, GateCtrl));
+  rd_check(port_address(port, GateStatus));
+  map.set(port_address(port, OperBaseLo), base[31:0]);
+  map.set(port_address(port, OperBaseHi), base[63:32]);
+  map.set(port_address(port, OperCycle), 32'd1024);
+  map.set(port_address(port, OperLen), 32'd3);
+  for (int offset = OperBaseLo; offset <= OperLen; offset += 4)
+    rd_check(port_address(port, offset));
+  for (int e = 0; e < 3; e++) begin
+    rd_expect(gate_address(port, e, 1, 0), intervals[e], '1, "gate engine",
               $sformatf("operational entry %0d interval", e));
-    rd_expect(gate_address(port, e, 1, 1), want[e][1], '1, "gate engine",
+    rd_expect(gate_address(port, e, 1, 1), bits[e], '1, "gate engine",
               $sformatf("operational entry %0d gates", e));
   end
 
-  // Current entry and gates against the time of each read
-  for (int i = 0; i < 40 && compared < 12; i++) begin
+  // Current entry, gates and hold against the time of each read
+  for (int i = 0; i < 60 && compared < 16; i++) begin
     axi.cycles($urandom_range(60, 0));
     read_at  = now_ns();
     rd_raw(port_address(port, GateStatus), data, "gate engine");
-    expected = gates_at(read_at + 10, base, entry);
+    expected = gates_at(read_at, base, entry, hold);
     if (expected < 0) continue;
     compared++;
-    check(data[23:16] == expected && data[24] == 1'b0 && (entry < 0 || data[13:8] == entry),
-          "gate engine", $sformatf("GATE_STATUS %08h at cycle phase %0d, expected gates %02h entry %0d",
-                                   data, (read_at - base) % 1024, expected, entry));
+    check(data[23:16] == expected && data[24] == hold && data[13:8] == entry, "gate engine",
+          $sformatf("GATE_STATUS %08h at cycle phase %0d, expected gates %02h entry %0d hold %0d",
+                    data, (read_at - base) % 1024, expected, entry, hold));
   end
 
-  // The largest cycle and list are accepted, then a change at once
+  // Disabling cancels a pending change and leaves no active list. The
+  // largest cycle is accepted and stays pending for seconds.
+  wr(port_address(port, GateCtrl), 32'h0);
+  rd_check(port_address(port, GateStatus));
   wr(port_address(port, AdminCycle), 32'h8000_0000);
   wr(port_address(port, AdminLen), GateEntries);
+  wr(port_address(port, GateCtrl), 32'h1);
   wr(port_address(port, GateCtrl), 32'h3);
+  wait_ns(2000);
+  rd_expect(port_address(port, GateCtrl), 32'h3, '1, "gate engine",
+            "GATE_CTRL with a change two seconds ahead");
+  wr(port_address(port, GateCtrl), 32'h0);
+  rd_check(port_address(port, GateCtrl));
+  rd_check(port_address(port, GateStatus));
+
+  // A base in the past: the change comes at the first cycle start after the
+  // request plus 512 ns
   wr(port_address(port, AdminCycle), 32'd1024);
   wr(port_address(port, AdminLen), 32'd1);
   wr(port_address(port, AdminBaseLo), 32'h0);
   wr(port_address(port, AdminBaseHi), 32'h0);
+  wr(port_address(port, GateCtrl), 32'h1);
   wr(port_address(port, GateCtrl), 32'h3);
-  wait_ns(2500);
-  rd_expect(port_address(port, GateStatus), 32'h0081_0001, '1, "gate engine",
-            "GATE_STATUS after a change with a base in the past");
-  rd_expect(port_address(port, OperLen), 32'd1, '1, "gate engine", "OPER_LEN of the last change");
+  wait_ns(1024 + 512 + 400);
+  map.gate_settled(port);
+  map.set(port_address(port, GateStatus), 32'h0081_0001);
+  map.set(port_address(port, OperBaseLo), 32'h0);
+  map.set(port_address(port, OperBaseHi), 32'h0);
+  map.set(port_address(port, OperLen), 32'd1);
+  rd_check(port_address(port, GateStatus));
+  for (int offset = OperBaseLo; offset <= OperLen; offset += 4)
+    rd_check(port_address(port, offset));
   wr(port_address(port, GateCtrl), 32'h0);
-  $display("[%0.1f ns] gate engine done", $realtime);
+  rd_check(port_address(port, GateStatus));
+  $display("[%0.1f ns] gate engine done, %0d status reads compared with the time", $realtime,
+           compared);
 endtask
 
 // ===========================================================================

@@ -310,7 +310,7 @@ module tb_regs_top;
     if (r.mapped && strb == 4'hF && r.access == Ro) unit = "read-only writes";
     want = map.write(addr, data, strb);
     axi.write(addr, data, strb, resp);
-    check(resp == want, unit, $sformatf("write %s = %08h (strobes %b) answered %s, expected %s",
+    check(resp == want || want == Either && resp inside {Okay, SlvErr}, unit, $sformatf("write %s = %08h (strobes %b) answered %s, expected %s",
                                         r.name, data, strb, resp_name(resp), resp_name(want)));
   endtask
 
@@ -392,6 +392,9 @@ module tb_regs_top;
       if (busy) @(negedge core_if.clk);
     end while (busy && $realtime < limit);
     check(!busy, "test", "receive lines still busy");
+
+    // The last frame's counters move when it reaches the core
+    wait_ns(1000);
   endtask
 
   task automatic wait_tx(int port, int unsigned target, int timeout_ns = 20_000,
