@@ -611,8 +611,8 @@ class regs_top_map;
     if (data[1]) begin
       if (cycle < 1024 || cycle > 32'h8000_0000 || length < 1 || length > GateEntries)
         return SlvErr;
-      if (!data[0]) return SlvErr;
-      if (gate_pending.exists(port)) return Okay;
+      if (!data[0] && !enabled) return SlvErr;
+      if (gate_pending.exists(port) && data[0]) return Okay;
       gate_pending[port] = 1'b1;
       value[r.addr]      = 32'h3;
       compare[r.addr]    = ~32'h2;
@@ -620,7 +620,7 @@ class regs_top_map;
       for (int offset = 'h120; offset < 'h130; offset += 4) release_bits(base + offset, '1);
 
       // Whether "disabled" means before or after this write is not given
-      if (!enabled) begin
+      if (data[0] != enabled) begin
         compare[r.addr] = '0;
         open_writes++;
         return Either;
@@ -628,7 +628,7 @@ class regs_top_map;
       return Okay;
     end
 
-    value[r.addr] = {30'h0, gate_pending.exists(port), data[0]};
+    value[r.addr] = {30'h0, 1'(gate_pending.exists(port)), data[0]};
     if (!data[0]) begin
       gate_pending.delete(port);
       gate_active.delete(port);

@@ -176,30 +176,21 @@ endtask
 // An enable with the period or window out of range stores enable 0. The
 // start lies a second ahead, so no window closes.
 task automatic check_watchdog_range(int stream);
-  typedef struct {
-    bit [31:0] period;
-    bit [31:0] window;
-  } case_t;
-  case_t           cases[$] = '{
-      '{32'd1023, 32'd1},
-      '{32'd1024, 32'd1},
-      '{32'd1024, 32'd1023},
-      '{32'd1024, 32'd1024},
-      '{32'd1024, 32'd0},
-      '{32'h8000_0000, 32'h7FFF_FFFF},
-      '{32'h8000_0000, 32'h8000_0000},
-      '{32'h8000_0001, 32'd1},
-      '{32'hFFFF_FFFF, 32'd5},
-      '{32'd5000, 32'd6000},
-      '{32'd5000, 32'd4999}
+  bit [31:0]       periods[$] = '{
+      32'd1023, 32'd1024, 32'd1024, 32'd1024, 32'd1024, 32'h8000_0000, 32'h8000_0000,
+      32'h8000_0001, 32'hFFFF_FFFF, 32'd5000, 32'd5000
+  };
+  bit [31:0]       windows[$] = '{
+      32'd1, 32'd1, 32'd1023, 32'd1024, 32'd0, 32'h7FFF_FFFF, 32'h8000_0000, 32'd1, 32'd5,
+      32'd6000, 32'd4999
   };
   longint unsigned start = now_ns() + 64'd1_000_000_000;
 
-  foreach (cases[i]) begin
+  foreach (periods[i]) begin
     wr(stream_address(stream, WdStartLo), start[31:0]);
     wr(stream_address(stream, WdStartHi), start[63:32]);
-    wr(stream_address(stream, WdPeriod), cases[i].period);
-    wr(stream_address(stream, WdWindow), cases[i].window);
+    wr(stream_address(stream, WdPeriod), periods[i]);
+    wr(stream_address(stream, WdWindow), windows[i]);
     wr(stream_address(stream, WdCtrlS), 32'h0000_0303);
     rd_check(stream_address(stream, WdCtrlS));
     rd_check(stream_address(stream, WdStatus));
@@ -212,28 +203,18 @@ endtask
 // A change request with ADMIN_CYCLE or ADMIN_LEN out of range answers SLVERR
 // and changes nothing
 task automatic check_gate_refusals(int port);
-  typedef struct {
-    bit [31:0] cycle;
-    bit [31:0] length;
-  } case_t;
-  case_t cases[$] = '{
-      '{32'd0, 32'd1},
-      '{32'd1023, 32'd1},
-      '{32'd1024, 32'd0},
-      '{32'd1024, 32'd65},
-      '{32'h8000_0001, 32'd1},
-      '{32'hFFFF_FFFF, 32'd64},
-      '{32'd1024, 32'h7F},
-      '{32'd2048, 32'h80}
+  bit [31:0] cycles[$] = '{
+      32'd0, 32'd1023, 32'd1024, 32'd1024, 32'h8000_0001, 32'hFFFF_FFFF, 32'd1024, 32'd2048
   };
+  bit [31:0] lengths[$] = '{32'd1, 32'd1, 32'd0, 32'd65, 32'd1, 32'd64, 32'h7F, 32'h80};
 
   // The base lies far ahead, so a request that is wrongly taken stays pending
   wr(port_address(port, AdminBaseLo), 32'h0);
   wr(port_address(port, AdminBaseHi), 32'h0000_1000);
   wr(port_address(port, GateCtrl), 32'h1);
-  foreach (cases[i]) begin
-    wr(port_address(port, AdminCycle), cases[i].cycle);
-    wr(port_address(port, AdminLen), cases[i].length);
+  foreach (cycles[i]) begin
+    wr(port_address(port, AdminCycle), cycles[i]);
+    wr(port_address(port, AdminLen), lengths[i]);
     wr(port_address(port, GateCtrl), 32'h0000_0003);
     rd_check(port_address(port, GateCtrl));
     rd_check(port_address(port, GateStatus));
@@ -244,10 +225,10 @@ task automatic check_gate_refusals(int port);
   // A request with the engine disabled is refused even with valid settings
   wr(port_address(port, AdminCycle), 32'd1024);
   wr(port_address(port, AdminLen), 32'd1);
+  wr(port_address(port, GateCtrl), 32'h0);
   wr(port_address(port, GateCtrl), 32'h0000_0002);
   rd_check(port_address(port, GateCtrl));
   rd_check(port_address(port, GateStatus));
-  wr(port_address(port, GateCtrl), 32'h0);
   wr(port_address(port, AdminCycle), 32'h0);
   wr(port_address(port, AdminLen), 32'h0);
   wr(port_address(port, AdminBaseHi), 32'h0);

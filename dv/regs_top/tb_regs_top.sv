@@ -337,7 +337,7 @@ module tb_regs_top;
   task automatic poll(addr_t addr, bit [31:0] mask, bit [31:0] want, int timeout_ns, string unit,
                       string what, output bit [31:0] data);
     bit [ 1:0] resp;
-    longint    limit = $realtime + timeout_ns;
+    realtime   limit = $realtime + timeout_ns;
     do begin
       axi.read(addr, data, resp);
       if (resp == Okay && (data & mask) == want) begin
@@ -384,7 +384,7 @@ module tb_regs_top;
   endtask
 
   task automatic wait_lines_idle(int timeout_ns = 100_000);
-    longint limit = $realtime + timeout_ns;
+    realtime limit = $realtime + timeout_ns;
     bit     busy;
     do begin
       busy = 1'b0;
@@ -399,7 +399,7 @@ module tb_regs_top;
 
   task automatic wait_tx(int port, int unsigned target, int timeout_ns = 20_000,
                         string unit = "counters");
-    longint limit = $realtime + timeout_ns;
+    realtime limit = $realtime + timeout_ns;
     while (ports[port].tx_frames < target && $realtime < limit) @(negedge core_if.clk);
     check(ports[port].tx_frames == target, unit, $sformatf(
           "port %0d sent %0d frames, expected %0d", port, ports[port].tx_frames, target));
