@@ -50,7 +50,7 @@ function automatic bytes_t make_frame(bit [47:0] da, int len, bit vlan = 1'b0, b
   return bytes;
 endfunction
 
-// Stored length: the frame without FCS and without redundancy tag
+// Stored length, without FCS and redundancy tag
 function automatic int stored_length(int len, bit rtag = 1'b0);
   return len - 4 - (rtag ? 6 : 0);
 endfunction

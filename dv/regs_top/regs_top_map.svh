@@ -1,5 +1,5 @@
 // =============================================================================
-// regs_top_map.svh: register map model from the specification
+// regs_top_map.svh: model of the register map
 // =============================================================================
 
 typedef enum int {
@@ -59,7 +59,8 @@ class regs_top_map;
   // Expected state
   // ===========================================================================
 
-  // Bits of compare are checked on a read; a counter may read up to slack above value
+  // Bits of compare are checked on a read, and a counter may read up to slack
+  // above its value
   bit   [31:0] value               [addr_t];
   bit   [31:0] compare             [addr_t];
   int unsigned slack               [addr_t];
@@ -68,7 +69,7 @@ class regs_top_map;
   bit   [31:0] staged              [addr_t];
   bit   [31:0] staged_compare      [addr_t];
 
-  // Stream keys: {VID, DA} held by each stream
+  // Stream keys {VID, DA} held by each stream
   bit   [59:0] key_of              [int];
   int          key_owner           [bit [59:0]];
   bit          gate_pending        [int];
@@ -112,8 +113,8 @@ class regs_top_map;
     return entry(name, unit, Ro, RulePlain, reset_known, reset, '0, readable, unsure);
   endfunction
 
-  // The width of QUEUE_LIMIT is not given; the bits a limit of NumCells
-  // needs are checked
+  // The width of QUEUE_LIMIT is not given, so only the bits that a limit of
+  // NumCells needs are checked
   localparam bit [31:0] LimitOpen = ~((32'(Cells) << 1) - 1);
 
   static function reg_t counter(string name, string unit);
@@ -121,7 +122,7 @@ class regs_top_map;
   endfunction
 
   // ===========================================================================
-  // Global region: settings, watchdog, emergency-stop and sequence pages
+  // Global region with the watchdog, emergency-stop and sequence pages
   // ===========================================================================
 
   function void build_global();
@@ -204,8 +205,8 @@ class regs_top_map;
     stream_table['h0C] = ro("KEY_STATUS", "classifier", '0, 32'h0000_000F, 1'b1, 32'h0000_000C);
     stream_table['h10] = rw("FWD_MASK", "classifier", '0, PortMask, RuleStage);
 
-    // The tag mask is eight bits wide in both builds; bits of ports the small
-    // build lacks are left unchecked
+    // The tag mask is eight bits wide in both builds, and the bits of ports
+    // that the small build lacks are left unchecked
     fwd_ctrl = rw("FWD_CTRL", "classifier", '0, 32'h80FF_0707, RuleFwdCtrl);
     fwd_ctrl.unsure = 32'h00FF_0000 & ~(PortMask << 16);
     stream_table['h14] = fwd_ctrl;
@@ -393,7 +394,7 @@ class regs_top_map;
     return value[addr];
   endfunction
 
-  // Every bit the specification fixes is predicted
+  // Every bit with a defined value is predicted
   function bit known(addr_t addr);
     reg_t r = decode(addr);
     touch(addr);
@@ -418,15 +419,6 @@ class regs_top_map;
     touch(addr);
     value[addr] += increase;
     slack[addr] += extra;
-  endfunction
-
-  // A counter read inside its range is exact from then on
-  function void pin(addr_t addr, bit [31:0] observed);
-    touch(addr);
-    if (slack[addr] != 0 && observed - value[addr] <= slack[addr]) begin
-      value[addr] = observed;
-      slack[addr] = 0;
-    end
   endfunction
 
   function void set_irq(int bit_index);
@@ -555,7 +547,7 @@ class regs_top_map;
 
     key = {value[base+'h04][27:0], value[base]};
     if (key_owner.exists(key)) begin
-      // Refused: no room, and what the key words read back is left open
+      // Refused for no room, and what the key words read back is left open
       value[status]   = 32'h2;
       compare[status] = 32'hFFFF_FFF3;
       value[IrqStatus][IrqBitInstall] = 1'b1;
@@ -592,7 +584,7 @@ class regs_top_map;
     value[r.addr]   = stored;
     compare[r.addr] = mask;
 
-    // Armed when enabled; the miss count and the armed bit of a disabled
+    // Armed when enabled. The miss count, and the armed bit of a disabled
     // stream are not given
     value[status]   = {31'h0, stored[0]};
     compare[status] = 32'hFFFF_00FE | {31'h0, stored[0] & mask[0]};
@@ -641,7 +633,7 @@ class regs_top_map;
     return Okay;
   endfunction
 
-  // The test saw a change take effect: the list is active, its entry and
+  // The test saw a change take effect. The list is active, and its entry and
   // gates follow the time
   function void gate_settled(int port);
     addr_t base = port_address(port, 0);
@@ -658,8 +650,6 @@ class regs_top_map;
   // Every listed register, with the streams, gate entries and log entries given
   function void listed(ref addr_t list[$], input int streams[$], input int entries[$],
                        input int log_entries[$]);
-    int offsets[$];
-
     list.delete();
     foreach (global_table[offset]) list.push_back(addr_t'(offset));
     for (int p = 0; p < Ports; p++)

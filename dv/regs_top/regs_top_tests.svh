@@ -517,8 +517,8 @@ task automatic check_back_to_back();
   foreach (plain[i]) if (i < 12) rd_check(plain[i]);
 endtask
 
-// A write and a read of one register presented in the same cycle: the write
-// is served first. Ready is held low for a few cycles in some rounds.
+// A write and a read of one register presented in the same cycle, where the
+// write is served first. Ready is held low for a few cycles in some rounds.
 task automatic check_write_beside_read();
   addr_t     plain[$];
   bit [31:0] value;
@@ -666,7 +666,7 @@ task automatic check_drop_counters();
   int base;
   bit [31:0] floor;
 
-  // Reason 3: the only destination is the ingress port
+  // Reason 3, with the ingress port as the only destination
   wr(port_address(port, DefaultMask), 32'h1 << port);
   floor       = map.get(counter_address(port, CntDropNoDest));
   reader_stop = 1'b0;
@@ -684,7 +684,8 @@ task automatic check_drop_counters();
   rd_check(counter_address(port, CntRxFrames));
   rd_check(counter_address(port, CntRxBytesLo));
 
-  // Reason 1: bad FCS. Whether the bytes of such a frame are counted is left open.
+  // Reason 1 by a bad FCS. Whether the bytes of such a frame are counted is
+  // left open.
   repeat (3) begin
     int len = $urandom_range(200, 64);
     ports[port].send(make_frame(unicast(301), len, 0, 0, 0, 0, 0, 1));
@@ -696,7 +697,7 @@ task automatic check_drop_counters();
   wait_ns(2000);
   read_counters(port);
 
-  // Reason 6: a queue limit of zero refuses every frame of its queue
+  // Reason 6, as a queue limit of zero refuses every frame of its queue
   wr(port_address(port, DefaultMask), 32'h1 << egress);
   base = ports[egress].tx_frames;
   foreach (queues[i]) wr(port_address(egress, QueueLimit + 4 * queues[i]), 32'h0);
@@ -849,10 +850,11 @@ task automatic check_sequence(int stream, int generator);
   wr(stream_address(stream, FwdMask), 32'h1 << egress);
   wr(stream_address(stream, FwdCtrl), 32'h8000_0200);
 
-  // 0 acts as 1: a repeat is a duplicate and the next number is rogue
+  // History 0 acts as 1, so a repeat is a duplicate and the next number rogue
   recover(stream, ingress, egress, 0, '{16'd100, 16'd100, 16'd101}, passed, forwarded);
 
-  // 63 acts as 32: 31 behind is accepted out of order, 32 either way is rogue
+  // History 63 acts as 32, so 31 behind is accepted out of order and 32 either
+  // way is rogue
   recover(stream, ingress, egress, 63, '{16'd500, 16'd469, 16'd468, 16'd532, 16'd531}, passed,
           forwarded);
 
@@ -866,7 +868,7 @@ task automatic check_sequence(int stream, int generator);
   resync_counters(egress);
   wr(stream_address(stream, FwdCtrl), 32'h0);
 
-  // Generation: each frame that passes reasons 1 to 5 takes the next number
+  // Each frame that passes reasons 1 to 5 takes the next generated number
   wr(stream_address(generator, FwdMask), 32'h1 << egress);
   wr(stream_address(generator, FwdCtrl), 32'h8000_0100);
   rd_raw(stream_address(generator, SeqStatus), first, "sequence");
@@ -899,7 +901,7 @@ endtask
 // Port reset
 // ===========================================================================
 
-// The port's registers live in the core domain: they keep their values and
+// The port's registers live in the core domain, so they keep their values and
 // answer normally while the port is held in reset and right after it.
 task automatic check_port_reset();
   int        port = $urandom_range(Ports - 1, 0);
@@ -1011,7 +1013,7 @@ task automatic check_interrupts(int stream_a, int stream_b);
   wr(IrqStatus, IrqBits);
   check_irq("no status");
 
-  // Bit 0: a key held by another stream
+  // Bit 0 from a key held by another stream
   wr(stream_address(stream_a, KeyDaLo), 32'h1234_5678);
   wr(stream_address(stream_a, KeyDaHi), 32'h0001_0200);
   wr(stream_address(stream_a, KeyCtrl), 32'h1);
@@ -1022,7 +1024,7 @@ task automatic check_interrupts(int stream_a, int stream_b);
   rd_check(IrqStatus);
   check_irq("install error, no enable");
 
-  // Bit 5: a port goes down
+  // Bit 5 from a port going down
   set_port_reset(port, 1'b1);
   poll(IrqStatus, 32'h1 << IrqBitPortDown, 32'h1 << IrqBitPortDown, 2000, "ports",
        "port-down interrupt", data);
@@ -1031,7 +1033,7 @@ task automatic check_interrupts(int stream_a, int stream_b);
   set_port_reset(port, 1'b0);
   wait_ports_up("after a short port reset");
 
-  // Bit 4: an emergency stop received
+  // Bit 4 from an emergency stop
   wr(EstopDaLo, stop[31:0]);
   wr(EstopDaHi, 32'(stop[47:32]));
   wr(EstopCtrl, 32'h1);
@@ -1074,7 +1076,7 @@ task automatic check_interrupts(int stream_a, int stream_b);
 endtask
 
 // ===========================================================================
-// Watchdog: alarm, event log and its overflow
+// Watchdog alarm, event log and its overflow
 // ===========================================================================
 
 localparam int WdPeriodNs = 1024;
@@ -1178,7 +1180,7 @@ task automatic check_watchdog(int stream_a, int stream_b, int egress);
   wr(InjCtrl, 32'h0);
   wr(IrqStatus, IrqBits);
 
-  // Alarm with injected stops off: the request is dropped
+  // Alarm with injected stops off, so the request is dropped
   run_alarm(stream_a, 2, missed, first_entry, start);
   check_log_entries(first_entry, missed, stream_a, start);
   rd_expect(EvlogWptr, (first_entry + missed) % LogEntries, 32'h0001_01FF, "watchdog",
@@ -1435,7 +1437,7 @@ task automatic check_gate(int port);
   rd_check(port_address(port, GateCtrl));
   rd_check(port_address(port, GateStatus));
 
-  // A base in the past: the change comes at the first cycle start after the
+  // With a base in the past, the change comes at the first cycle start after the
   // request plus 512 ns
   wr(port_address(port, AdminCycle), 32'd1024);
   wr(port_address(port, AdminLen), 32'd1);

@@ -35,7 +35,7 @@ package tb_regs_top_pkg;
   localparam bit [1:0] Okay = 2'b00;
   localparam bit [1:0] SlvErr = 2'b10;
 
-  // Expected response where the specification allows OKAY or SLVERR
+  // Expected response where either OKAY or SLVERR is allowed
   localparam bit [1:0] Either = 2'b11;
 
   typedef bit [19:0] addr_t;
