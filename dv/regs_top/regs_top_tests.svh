@@ -1331,13 +1331,13 @@ endtask
 
 // Gates and hold at a time in a 1024 ns cycle of three entries (300 ns
 // 0x81, 400 ns 0x42, then 0x3C with hold, cut at the cycle end). Changes
-// come up to 12.5 ns late and a read samples a few cycles after it starts,
-// so times near an edge are skipped and give -1.
+// come up to 12.5 ns late and a read samples up to about ten cycles after
+// it starts, so times near an edge are skipped and give -1.
 function automatic int gates_at(longint unsigned now, longint unsigned base, output int entry,
                                 output bit hold);
   longint unsigned phase = (now - base) % 1024;
   int              edges[4] = '{0, 300, 700, 1024};
-  foreach (edges[i]) if (phase + 10 >= edges[i] && phase < edges[i] + 40) return -1;
+  foreach (edges[i]) if (phase + 30 >= edges[i] && phase < edges[i] + 40) return -1;
   entry = phase < 300 ? 0 : phase < 700 ? 1 : 2;
   hold  = entry == 2;
   return entry == 0 ? 'h81 : entry == 1 ? 'h42 : 'h3C;
@@ -1450,6 +1450,7 @@ task automatic check_gate(int port);
   map.set(port_address(port, GateStatus), 32'h0081_0001);
   map.set(port_address(port, OperBaseLo), 32'h0);
   map.set(port_address(port, OperBaseHi), 32'h0);
+  map.set(port_address(port, OperCycle), 32'd1024);
   map.set(port_address(port, OperLen), 32'd1);
   rd_check(port_address(port, GateStatus));
   for (int offset = OperBaseLo; offset <= OperLen; offset += 4)
