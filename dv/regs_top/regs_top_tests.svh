@@ -1303,7 +1303,7 @@ task automatic check_time();
 
   foreach (port_release[p]) if (port_release[p] > since) since = port_release[p];
   while ($realtime < since + 20_000 + 100) @(negedge core_if.clk);
-  rd_expect(TimeStatus, PortMask, ~32'h000F_0000, "time", "TIME_STATUS every replica locked");
+  rd_expect(TimeStatus, PortMask, ~EpochBits, "time", "TIME_STATUS every replica locked");
 
   // A step reaches the replicas as an offset, which starts a new epoch
   for (int i = 0; i < 2; i++) begin
@@ -1311,17 +1311,21 @@ task automatic check_time();
     step_time(i == 0 ? 64'sd5000 : -64'sd3000);
     wait_ns(200);
     rd_raw(TimeStatus, data, "time");
-    check(data[19:16] != epoch[19:16], "time", $sformatf(
-          "TIME_STATUS epoch %0d before and %0d after a step", epoch[19:16], data[19:16]));
+    check(data[23:16] != epoch[23:16], "time", $sformatf(
+          "TIME_STATUS epoch %0d before and %0d after a step", epoch[23:16], data[23:16]));
   end
 
-  // Unlocked while the time is not valid
+  // Unlocked while the time is not valid, and a new epoch when it rises
+  rd_raw(TimeStatus, epoch, "time");
   time_valid_wanted = 1'b0;
   poll(TimeStatus, PortMask, 32'h0, 1000, "time", "replicas unlocked without valid time", data);
   time_valid_wanted = 1'b1;
   time_valid_since  = $realtime;
   wait_ns(20_100);
-  rd_expect(TimeStatus, PortMask, PortMask, "time", "TIME_STATUS locked again");
+  rd_raw(TimeStatus, data, "time");
+  check(data[Ports-1:0] == PortMask[Ports-1:0] && data[23:16] != epoch[23:16], "time",
+        $sformatf("TIME_STATUS %08h after valid time returned, %08h before it was lost", data,
+                  epoch));
   $display("[%0.1f ns] time replicas done", $realtime);
 endtask
 
@@ -1528,7 +1532,7 @@ initial begin
   wait_ports_up("after power-up");
 
   // Time is not valid yet, so no replica is locked
-  map.set(TimeStatus, 32'h0, ~32'h000F_0000);
+  map.set(TimeStatus, 32'h0, ~EpochBits);
   check_reset_values("after power-up");
   time_valid_wanted = 1'b1;
   time_valid_since  = $realtime;

@@ -30,7 +30,8 @@ package tb_regs_top_pkg;
 
   localparam bit [31:0] PortMask = (32'd1 << Ports) - 32'd1;
   localparam bit [31:0] IrqBits = 32'h0000_007F;
-  localparam bit [31:0] TimeStatusBits = PortMask | 32'h000F_0000;
+  localparam bit [31:0] EpochBits = 32'h00FF_0000;
+  localparam bit [31:0] TimeStatusBits = PortMask | EpochBits;
 
   localparam bit [1:0] Okay = 2'b00;
   localparam bit [1:0] SlvErr = 2'b10;
