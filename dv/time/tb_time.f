@@ -5,6 +5,7 @@
 dv/time/tb_time_timescale.sv
 +incdir+rtl/common
 rtl/common/sl_pkg.sv
+rtl/common/sl_crc_pkg.sv
 rtl/common/sl_sync.sv
 rtl/common/sl_reset_sync.sv
 -f rtl/time/time.f

@@ -52,6 +52,8 @@ module sl_wd_wheel
   logic                   walking_q;
   ptr_t                   cursor_q;
   logic                   look_valid_q;
+  logic                   started_q;
+  logic                   restart_q;
   logic  [   StreamW-1:0] look_stream_q;
 
   // ===========================================================================
@@ -209,7 +211,7 @@ module sl_wd_wheel
       walking_q    <= 1'b0;
       cursor_q     <= '0;
       look_valid_q <= 1'b0;
-    end else if (restart_i || !started_i) begin
+    end else if (restart_i || restart_q || !started_q) begin
       walk_q       <= now_slot_i;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
@@ -235,6 +237,18 @@ module sl_wd_wheel
   always_ff @(posedge clk_i) begin
     if (walk_step) begin
       look_stream_q <= cursor_q.stream;
+    end
+  end
+
+  // Engine time is loaded in the cycle that the engine starts or steps, so the
+  // walker takes its slot from it a cycle later
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      started_q <= 1'b0;
+      restart_q <= 1'b0;
+    end else begin
+      started_q <= started_i;
+      restart_q <= restart_i;
     end
   end
 
