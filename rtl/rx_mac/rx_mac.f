@@ -5,6 +5,7 @@
 rtl/rx_mac/sl_rx_pkg.sv
 rtl/rx_mac/sl_rx_decode.sv
 rtl/rx_mac/sl_rx_crc.sv
+rtl/rx_mac/sl_rx_stop.sv
 rtl/rx_mac/sl_rx_frag.sv
 rtl/rx_mac/sl_rx_hdr.sv
 rtl/rx_mac/sl_rx_untag.sv

@@ -16,7 +16,8 @@ module sl_rx_crc
     output logic         word_valid_o,
     output sl_rx_word_t  word_o,
     output sl_rx_start_t start_o,
-    output sl_rx_check_t check_o
+    output sl_rx_check_t check_o,
+    output sl_rx_check_t check_now_o
 );
 
   // ===========================================================================
@@ -92,6 +93,14 @@ module sl_rx_crc
   assign len_d   = len_sum[LenW] ? LenMax : len_sum[LenW-1:0];
   assign err_d   = (word_i.first ? start_i.pre_err : err_q) | word_i.err;
 
+  // Checks of the frame up to the word entering now
+  sl_rx_check_t check_d;
+
+  assign check_d.xgmii_err = err_d;
+  assign check_d.fcs_ok    = (crc_d == sl_crc_pkg::CrcResidue);
+  assign check_d.mcrc_ok   = (crc_d == McrcResidue);
+  assign check_d.wire_len  = len_d;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       valid_q <= 1'b0;
@@ -102,15 +111,12 @@ module sl_rx_crc
 
   always_ff @(posedge clk_i) begin
     if (word_valid_i) begin
-      crc_q             <= crc_d;
-      len_q             <= len_d;
-      err_q             <= err_d;
-      pre_q             <= pre_d;
-      word_q            <= word_i;
-      check_q.xgmii_err <= err_d;
-      check_q.fcs_ok    <= (crc_d == sl_crc_pkg::CrcResidue);
-      check_q.mcrc_ok   <= (crc_d == McrcResidue);
-      check_q.wire_len  <= len_d;
+      crc_q   <= crc_d;
+      len_q   <= len_d;
+      err_q   <= err_d;
+      pre_q   <= pre_d;
+      word_q  <= word_i;
+      check_q <= check_d;
       if (word_i.first) begin
         start_q <= start_i;
       end
@@ -124,6 +130,7 @@ module sl_rx_crc
   assign word_o       = word_q;
   assign start_o      = start_q;
   assign check_o      = check_q;
+  assign check_now_o  = check_d;
 
   // ===========================================================================
   // Assertions

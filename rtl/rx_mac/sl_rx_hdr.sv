@@ -10,10 +10,6 @@ module sl_rx_hdr
 (
     input  logic               clk_i,
     input  logic               rst_n_i,
-    // The length limit is read by the fragment rules
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_port_cfg_t       cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               link_up_i,
     input  logic               word_valid_i,
     // The word error and the start fields used by the rules arrive as the plan
@@ -26,6 +22,7 @@ module sl_rx_hdr
     input  logic               close_i,
     input  logic               more_i,
     input  sl_rx_err_e         err_i,
+    input  logic               estop_match_i,
     input  logic               cell_room_i,
     input  logic               cell_room_pair_i,
     output logic         [1:0] reserve_o,
@@ -50,8 +47,8 @@ module sl_rx_hdr
   // Express frames, start fragments and counted orphan continuations are new
   // frames with a number of their own. A start fragment reserves a second
   // cell slot so that its first cell is never cut, because the cell crossing
-  // numbers frames in the order of their first cells.
-  logic         [         47:0] first_da;
+  // numbers frames in the order of their first cells. The stop match comes
+  // from the stop path, which sees the word a cycle earlier.
   logic                         estop_hit;
   logic                         new_frame;
   logic                         room;
@@ -63,14 +60,7 @@ module sl_rx_hdr
   logic         [FrameNumW-1:0] frame_num_q;
   logic                         take;
 
-  always_comb begin
-    for (int b = 0; b < DaBytes; b++) begin
-      first_da[8*(DaBytes-1-b)+:8] = word_i.data[8*b+:8];
-    end
-  end
-
-  assign estop_hit = cfg_i.estop_enable && (plan_i == PlanExpress) &&
-      (word_i.nbytes >= WordByteW'(DaBytes)) && (first_da == cfg_i.estop_da);
+  assign estop_hit = estop_match_i && (plan_i == PlanExpress);
   assign take = word_valid_i && word_i.first && link_up_i;
   assign new_frame = (plan_i == PlanExpress) || (plan_i == PlanStart) || (plan_i == PlanOrphan);
   assign room = (plan_i == PlanStart) ? cell_room_pair_i : cell_room_i;

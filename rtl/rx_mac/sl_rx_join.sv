@@ -47,8 +47,7 @@ module sl_rx_join
   end
 
   assign pre_word = beat_valid_i && in_beat.route.to_cell && in_beat.route.preemptable;
-  assign pass_word = beat_valid_i && !in_beat.route.preemptable &&
-      (in_beat.route.to_cell || in_beat.route.estop);
+  assign pass_word = beat_valid_i && !in_beat.route.preemptable && in_beat.route.to_cell;
   assign frame_start = in_beat.first && !in_beat.frag.append;
   assign frame_end = in_beat.last && !in_beat.frag.more;
 

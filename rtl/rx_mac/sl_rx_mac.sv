@@ -60,6 +60,7 @@ module sl_rx_mac
   sl_rx_word_t  chk_word;
   sl_rx_start_t chk_start;
   sl_rx_check_t chk_check;
+  sl_rx_check_t chk_check_now;
 
   sl_rx_crc u_crc (
       .clk_i       (clk_i),
@@ -70,7 +71,31 @@ module sl_rx_mac
       .word_valid_o(chk_valid),
       .word_o      (chk_word),
       .start_o     (chk_start),
-      .check_o     (chk_check)
+      .check_o     (chk_check),
+      .check_now_o (chk_check_now)
+  );
+
+  // ===========================================================================
+  // Emergency-stop words
+  // ===========================================================================
+
+  // Stops leave from the decoded words and skip the tag, FCS and join stages
+  // of the cell path, because every stop is an express frame without a tag.
+  logic estop_match;
+
+  sl_rx_stop u_stop (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .cfg_i        (cfg_i),
+      .link_up_i    (link_up_i),
+      .word_valid_i (dec_valid),
+      .word_i       (dec_word),
+      .start_i      (dec_start),
+      .check_i      (chk_check_now),
+      .match_o      (estop_match),
+      .estop_valid_o(estop_valid_o),
+      .estop_o      (estop_o),
+      .estop_ready_i(estop_ready_i)
   );
 
   // ===========================================================================
@@ -111,7 +136,6 @@ module sl_rx_mac
   sl_rx_hdr u_hdr (
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
-      .cfg_i           (cfg_i),
       .link_up_i       (link_up_i),
       .word_valid_i    (chk_valid),
       .word_i          (chk_word),
@@ -120,6 +144,7 @@ module sl_rx_mac
       .close_i         (close),
       .more_i          (more),
       .err_i           (frame_err),
+      .estop_match_i   (estop_match),
       .cell_room_i     (cell_room),
       .cell_room_pair_i(cell_room_pair),
       .reserve_o       (reserve),
@@ -180,7 +205,7 @@ module sl_rx_mac
   );
 
   // ===========================================================================
-  // Cells and emergency-stop words
+  // Cells
   // ===========================================================================
 
   sl_rx_pack u_pack (
@@ -196,10 +221,7 @@ module sl_rx_mac
       .cell_valid_o    (cell_valid_o),
       .cell_o          (cell_o),
       .cell_ready_i    (cell_ready_i),
-      .cell_free_i     (cell_free_i),
-      .estop_valid_o   (estop_valid_o),
-      .estop_o         (estop_o),
-      .estop_ready_i   (estop_ready_i)
+      .cell_free_i     (cell_free_i)
   );
 
   // ===========================================================================

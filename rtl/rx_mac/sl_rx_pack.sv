@@ -1,5 +1,5 @@
 // =============================================================================
-// sl_rx_pack.sv: cell packing, overflow and emergency-stop words
+// sl_rx_pack.sv: cell packing and overflow
 // =============================================================================
 
 `include "sl_assert.svh"
@@ -8,22 +8,19 @@ module sl_rx_pack
   import sl_pkg::*;
   import sl_rx_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_n_i,
-    input  logic                          link_up_i,
-    input  logic                          beat_valid_i,
-    input  sl_rx_beat_t                   beat_i,
-    input  sl_rx_rest_t                   rest_i,
-    input  logic           [         1:0] reserve_i,
-    output logic                          cell_room_o,
-    output logic                          cell_room_pair_o,
-    output logic                          cell_valid_o,
-    output sl_rx_cell_t                   cell_o,
-    input  logic                          cell_ready_i,
-    input  logic           [FifoCntW-1:0] cell_free_i,
-    output logic                          estop_valid_o,
-    output sl_estop_word_t                estop_o,
-    input  logic                          estop_ready_i
+    input  logic                       clk_i,
+    input  logic                       rst_n_i,
+    input  logic                       link_up_i,
+    input  logic                       beat_valid_i,
+    input  sl_rx_beat_t                beat_i,
+    input  sl_rx_rest_t                rest_i,
+    input  logic        [         1:0] reserve_i,
+    output logic                       cell_room_o,
+    output logic                       cell_room_pair_o,
+    output logic                       cell_valid_o,
+    output sl_rx_cell_t                cell_o,
+    input  logic                       cell_ready_i,
+    input  logic        [FifoCntW-1:0] cell_free_i
 );
 
   localparam int unsigned SpareW = FifoCntW + 2;
@@ -31,7 +28,6 @@ module sl_rx_pack
 
   sl_rx_beat_t in_beat;
   logic        cell_beat;
-  logic        estop_beat;
   logic        ctx;
 
   always_comb begin
@@ -39,9 +35,8 @@ module sl_rx_pack
     in_beat.route = route_gate(beat_i.route, link_up_i);
   end
 
-  assign cell_beat  = beat_valid_i && in_beat.route.to_cell;
-  assign estop_beat = beat_valid_i && in_beat.route.estop;
-  assign ctx        = in_beat.route.preemptable;
+  assign cell_beat = beat_valid_i && in_beat.route.to_cell;
+  assign ctx       = in_beat.route.preemptable;
 
   // ===========================================================================
   // Cell slots
@@ -316,121 +311,6 @@ module sl_rx_pack
   assign cell_o       = cell_q;
 
   // ===========================================================================
-  // Emergency-stop words
-  // ===========================================================================
-
-  typedef enum logic [1:0] {
-    EstIdle,
-    EstFrame,
-    EstCut,
-    EstSkip
-  } est_state_e;
-
-  // A word that finds the output busy ends the frame early with a bad empty
-  // word, because the wire cannot wait.
-  est_state_e     est_state_q;
-  est_state_e     est_state_d;
-  logic           est_close_q;
-  logic           est_close_d;
-  logic           est_valid_q;
-  sl_estop_word_t est_q;
-  logic           est_load;
-  sl_estop_word_t est_new;
-  logic           est_can;
-
-  assign est_can = !est_valid_q || estop_ready_i;
-
-  always_comb begin
-    est_state_d = est_state_q;
-    est_close_d = est_close_q;
-    est_load    = 1'b0;
-    est_new     = '0;
-
-    if (est_close_q && est_can) begin
-      est_load       = 1'b1;
-      est_new.last   = 1'b1;
-      est_new.bad    = 1'b1;
-      est_new.nbytes = '0;
-      est_close_d    = 1'b0;
-    end
-
-    if (estop_beat) begin
-      if (in_beat.first) begin
-        if (est_can && !est_close_q) begin
-          est_load       = 1'b1;
-          est_new.data   = in_beat.data;
-          est_new.nbytes = 4'(in_beat.nbytes);
-          est_new.first  = 1'b1;
-          est_new.last   = in_beat.last;
-          est_new.bad    = in_beat.last && (in_beat.err != RxErrNone);
-          est_state_d    = in_beat.last ? EstIdle : EstFrame;
-        end else begin
-          est_state_d = in_beat.last ? EstIdle : EstSkip;
-        end
-      end else begin
-        unique case (est_state_q)
-          EstFrame: begin
-            if (est_can) begin
-              est_load       = 1'b1;
-              est_new.data   = in_beat.data;
-              est_new.nbytes = 4'(in_beat.nbytes);
-              est_new.last   = in_beat.last;
-              est_new.bad    = in_beat.last && (in_beat.err != RxErrNone);
-              est_state_d    = in_beat.last ? EstIdle : EstFrame;
-            end else if (in_beat.last) begin
-              est_state_d = EstIdle;
-              est_close_d = 1'b1;
-            end else begin
-              est_state_d = EstCut;
-            end
-          end
-          EstCut: begin
-            if (in_beat.last) begin
-              est_state_d = EstIdle;
-              est_close_d = 1'b1;
-            end
-          end
-          EstSkip: begin
-            if (in_beat.last) begin
-              est_state_d = EstIdle;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      est_state_q <= EstIdle;
-      est_close_q <= 1'b0;
-      est_valid_q <= 1'b0;
-    end else if (!link_up_i) begin
-      est_state_q <= EstIdle;
-      est_close_q <= 1'b0;
-      est_valid_q <= 1'b0;
-    end else begin
-      est_state_q <= est_state_d;
-      est_close_q <= est_close_d;
-      if (est_load) begin
-        est_valid_q <= 1'b1;
-      end else if (estop_ready_i) begin
-        est_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (est_load) begin
-      est_q <= est_new;
-    end
-  end
-
-  assign estop_valid_o = est_valid_q && link_up_i;
-  assign estop_o       = est_q;
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -453,9 +333,5 @@ module sl_rx_pack
   `SL_ASSERT(CellHold, cell_valid_o && !cell_ready_i && link_up_i |=> $stable(cell_q)
                        && (cell_valid_o || !link_up_i), clk_i, rst_n_i)
   `SL_ASSERT(CellNotWhileDown, cell_valid_o |-> link_up_i, clk_i, rst_n_i)
-  `SL_ASSERT(EstopHold, estop_valid_o && !estop_ready_i && link_up_i |=> $stable(est_q)
-                        && (estop_valid_o || !link_up_i), clk_i, rst_n_i)
-  `SL_ASSERT(EstopLoadWhenFree, est_load |-> est_can, clk_i, rst_n_i)
-  `SL_ASSERT(EstopBytesRange, estop_valid_o |-> (estop_o.nbytes <= 4'(WordBytes)), clk_i, rst_n_i)
 
 endmodule
