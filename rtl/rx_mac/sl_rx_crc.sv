@@ -8,16 +8,17 @@ module sl_rx_crc
   import sl_pkg::*;
   import sl_rx_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_n_i,
-    input  logic         word_valid_i,
-    input  sl_rx_word_t  word_i,
-    input  sl_rx_start_t start_i,
-    output logic         word_valid_o,
-    output sl_rx_word_t  word_o,
-    output sl_rx_start_t start_o,
-    output sl_rx_check_t check_o,
-    output sl_rx_check_t check_now_o
+    input  logic                clk_i,
+    input  logic                rst_n_i,
+    input  logic                word_valid_i,
+    input  sl_rx_word_t         word_i,
+    input  sl_rx_start_t        start_i,
+    output logic                word_valid_o,
+    output sl_rx_word_t         word_o,
+    output sl_rx_start_t        start_o,
+    output sl_rx_check_t        check_o,
+    output sl_rx_check_t        check_now_o,
+    output logic         [31:0] crc_now_o
 );
 
   // ===========================================================================
@@ -131,6 +132,7 @@ module sl_rx_crc
   assign start_o      = start_q;
   assign check_o      = check_q;
   assign check_now_o  = check_d;
+  assign crc_now_o    = crc_d;
 
   // ===========================================================================
   // Assertions

@@ -15,7 +15,9 @@ module sl_rx_decode
     input  sl_tstamp_t                    time_i,
     output logic                          word_valid_o,
     output sl_rx_word_t                   word_o,
-    output sl_rx_start_t                  start_o
+    output sl_rx_start_t                  start_o,
+    output logic                          next_valid_o,
+    output sl_rx_word_t                   next_o
 );
 
   localparam int unsigned LaneW = $clog2(XgmiiLanes);
@@ -368,6 +370,10 @@ module sl_rx_decode
   assign word_valid_o = word_valid_q;
   assign word_o       = word_q;
   assign start_o      = start_q;
+
+  // Word of the next cycle, for the stop path's look-ahead
+  assign next_valid_o = out_valid;
+  assign next_o       = out_word;
 
   // ===========================================================================
   // Assertions

@@ -44,6 +44,8 @@ module sl_rx_mac
   logic         dec_valid;
   sl_rx_word_t  dec_word;
   sl_rx_start_t dec_start;
+  logic         dec_next_valid;
+  sl_rx_word_t  dec_next;
 
   sl_rx_decode u_decode (
       .clk_i       (clk_i),
@@ -53,14 +55,17 @@ module sl_rx_mac
       .time_i      (time_i),
       .word_valid_o(dec_valid),
       .word_o      (dec_word),
-      .start_o     (dec_start)
+      .start_o     (dec_start),
+      .next_valid_o(dec_next_valid),
+      .next_o      (dec_next)
   );
 
-  logic         chk_valid;
-  sl_rx_word_t  chk_word;
-  sl_rx_start_t chk_start;
-  sl_rx_check_t chk_check;
-  sl_rx_check_t chk_check_now;
+  logic                chk_valid;
+  sl_rx_word_t         chk_word;
+  sl_rx_start_t        chk_start;
+  sl_rx_check_t        chk_check;
+  sl_rx_check_t        chk_check_now;
+  logic         [31:0] chk_crc_now;
 
   sl_rx_crc u_crc (
       .clk_i       (clk_i),
@@ -72,7 +77,8 @@ module sl_rx_mac
       .word_o      (chk_word),
       .start_o     (chk_start),
       .check_o     (chk_check),
-      .check_now_o (chk_check_now)
+      .check_now_o (chk_check_now),
+      .crc_now_o   (chk_crc_now)
   );
 
   // ===========================================================================
@@ -92,6 +98,9 @@ module sl_rx_mac
       .word_i       (dec_word),
       .start_i      (dec_start),
       .check_i      (chk_check_now),
+      .next_valid_i (dec_next_valid),
+      .next_i       (dec_next),
+      .crc_i        (chk_crc_now),
       .match_o      (estop_match),
       .estop_valid_o(estop_valid_o),
       .estop_o      (estop_o),

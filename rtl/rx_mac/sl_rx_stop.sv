@@ -8,25 +8,28 @@ module sl_rx_stop
   import sl_pkg::*;
   import sl_rx_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_n_i,
+    input  logic                  clk_i,
+    input  logic                  rst_n_i,
     // Only the stop address, its enable and the length limit are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_port_cfg_t   cfg_i,
+    input  sl_port_cfg_t          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           link_up_i,
-    input  logic           word_valid_i,
+    input  logic                  link_up_i,
+    input  logic                  word_valid_i,
     // The word error arrives in the check, and of the start only the frame
     // kind is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_rx_word_t    word_i,
-    input  sl_rx_start_t   start_i,
-    input  sl_rx_check_t   check_i,
+    input  sl_rx_word_t           word_i,
+    input  sl_rx_start_t          start_i,
+    input  sl_rx_check_t          check_i,
+    input  logic                  next_valid_i,
+    input  sl_rx_word_t           next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           match_o,
-    output logic           estop_valid_o,
-    output sl_estop_word_t estop_o,
-    input  logic           estop_ready_i
+    input  logic           [31:0] crc_i,
+    output logic                  match_o,
+    output logic                  estop_valid_o,
+    output sl_estop_word_t        estop_o,
+    input  logic                  estop_ready_i
 );
 
   localparam int unsigned DaBytes = 6;
@@ -73,75 +76,45 @@ module sl_rx_stop
   // FCS removal
   // ===========================================================================
 
-  // One word is held until the next shows whether the FCS reaches back into
-  // it. A held word marked end is the trimmed last word and leaves next cycle.
-  logic                            held_valid_q;
-  logic                            held_end_q;
-  logic                            held_bad_q;
-  logic                            held_first_q;
-  logic           [ WordByteW-1:0] held_bytes_q;
-  logic           [XgmiiDataW-1:0] held_data_q;
+  // Each word leaves in the cycle after decode. When the next word holds only
+  // FCS bytes, this word is trimmed and ends the stop, judged ahead on the
+  // next word's bytes, and the next word is dropped.
+  logic           [    31:0] crc_next;
+  logic           [  LenW:0] len_sum;
+  logic           [LenW-1:0] len_next;
+  logic                      bad_next;
+  logic                      next_short;
+  logic                      in_frame_d;
+  logic                      emit;
+  sl_estop_word_t            emit_word;
 
-  logic                            held_valid_d;
-  logic                            held_end_d;
-  logic                            held_bad_d;
-  logic                            held_first_d;
-  logic           [ WordByteW-1:0] held_bytes_d;
-  logic           [XgmiiDataW-1:0] held_data_d;
-  logic                            in_frame_d;
-
-  logic                            emit;
-  sl_estop_word_t                  emit_word;
+  assign crc_next = sl_crc_pkg::crc32_step(crc_i, {32'h0, next_i.data[31:0]}, 4'(next_i.nbytes));
+  assign len_sum = {1'b0, check_i.wire_len} + (LenW + 1)'(next_i.nbytes);
+  assign len_next = len_sum[LenW] ? LenMax : len_sum[LenW-1:0];
+  assign bad_next = check_i.xgmii_err || next_i.err || (crc_next != sl_crc_pkg::CrcResidue) ||
+      (len_next < MinFrame) || (len_next > cfg_i.max_frame_len);
+  assign next_short = next_valid_i && next_i.last && (next_i.nbytes <= Fcs);
 
   always_comb begin
-    held_valid_d     = held_valid_q;
-    held_end_d       = held_end_q;
-    held_bad_d       = held_bad_q;
-    held_first_d     = held_first_q;
-    held_bytes_d     = held_bytes_q;
-    held_data_d      = held_data_q;
     in_frame_d       = in_frame_q;
-    emit             = 1'b0;
+    emit             = stop_word;
     emit_word        = '0;
-
-    emit_word.data   = held_data_q;
-    emit_word.nbytes = 4'(held_bytes_q);
-    emit_word.first  = held_first_q;
-
-    // Trimmed last word
-    if (held_valid_q && held_end_q) begin
-      emit           = 1'b1;
-      emit_word.last = 1'b1;
-      emit_word.bad  = held_bad_q;
-      held_valid_d   = 1'b0;
-      held_end_d     = 1'b0;
-    end
-
-    if (stop_word && word_i.first) begin
-      held_valid_d = 1'b1;
-      held_first_d = 1'b1;
-      held_data_d = word_i.data;
-      in_frame_d = !word_i.last;
-      held_end_d = word_i.last;
-      held_bad_d = bad_now;
-      held_bytes_d = word_i.last ? ((word_i.nbytes > Fcs) ? word_i.nbytes - Fcs : '0)
-                                 : word_i.nbytes;
-    end else if (stop_word) begin
-      emit = 1'b1;
-      if (word_i.last && (word_i.nbytes <= Fcs)) begin
-        // The FCS starts in the held word, which becomes the last
-        emit_word.nbytes = 4'(held_bytes_q - Fcs + word_i.nbytes);
+    emit_word.data   = word_i.data;
+    emit_word.nbytes = 4'(word_i.nbytes);
+    emit_word.first  = word_i.first;
+    if (stop_word) begin
+      if (word_i.last) begin
+        emit_word.nbytes = (word_i.nbytes > Fcs) ? 4'(word_i.nbytes - Fcs) : '0;
         emit_word.last   = 1'b1;
         emit_word.bad    = bad_now;
-        held_valid_d     = 1'b0;
+        in_frame_d       = 1'b0;
+      end else if (next_short) begin
+        emit_word.nbytes = 4'(word_i.nbytes - Fcs + next_i.nbytes);
+        emit_word.last   = 1'b1;
+        emit_word.bad    = bad_next;
         in_frame_d       = 1'b0;
       end else begin
-        held_first_d = 1'b0;
-        held_data_d  = word_i.data;
-        held_end_d   = word_i.last;
-        held_bad_d   = bad_now;
-        held_bytes_d = word_i.last ? word_i.nbytes - Fcs : word_i.nbytes;
-        in_frame_d   = !word_i.last;
+        in_frame_d = 1'b1;
       end
     end
   end
@@ -218,28 +191,22 @@ module sl_rx_stop
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      in_frame_q   <= 1'b0;
-      held_valid_q <= 1'b0;
-      held_end_q   <= 1'b0;
-      state_q      <= EstIdle;
-      close_q      <= 1'b0;
-      est_valid_q  <= 1'b0;
-      match_q      <= 1'b0;
+      in_frame_q  <= 1'b0;
+      state_q     <= EstIdle;
+      close_q     <= 1'b0;
+      est_valid_q <= 1'b0;
+      match_q     <= 1'b0;
     end else if (!link_up_i) begin
-      in_frame_q   <= 1'b0;
-      held_valid_q <= 1'b0;
-      held_end_q   <= 1'b0;
-      state_q      <= EstIdle;
-      close_q      <= 1'b0;
-      est_valid_q  <= 1'b0;
-      match_q      <= 1'b0;
+      in_frame_q  <= 1'b0;
+      state_q     <= EstIdle;
+      close_q     <= 1'b0;
+      est_valid_q <= 1'b0;
+      match_q     <= 1'b0;
     end else begin
-      in_frame_q   <= in_frame_d;
-      held_valid_q <= held_valid_d;
-      held_end_q   <= held_end_d;
-      state_q      <= state_d;
-      close_q      <= close_d;
-      match_q      <= hit;
+      in_frame_q <= in_frame_d;
+      state_q    <= state_d;
+      close_q    <= close_d;
+      match_q    <= hit;
       if (est_load) begin
         est_valid_q <= 1'b1;
       end else if (estop_ready_i) begin
@@ -249,10 +216,6 @@ module sl_rx_stop
   end
 
   always_ff @(posedge clk_i) begin
-    held_bad_q   <= held_bad_d;
-    held_first_q <= held_first_d;
-    held_bytes_q <= held_bytes_d;
-    held_data_q  <= held_data_d;
     if (est_load) begin
       est_q <= est_new;
     end
@@ -266,8 +229,9 @@ module sl_rx_stop
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(FirstOnlyOutside, hit |-> !in_frame_q && (!held_valid_q || held_end_q), clk_i, rst_n_i)
-  `SL_ASSERT(HeldWhileInFrame, in_frame_q |-> held_valid_q && !held_end_q, clk_i, rst_n_i)
+  `SL_ASSERT(FirstOnlyOutside, hit |-> !in_frame_q, clk_i, rst_n_i)
+  `SL_ASSERT(NextInFrame, stop_word && !word_i.last |-> next_valid_i && !next_i.first, clk_i,
+             rst_n_i)
   `SL_ASSERT(MiddleWordFull, emit && !emit_word.last |-> (emit_word.nbytes == 4'(WordBytes)),
              clk_i, rst_n_i)
   `SL_ASSERT(EstopHold, estop_valid_o && !estop_ready_i && link_up_i |=> $stable(est_q)
