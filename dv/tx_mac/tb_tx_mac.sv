@@ -24,6 +24,7 @@ module tb_tx_mac;
   localparam int unsigned ErrAbortLast = 3;
   localparam int unsigned ErrAbortFirst = 4;
   localparam int unsigned ErrStopBad = 5;
+  localparam int unsigned ErrStopEmpty = 6;
 
   localparam int unsigned ModeNone = 0;
   localparam int unsigned ModeTag = 1;
@@ -46,7 +47,7 @@ module tb_tx_mac;
   localparam int TailMax = 127;
   localparam int GapMin = 9;
   localparam int GapMax = 15;
-  localparam int StopStartWords = 4;
+  localparam int StopStartWords = 3;
 
   // Longest wait of an express frame or a stop behind preemptable traffic:
   // the tail that cannot be split, its mCRC and one gap
@@ -394,7 +395,7 @@ module tb_tx_mac;
     if (err == ErrUnderrun || err == ErrAbortMid || err == ErrAbortLast) begin
       e.exact_len = (src == SrcEstop) ? 8 * err_cell : 32 * err_cell;
     end
-    if (err == ErrStopBad) begin
+    if (err == ErrStopBad || err == ErrStopEmpty) begin
       e.exact_len = (8 * (err_cell + 1) < len) ? 8 * (err_cell + 1) : len;
     end
     if (err == ErrUnderrun) underruns_expected++;
@@ -402,8 +403,9 @@ module tb_tx_mac;
 
     if (src == SrcEstop) begin
       int nwords = (len + 7) / 8;
-      if (err == ErrStopBad && err_cell < nwords) nwords = err_cell + 1;
-      stop_words[e.id]  = nwords;
+      if ((err == ErrStopBad || err == ErrStopEmpty) && err_cell < nwords) nwords = err_cell + 1;
+      // A stop cut by the core or the ingress ends with an empty bad word
+      stop_words[e.id]  = nwords + ((err == ErrStopEmpty) ? 1 : 0);
       stop_pushed[e.id] = 0;
       for (int w = 0; w < nwords; w++) begin
         sl_estop_word_t word;
@@ -411,8 +413,16 @@ module tb_tx_mac;
         word.nbytes = 4'((len - 8 * w) >= 8 ? 8 : len - 8 * w);
         for (int b = 0; b < int'(word.nbytes); b++) word.data[8*b+:8] = stored[8*w+b];
         word.first = (w == 0);
-        word.last  = (w == nwords - 1);
+        word.last  = (w == nwords - 1) && (err != ErrStopEmpty);
         word.bad   = (err == ErrStopBad) && (w == nwords - 1);
+        estop_pend.push_back(word);
+        estop_pend_id.push_back(e.id);
+      end
+      if (err == ErrStopEmpty) begin
+        sl_estop_word_t word;
+        word      = '0;
+        word.last = 1'b1;
+        word.bad  = 1'b1;
         estop_pend.push_back(word);
         estop_pend_id.push_back(e.id);
       end
@@ -520,6 +530,7 @@ module tb_tx_mac;
     if (test == "all" || test == "tail_wait") test_tail_wait();
     if (test == "all" || test == "stop_tail") test_stop_tail();
     if (test == "all" || test == "stop_start") test_stop_start();
+    if (test == "all" || test == "stop_empty_end") test_stop_empty_end();
     if (test == "all" || test == "mixed_rate") test_mixed_rate();
     if (test == "all" || test == "linerate_mixed") test_linerate_mixed();
     if (test == "all" || test == "frag_reset") test_frag_reset();

@@ -73,7 +73,7 @@
     if (src_seq.size() != 16) fail("priority: frames missing");
   endtask
 
-  // Stops go ahead of every frame not yet started. A stop needs four words in
+  // Stops go ahead of every frame not yet started. A stop needs three words in
   // its crossing to start, so the others are queued once it has them.
   task automatic test_estop();
     int first = next_id;
@@ -351,7 +351,7 @@
     send_frame(SrcExpress, 60, ModeNone);
     while (pend[SrcExpress].size() != 0) @(posedge clk);
 
-    // The racer waits for its fourth word or second cell
+    // The racer waits for its third word or second cell
     if (src == SrcEstop) begin
       estop_allow = StopStartWords - 1;
       send_frame(SrcEstop, 100, ModeNone);
@@ -432,21 +432,21 @@
     underruns_expected = 0;
     underruns_seen = 0;
 
-    // Three words wait for the fourth
+    // Two words wait for the third
     estop_allow = StopStartWords - 1;
     starts = hi_starts;
     id = next_id;
     send_frame(SrcEstop, 90, ModeNone);
     repeat (60) @(posedge clk);
-    if (hi_starts != starts) fail("stop started with three of its words");
+    if (hi_starts != starts) fail("stop started with two of its words");
     wait_last_ok[SrcEstop] = 0;
     estop_allow = -1;
     wait_drain();
     if (!wait_last_ok[SrcEstop] || wait_last[SrcEstop] > 8) begin
-      fail("stop did not start with its fourth word");
+      fail("stop did not start with its third word");
     end
 
-    // A whole stop of three words starts without a fourth
+    // A whole stop of two or three words starts without waiting
     for (int len = 9; len <= 24; len += 5) begin
       wait_last_ok[SrcEstop] = 0;
       send_frame(SrcEstop, len, ModeNone);
@@ -481,6 +481,43 @@
       wait_taken(SrcPreempt, id);
       repeat ($urandom % 40) @(posedge clk);
       send_frame(SrcEstop, 64 + $urandom % 100, ModeNone, ErrStopBad, $urandom % 12);
+    end
+    wait_drain();
+    if (underruns_seen != underruns_expected) begin
+      fail($sformatf("%0d underrun pulses, want %0d", underruns_seen, underruns_expected));
+    end
+  endtask
+
+  // Stops that end with an empty bad word behind full words: the frame ends
+  // at once with the complemented FCS and no padding
+  int StopEmptyLens[] = '{8, 16, 24, 40, 56, 64, 72, 104};
+
+  task automatic test_stop_empty_end();
+    calibrate();
+    gap_reset_stats();
+    underruns_expected = 0;
+    underruns_seen = 0;
+
+    // Whole stops, short ones that would otherwise be padded
+    foreach (StopEmptyLens[i]) begin
+      send_frame(SrcEstop, StopEmptyLens[i], ModeNone, ErrStopEmpty, 1000);
+      wait_drain();
+    end
+
+    // Cut after a few words, as the core ends a stop that is too long
+    for (int cut = 0; cut < 10; cut++) begin
+      send_frame(SrcEstop, 200, ModeNone, ErrStopEmpty, cut);
+      send_frame(SrcExpress, 64, ModeNone);
+      wait_drain();
+    end
+
+    // Behind preemptable traffic
+    for (int i = 0; i < 10; i++) begin
+      int id = next_id;
+      send_frame(SrcPreempt, 400 + $urandom % 600, ModeNone);
+      wait_taken(SrcPreempt, id);
+      repeat ($urandom % 40) @(posedge clk);
+      send_frame(SrcEstop, 64 + 8 * ($urandom % 12), ModeNone, ErrStopEmpty, $urandom % 14);
     end
     wait_drain();
     if (underruns_seen != underruns_expected) begin

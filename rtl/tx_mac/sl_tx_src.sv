@@ -596,8 +596,10 @@ module sl_tx_src
   `SL_ASSERT(a_hold_no_start, hold_i && starting |-> src != SrcPreempt, clk_i, rst_n_i)
 
   `SL_ASSERT(a_estop_taken_valid, estop_ready_o |-> estop_valid_i, clk_i, rst_n_i)
-  `SL_ASSERT(a_estop_size, estop_valid_i |-> estop_i.nbytes != '0 && estop_i.nbytes <= FullWord,
-             clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_estop_size,
+      estop_valid_i |-> (estop_i.nbytes != '0 || (estop_i.last && !estop_i.first)) && estop_i.nbytes <= FullWord,
+      clk_i, rst_n_i)
   `SL_ASSERT_HANDSHAKE(a_word_held, word_valid_o, word_ready_i, word_o, clk_i, rst_n_i)
   `SL_ASSERT(a_word_size, word_valid_o |-> word_o.nbytes <= FullWord, clk_i, rst_n_i)
   `SL_ASSERT(a_word_full_mid, word_valid_o && !word_o.eof |-> word_o.nbytes == FullWord, clk_i,

@@ -23,8 +23,8 @@ module sl_tx_stop_buf
   // Constants
   // ===========================================================================
 
-  localparam int unsigned StartWords = 4;
-  localparam int unsigned Depth = StartWords;
+  localparam int unsigned StartWords = 3;
+  localparam int unsigned Depth = 4;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CntW = PtrW + 1;
   localparam int unsigned SumW = FifoCntW + 1;
@@ -82,8 +82,11 @@ module sl_tx_stop_buf
   // Start threshold
   // ===========================================================================
 
-  // A stop may start once four of its words are held here or in the crossing,
-  // or once its end is held here. A short stop has no fourth word to wait for.
+  // A stop may start once three of its words are held here or in the
+  // crossing, or once its end is held here. Every later word then arrives at
+  // least two port cycles before it is read, which covers the spread of the
+  // two crossings (one core and one port cycle) and the clock offset over the
+  // longest stop. A short stop has no third word to wait for.
   logic            end_held;
   logic [SumW-1:0] words_held;
 
