@@ -18,7 +18,7 @@ module sl_rx_crc
     output sl_rx_start_t        start_o,
     output sl_rx_check_t        check_o,
     output sl_rx_check_t        check_now_o,
-    output logic         [31:0] crc_now_o
+    output logic         [31:0] crc_base_o
 );
 
   // ===========================================================================
@@ -132,7 +132,7 @@ module sl_rx_crc
   assign start_o      = start_q;
   assign check_o      = check_q;
   assign check_now_o  = check_d;
-  assign crc_now_o    = crc_d;
+  assign crc_base_o   = crc_base;
 
   // ===========================================================================
   // Assertions

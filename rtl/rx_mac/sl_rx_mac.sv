@@ -65,7 +65,7 @@ module sl_rx_mac
   sl_rx_start_t        chk_start;
   sl_rx_check_t        chk_check;
   sl_rx_check_t        chk_check_now;
-  logic         [31:0] chk_crc_now;
+  logic         [31:0] chk_crc_base;
 
   sl_rx_crc u_crc (
       .clk_i       (clk_i),
@@ -78,7 +78,7 @@ module sl_rx_mac
       .start_o     (chk_start),
       .check_o     (chk_check),
       .check_now_o (chk_check_now),
-      .crc_now_o   (chk_crc_now)
+      .crc_base_o  (chk_crc_base)
   );
 
   // ===========================================================================
@@ -100,7 +100,7 @@ module sl_rx_mac
       .check_i      (chk_check_now),
       .next_valid_i (dec_next_valid),
       .next_i       (dec_next),
-      .crc_i        (chk_crc_now),
+      .crc_base_i   (chk_crc_base),
       .match_o      (estop_match),
       .estop_valid_o(estop_valid_o),
       .estop_o      (estop_o),

@@ -25,7 +25,7 @@ module sl_rx_stop
     input  logic                  next_valid_i,
     input  sl_rx_word_t           next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [31:0] crc_i,
+    input  logic           [31:0] crc_base_i,
     output logic                  match_o,
     output logic                  estop_valid_o,
     output sl_estop_word_t        estop_o,
@@ -78,8 +78,12 @@ module sl_rx_stop
 
   // Each word leaves in the cycle after decode. When the next word holds only
   // FCS bytes, this word is trimmed and ends the stop, judged ahead on the
-  // next word's bytes, and the next word is dropped.
-  logic           [    31:0] crc_next;
+  // next word's bytes, and the next word is dropped. The look-ahead compares
+  // the FCS bytes with the CRC of this word's data bytes rather than running
+  // the CRC on into the next word, to keep one CRC step in the cycle.
+  logic           [    31:0] crc_data;
+  logic           [    95:0] fcs_window;
+  logic           [    31:0] fcs_wire;
   logic           [  LenW:0] len_sum;
   logic           [LenW-1:0] len_next;
   logic                      bad_next;
@@ -88,10 +92,21 @@ module sl_rx_stop
   logic                      emit;
   sl_estop_word_t            emit_word;
 
-  assign crc_next = sl_crc_pkg::crc32_step(crc_i, {32'h0, next_i.data[31:0]}, 4'(next_i.nbytes));
+  assign crc_data   = sl_crc_pkg::crc32_step(crc_base_i, word_i.data, 4'(next_i.nbytes) + 4'(Fcs));
+  assign fcs_window = {next_i.data[31:0], word_i.data};
+
+  always_comb begin
+    fcs_wire = fcs_window[8*WordBytes+:32];
+    for (int count = 0; count < FcsBytes; count++) begin
+      if (next_i.nbytes == WordByteW'(count)) begin
+        fcs_wire = fcs_window[8*(count+FcsBytes)+:32];
+      end
+    end
+  end
+
   assign len_sum = {1'b0, check_i.wire_len} + (LenW + 1)'(next_i.nbytes);
   assign len_next = len_sum[LenW] ? LenMax : len_sum[LenW-1:0];
-  assign bad_next = check_i.xgmii_err || next_i.err || (crc_next != sl_crc_pkg::CrcResidue) ||
+  assign bad_next = check_i.xgmii_err || next_i.err || (fcs_wire != ~crc_data) ||
       (len_next < MinFrame) || (len_next > cfg_i.max_frame_len);
   assign next_short = next_valid_i && next_i.last && (next_i.nbytes <= Fcs);
 
