@@ -10,6 +10,8 @@ SIM_PROGRAM      ?= poppy
 SYNTH_PROGRAM    ?= gatesyn
 VERILATOR        ?= verilator
 SLANG            ?= slang
+LCOV             ?= lcov
+GENHTML          ?= genhtml
 
 # Every program a target of the Makefile runs
 REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG)
