@@ -221,20 +221,30 @@ model: model-tool | $(MODEL_DIR)
 # Line and branch coverage, run outside CI
 # -----------------------------------------------------------------------------
 
-# Every test of dv/*/tests.list runs on a coverage build of Verilator.
-# COVER_TESTS=pattern picks a subset of them, BUILD=large one build.
+# Every test of dv/*/tests.list runs on a coverage build of Verilator, and
+# lcov reports the merged data. COVER_TESTS=pattern picks a subset of them,
+# BUILD=large one build.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVER_DIR          ?= $(BUILD_DIR)/coverage
 COVER_TESTS        ?=
 COVER_TIMEOUT      ?= 1800
 COVER_TARGET       ?= 90
 
-.PHONY: coverage
+.PHONY: coverage coverage-tool
 
-coverage:
+coverage-tool:
+	@if ! command -v $(LCOV) >/dev/null 2>&1 || ! command -v $(GENHTML) >/dev/null 2>&1; then \
+	  echo "coverage: $(LCOV) or $(GENHTML) not found, installing the lcov package"; \
+	  apt-get install -y lcov || { echo "error: lcov could not be installed" >&2; exit 1; }; \
+	fi
+	$(call require,$(LCOV))
+	$(call require,$(GENHTML))
+
+coverage: coverage-tool
 	$(call require,$(VERILATOR))
 	$(call require,$(VERILATOR_COVERAGE))
 	VERILATOR='$(VERILATOR)' VERILATOR_COVERAGE='$(VERILATOR_COVERAGE)' \
-	  COVER_SMALL_DEFINE='$(SMALL_DEFINE)' \
+	  LCOV='$(LCOV)' GENHTML='$(GENHTML)' COVER_SMALL_DEFINE='$(SMALL_DEFINE)' \
 	  $(PYTHON) scripts/coverage.py --jobs $(JOBS) --timeout $(COVER_TIMEOUT) \
-	  --target $(COVER_TARGET) --builds '$(BUILDS)' --out-dir $(COVER_DIR) $(if $(COVER_TESTS),--filter '$(COVER_TESTS)')
+	  --target $(COVER_TARGET) --builds '$(BUILDS)' --out-dir $(COVER_DIR) \
+	  $(if $(COVER_TESTS),--filter '$(COVER_TESTS)')
