@@ -161,6 +161,9 @@ def main():
            if "(mismatch)" in line and not STRAY_END.search(line)]
     if status != 0 or odd or not os.path.isfile(traced):
         sys.exit(text + "error: lcov could not extract the RTL")
+    excluded = "Filter suppressions: none\n"
+    if "Filter suppressions" in text:
+        excluded = text[text.index("Filter suppressions"):text.find("Message summary")]
 
     # Summaries of the whole RTL and of each unit
     with open(traced, encoding="utf-8") as handle:
@@ -179,7 +182,7 @@ def main():
         cells = "".join(f"{hit:7d} of {total:<6d}{100.0 * hit / total:7.1f}"
                         for hit, total in (figures["lines"], figures["branches"]))
         rows.append(f"{unit:14}{cells}   {'below in ' + ' and '.join(low) if low else 'met'}")
-    report = text + "\n" + "\n".join(rows) + "\n"
+    report = text + excluded + "\n" + "\n".join(rows) + "\n"
     with open(os.path.join(work, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(report)
     print(report, end="")
