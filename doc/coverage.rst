@@ -9,10 +9,11 @@ Code coverage
 1 Measurement
 =============
 
-Line and branch coverage of the RTL is measured with Verilator 5.052, because
-the simulator of record counts neither. ``make coverage`` builds each
-testbench once for every combination of file list, top, build and parameter
-override that ``dv/*/tests.list`` uses, with the following options::
+Line and branch coverage of the RTL is measured with Verilator 5.052 and
+counted with lcov 2.0, because the simulator of record counts neither.
+``make coverage`` builds each testbench once for every combination of file
+list, top, build and parameter override that ``dv/*/tests.list`` uses, with
+the following options::
 
     verilator --binary --timing --assert --coverage-line --coverage-user
               -Wno-fatal --timescale 1ns/1ps --x-initial unique
@@ -23,87 +24,66 @@ and plusargs, and passes by the same rule as in ``make test``: exit status 0,
 ``random-init=MODULE`` runs with ``+verilator+rand+reset+2``. Note that this
 draws a random start value for every variable without an initializer in the
 whole model, testbench included, where the simulator of record randomizes the
-named module only. The data of the passing tests are merged with
-``verilator_coverage``, and only files under ``rtl/`` are counted.
+named module only.
 
-Verilator 5.052 places both kinds of point with ``--coverage-line`` and has
-no separate option for branches. The kinds are listed in the table below.
+The data of the passing tests are merged and exported as an lcov tracefile
+by ``verilator_coverage --write merged.dat --write-info all.info``. lcov then
+keeps the files under ``rtl/`` (``lcov --extract``), removes the
+simulation-only code and prints the summary of the whole RTL and of each unit
+(``lcov --summary --include 'rtl/UNIT/*'``). The figures are lcov's own, and
+the script only compares them with the target. The records of the export are
+listed in the table below.
 
-.. list-table:: Coverage points
+.. list-table:: Records of the Verilator export
    :header-rows: 1
    :widths: 15 85
 
-   * - Kind
-     - Placed on
-   * - Line
-     - Each block of statements (process body, ``begin``-``end``, case item,
-       ``else if`` arm), together with the source lines that the block holds
-   * - Branch
-     - Each arm of an ``if`` (taken and not taken) and of a conditional
-       operator (``?:``)
+   * - Record
+     - Written for
+   * - Line (``DA``)
+     - Every source line that a point holds, statement blocks and the arms
+       of ``if`` and ``?:`` included, with the highest count of those points
+   * - Branch (``BRDA``)
+     - Every point on a source line that holds two or more points, once for
+       each module parameterization and testbench in which it occurs
 
-A source line is covered when a line point that holds it was hit in any
-instance by any test. A branch point is counted once per place in the
-source, with its hits summed over instances and builds. Continuous
-assignments carry no point, so a wrapper made of assignments and instances
-(``sl_buffer``, ``sl_tsn_switch``) shows few lines. Cover properties
-(``--coverage-user``) are listed in the report but are not part of the
-figures.
+A line is therefore covered when any point that holds it was hit. Instances
+of the same parameterization within one testbench share their points, but
+branch records are not folded across parameterizations or testbenches, and
+a statement block counts as a branch wherever its line holds another point.
+Continuous assignments carry no point, so a wrapper made of assignments and
+instances (``sl_buffer``, ``sl_tsn_switch``) shows few lines. The cover
+properties of the RTL (``--coverage-user``) sit on the ``SL_COVER`` lines,
+which are removed, so they are not part of the figures.
 
 2 Target and exclusions
 =======================
 
-Every unit must reach 90 % of its lines and 90 % of its branches, and every
-exclusion is listed with its reason. The only exclusion is code that
-synthesis never sees: the lines under ```ifndef SYNTHESIS`` and the lines
-that call the ``SL_ASSERT`` and ``SL_COVER`` macros. Verilator places points
-in the statements of the simulation-only checkers, which are excluded as
-counted in the table below.
-
-.. list-table:: Excluded points
-   :header-rows: 1
-   :widths: 45 15 15 25
-
-   * - File
-     - Lines
-     - Branches
-     - Code
-   * - ``rtl/buffer/sl_buf_free_list.sv``
-     - 4
-     - 6
-     - checker state
-   * - ``rtl/buffer/sl_buf_walker.sv``
-     - 4
-     - 0
-     - checker state
-   * - ``rtl/buffer/sl_buf_writer.sv``
-     - 6
-     - 10
-     - checker state
-   * - ``rtl/common/sl_ram_1r1w.sv``
-     - 0
-     - 2
-     - X on read during write
-   * - ``rtl/egress_sched/sl_egress_sched.sv``
-     - 10
-     - 8
-     - checker state
-   * - ``rtl/tx_mac/sl_tx_mac.sv``
-     - 21
-     - 16
-     - XGMII line monitor
-   * - ``rtl/tx_mac/sl_tx_src.sv``
-     - 1
-     - 2
-     - checker state
+Every unit and the RTL as a whole must reach 90 % of its lines and 90 % of
+its branches, and ``make coverage`` fails when any of them is below. The only
+exclusion is code that synthesis never sees: the lines under
+```ifndef SYNTHESIS`` and the lines that call the ``SL_ASSERT`` and
+``SL_COVER`` macros. They are removed by lcov's region filter, whose start
+and stop markers are set to ```ifndef SYNTHESIS`` and to the next ```else``
+or ```endif``, and whose line marker is set to the macro names, because the
+RTL must carry no comments for a particular tool. lcov applies the filter to
+the languages it knows only, so ``.sv`` and ``.svh`` are declared as C for
+it. The ```else`` and ```endif`` of other conditionals (``SL_RAM_MACROS``)
+end no region and are reported by lcov as mismatches. Those are accepted,
+and any other mismatch fails the run. The number of points removed is
+written to ``summary.txt``. The rule assumes that no conditional is nested
+inside an ```ifndef SYNTHESIS`` block, which holds for the RTL today.
 
 3 Results
 =========
 
-The figures below come from all 182 tests of ``dv/*/tests.list`` in both
-builds, all of which passed under Verilator.
+The figures below come from ``make coverage BUILD=large COVER_TESTS='buf_*
+cls_*'``, 40 tests of the buffer and classifier, all of which passed under
+Verilator. lcov removed 101 points of simulation-only code (37 lines and 64
+branch records). The run fails on the common unit, of which these tests
+reach only the few primitives that the buffer and classifier use.
 
-.. list-table:: Coverage per unit
+.. list-table:: Coverage per unit, buffer and classifier tests, large build
    :header-rows: 1
    :widths: 20 18 12 18 12 20
 
@@ -114,71 +94,76 @@ builds, all of which passed under Verilator.
      - Branch %
      - Target
    * - buffer
-     - 314 of 314
+     - 716 of 716
+     - 100.0
+     - 495 of 498
+     - 99.4
+     - met
+   * - classifier
+     - 472 of 478
+     - 98.7
+     - 219 of 225
+     - 97.3
+     - met
+   * - common
+     - 14 of 40
+     - 35.0
+     - 100 of 160
+     - 62.5
+     - below
+   * - All
+     - 1202 of 1234
+     - 97.4
+     - 814 of 883
+     - 92.2
+     - met
+
+The earlier script, which folded every point by its place in the source,
+counted the same 40 tests as follows.
+
+.. list-table:: Earlier count of the same tests
+   :header-rows: 1
+   :widths: 20 18 12 18 12 20
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+     - Target
+   * - buffer
+     - 317 of 317
      - 100.0
      - 227 of 230
      - 98.7
      - met
    * - classifier
-     - 278 of 279
-     - 99.6
+     - 277 of 279
+     - 99.3
      - 150 of 156
      - 96.2
      - met
    * - common
-     - 53 of 73
-     - 72.6
-     - 46 of 50
-     - 92.0
-     - lines below
-   * - egress_sched
-     - 41 of 42
-     - 97.6
-     - 20 of 20
-     - 100.0
-     - met
-   * - port
-     - 8 of 8
-     - 100.0
-     - 4 of 4
-     - 100.0
-     - met
-   * - queue_mgr
-     - 209 of 210
-     - 99.5
-     - 152 of 152
-     - 100.0
-     - met
-   * - regs
-     - 97 of 99
-     - 98.0
-     - 66 of 68
-     - 97.1
-     - met
-   * - rx_mac
-     - 279 of 281
-     - 99.3
-     - 149 of 152
-     - 98.0
-     - met
-   * - top
-     - 12 of 12
-     - 100.0
-     - 6 of 6
-     - 100.0
-     - met
-   * - tx_mac
-     - 129 of 133
-     - 97.0
-     - 63 of 64
-     - 98.4
-     - met
+     - 4 of 24
+     - 16.7
+     - 10 of 14
+     - 71.4
+     - below
    * - All
-     - 1420 of 1451
-     - 97.9
-     - 883 of 902
-     - 97.9
+     - 598 of 620
+     - 96.5
+     - 387 of 400
+     - 96.8
      - met
+
+lcov counts more of both, because a line is counted when any point holds it,
+the statements of ``if`` arms included, where the earlier script took lines
+from statement blocks only, and because every parameterization and testbench
+adds its own branch records. The common unit shows this most, as its RAM
+wrappers are built in several widths. The whole list has not yet been
+measured with lcov. The last whole-list result, from the earlier script, was
+97.9 % of lines and 97.9 % of branches over all 182 tests, with the common
+unit below target in lines.
 
 4 Uncovered code
 ================
@@ -229,8 +214,8 @@ The remaining uncovered code is listed per unit in the table below.
        a leftover express cell while a frame is running (``sl_tx_src``).
 
 Default arms of complete state machines cannot be reached and are expected
-to stay uncovered. The annotated sources in ``build/coverage/annotated`` mark
-every missed point with ``%000000``.
+to stay uncovered. The annotated sources that genhtml writes to
+``build/coverage/html`` show every line and branch record with its count.
 
 5 Not measured
 ==============
@@ -246,10 +231,13 @@ unit of the block runs at the top level.
 ``make coverage`` runs the whole list with ``nproc`` jobs. ``COVER_TESTS``
 takes names or patterns as ``TESTS`` does for ``make test``, ``BUILD=large``
 or ``BUILD=small`` keeps one build, and ``JOBS`` sets the number of parallel
-builds and tests. A model is rebuilt only when its options or sources have
-changed, and the reports are refused when a source was saved after its model
-was built, because its annotation would no longer match. The target fails when a model does not build, a test fails or
-writes no data, or a report is missing. The reports are listed in the table
+builds and tests. Each build and test is stopped after ``COVER_TIMEOUT``
+seconds (1800), and ``COVER_TARGET`` holds the target (90). The target
+installs the Debian package lcov when ``lcov`` or ``genhtml`` is missing.
+Verilator rebuilds a model only when its options or sources have changed.
+The target fails when a tool is missing, a model does not build, a test
+fails, runs out of time or writes no data, lcov prints no line or branch
+summary, or any unit is below target. The reports are listed in the table
 below.
 
 .. list-table:: Reports in ``build/coverage``
@@ -259,16 +247,16 @@ below.
    * - File
      - Contents
    * - ``summary.txt``
-     - Tests with their results, exclusions, figures per unit and per file,
-       and the uncovered points of each file
-   * - ``annotated/``
-     - Every RTL source with the hits of each of its points
-   * - ``merged.dat``
-     - Merged data of all passing tests
+     - lcov's summary of the RTL, the number of points removed, and the
+       figures of each unit against the target
+   * - ``html/``
+     - Every RTL source annotated by genhtml
+   * - ``rtl.info``
+     - Tracefile of the RTL after the exclusions
+   * - ``merged.dat``, ``all.info``
+     - Merged data of all passing tests, and its lcov export
    * - ``logs/``
      - Build and run log of each model and test
 
-A run from scratch takes about 25 minutes with four jobs on a loaded
-machine, nearly all of it spent building the 28 models (3 to 9 minutes for
-each top-level model). The 182 tests take about 7 minutes of run time
-together.
+With the models already built, the 40 buffer and classifier tests of the
+large build take about 10 seconds from start to summary.
