@@ -105,7 +105,9 @@ def main():
 
     def build(name):
         status = run(models[name][0], os.path.join(work, "logs", f"build_{name}.log"), args.timeout)
-        return "" if status == 0 else f"model did not build ({status})"
+        if status is None:
+            return f"build ran out of time after {args.timeout:g} s"
+        return "" if status == 0 else f"build failed with status {status}"
 
     def simulate(test, name):
         data = os.path.join(work, "data", f"{test.name}.dat")
@@ -119,7 +121,7 @@ def main():
         log_path = os.path.join(work, "logs", f"{test.name}.log")
         status = run(command, log_path, args.timeout)
         if status is None:
-            return f"time-out after {args.timeout:.0f} s"
+            return f"time-out after {args.timeout:g} s"
         with open(log_path, encoding="utf-8", errors="replace") as log:
             passed, reason = judge(status, log.read().split("\n", 1)[-1])
         if passed and not os.path.isfile(data):
@@ -151,7 +153,7 @@ def main():
     merged, exported, traced = (os.path.join(work, name)
                                 for name in ("merged.dat", "all.info", "rtl.info"))
     if not data:
-        sys.exit("error: no coverage data was written")
+        sys.exit(f"error: no coverage data was written, {len(failures)} builds or tests failed")
     status, text = tool([merger, "--write", merged, "--write-info", exported] + data)
     if status != 0 or not os.path.isfile(exported):
         sys.exit(text + f"error: {merger} could not merge the data")
