@@ -172,6 +172,13 @@ def main():
         units = sorted({line.split("/")[1] for line in handle if line.startswith("SF:rtl/")})
     rows = [f"{'Unit':14}{'Lines':>17}{'%':>7}{'Branches':>17}{'%':>7}   Target {args.target:g} %"]
     below = []
+
+    # A unit that no passing test reached has no figures and fails the target
+    for unit in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if os.path.isdir(os.path.join(ROOT, "rtl", unit)) and unit not in units:
+            rows.append(f"{unit:14}{'no data':>17}")
+            below.append(f"{unit} (no data)")
+
     for unit in units + ["all"]:
         include = [] if unit == "all" else ["--include", f"rtl/{unit}/*"]
         status, text = tool([lcov, "--branch-coverage", "--summary", traced] + include)
@@ -184,6 +191,7 @@ def main():
         cells = "".join(f"{hit:7d} of {total:<6d}{100.0 * hit / total:7.1f}"
                         for hit, total in (figures["lines"], figures["branches"]))
         rows.append(f"{unit:14}{cells}   {'below in ' + ' and '.join(low) if low else 'met'}")
+    rows = rows[:1] + sorted(rows[1:-1]) + rows[-1:]
     report = text + excluded + "\n" + "\n".join(rows) + "\n"
     with open(os.path.join(work, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(report)
