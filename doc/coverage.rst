@@ -60,7 +60,8 @@ which are removed, so they are not part of the figures.
 =======================
 
 Every unit and the RTL as a whole must reach 90 % of its lines and 90 % of
-its branches, and ``make coverage`` fails when any of them is below. The only
+its branches, and ``make coverage`` fails when any of them is below. A unit
+that no passing test reached has no figures and counts as below. The only
 exclusion is code that synthesis never sees: the lines under
 ```ifndef SYNTHESIS`` and the lines that call the ``SL_ASSERT`` and
 ``SL_COVER`` macros. They are removed by lcov's region filter, whose start
@@ -160,10 +161,73 @@ lcov counts more of both, because a line is counted when any point holds it,
 the statements of ``if`` arms included, where the earlier script took lines
 from statement blocks only, and because every parameterization and testbench
 adds its own branch records. The common unit shows this most, as its RAM
-wrappers are built in several widths. The whole list has not yet been
-measured with lcov. The last whole-list result, from the earlier script, was
-97.9 % of lines and 97.9 % of branches over all 182 tests, with the common
-unit below target in lines.
+wrappers are built in several widths.
+
+``make coverage`` over the whole list of 182 tests in both builds fails at
+present. 36 tests fail under Verilator on the assertion ``a_cfg_hold`` of
+``sl_regs`` (``rtl/regs/sl_regs.sv``, line 694): all 32 top-level tests and
+the four tests of the register block. The units regs, port, top, estop, time
+and watchdog are reached by those tests only, so they have no data. The 146
+passing tests give the figures in the table below.
+
+.. list-table:: Coverage per unit, passing tests of the whole list
+   :header-rows: 1
+   :widths: 20 18 12 18 12 20
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+     - Target
+   * - buffer
+     - 716 of 716
+     - 100.0
+     - 495 of 498
+     - 99.4
+     - met
+   * - classifier
+     - 473 of 478
+     - 99.0
+     - 219 of 225
+     - 97.3
+     - met
+   * - common
+     - 85 of 111
+     - 76.6
+     - 385 of 445
+     - 86.5
+     - below
+   * - egress_sched
+     - 70 of 71
+     - 98.6
+     - 33 of 33
+     - 100.0
+     - met
+   * - queue_mgr
+     - 451 of 451
+     - 100.0
+     - 216 of 217
+     - 99.5
+     - met
+   * - rx_mac
+     - 521 of 526
+     - 99.0
+     - 196 of 199
+     - 98.5
+     - met
+   * - tx_mac
+     - 273 of 278
+     - 98.2
+     - 94 of 96
+     - 97.9
+     - met
+   * - All
+     - 2589 of 2631
+     - 98.4
+     - 1638 of 1713
+     - 95.6
+     - met
 
 4 Uncovered code
 ================
@@ -237,8 +301,8 @@ installs the Debian package lcov when ``lcov`` or ``genhtml`` is missing.
 Verilator rebuilds a model only when its options or sources have changed.
 The target fails when a tool is missing, a model does not build, a test
 fails, runs out of time or writes no data, lcov prints no line or branch
-summary, or any unit is below target. The reports are listed in the table
-below.
+summary, or any unit is below target or has no data. The reports are listed
+in the table below.
 
 .. list-table:: Reports in ``build/coverage``
    :header-rows: 1
