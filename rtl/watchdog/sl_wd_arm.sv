@@ -112,7 +112,7 @@ module sl_wd_arm
 
   assign sched_re  = (state_q == ArmFetch);
   assign abort     = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
-  assign rem_shift = {rem_q[31:0], age_q[bit_q]};
+  assign rem_shift = {rem_q[31:0], age_q[TimeNsW-1]};
   assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
 
   always_comb begin
@@ -140,9 +140,12 @@ module sl_wd_arm
         ArmAgeLow:    state_q <= ArmAgeHigh;
         ArmAgeHigh:   state_q <= ArmDivide;
         ArmDivide: begin
-          // A close still ahead of the start time needs no remainder
-          if (age_q[TimeNsW-1] || bit_q == '0) begin
-            state_q <= age_q[TimeNsW-1] ? ArmOpenLow : ArmCloseLow;
+          // A close still ahead of the start time needs no remainder. The age
+          // shifts out at the top, so its sign shows in the first cycle only.
+          if (bit_q == StepW'(TimeNsW - 1) && age_q[TimeNsW-1]) begin
+            state_q <= ArmOpenLow;
+          end else if (bit_q == '0) begin
+            state_q <= ArmCloseLow;
           end
         end
         ArmCloseLow:  state_q <= ArmCloseHigh;
@@ -188,6 +191,7 @@ module sl_wd_arm
       ArmDivide: begin
         rem_q <= rem_try[33] ? rem_shift : rem_try[32:0];
         bit_q <= bit_q - StepW'(1);
+        age_q <= age_q << 1;
       end
       ArmCloseLow: begin
         close_q[31:0] <= low_sum[31:0];

@@ -152,10 +152,14 @@ module sl_wd_due
 
   always_comb begin
     logic [DueEntries-1:0] lowest;
-    free       = ~valid_q;
-    lowest     = free & (~free + DueEntries'(1));
+    free   = ~valid_q;
+    lowest = free << 1;
+    for (int unsigned span = 1; span < DueEntries; span = span * 2) begin
+      lowest = lowest | (lowest << span);
+    end
+    lowest = free & ~lowest;
     free_found = |free;
-    free_idx   = '0;
+    free_idx = '0;
     for (int unsigned e = 0; e < DueEntries; e++) begin
       if (lowest[e]) begin
         free_idx |= DueIdxW'(e);
@@ -163,7 +167,7 @@ module sl_wd_due
     end
   end
 
-  assign ins_ready_o = free_found && !clear_all_i;
+  assign ins_ready_o = free_found;
   assign ins_passed  = gate_time_i >= ins_close_i;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin

@@ -107,18 +107,23 @@ package sl_wd_pkg;
   // Helpers
   // ===========================================================================
 
-  // Lowest set bit of a vector, alone
+  // Lowest set bit of a vector, alone. The bits below each bit are ORed in
+  // a prefix tree of log2 levels.
   function automatic logic [NumStreams-1:0] lowest_one(logic [NumStreams-1:0] bits);
-    return bits & (~bits + NumStreams'(1));
+    logic [NumStreams-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < NumStreams; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
   endfunction
 
-  // Lowest set bit of a vector, with a found flag. The bit is isolated by an
-  // add and its index taken by an OR tree, so the depth grows with the log
-  // of the width rather than along a priority chain.
+  // Lowest set bit of a vector, with a found flag, its index taken by an OR
+  // tree
   function automatic logic [StreamW:0] first_stream(logic [NumStreams-1:0] bits);
     logic [NumStreams-1:0] lowest;
     logic [   StreamW-1:0] index;
-    lowest = bits & (~bits + NumStreams'(1));
+    lowest = lowest_one(bits);
     index  = '0;
     for (int unsigned i = 0; i < NumStreams; i++) begin
       if (lowest[i]) begin

@@ -30,47 +30,70 @@ module sl_wd_time
   // ===========================================================================
 
   // Engine time is the largest core time seen, taken one cycle after the
-  // input. The difference of that time from the engine time is judged
-  // against the threshold in the cycle after; a step then replaces whatever
-  // the engine time took meanwhile, and clears the deadline engine in the same
-  // cycle, before any close can retire on the stepped time.
+  // input. A new time is compared with the engine time plus and less the
+  // threshold, and a step, registered, replaces in the next cycle whatever
+  // the engine time took meanwhile and clears the deadline engine before any
+  // close can retire on the stepped time. The bounds are formed in two
+  // halves from the engine time of two cycles before, which moves them by a
+  // few nanoseconds at most.
   logic               valid_q;
   logic [TimeNsW-1:0] time_q;
-  logic               valid_qq;
   logic [TimeNsW-1:0] time_qq;
-  logic [TimeNsW-1:0] ahead_q;
-  logic [TimeNsW-1:0] behind_q;
   logic [       31:0] thresh_q;
   logic               started_q;
-  logic               judged_q;
   logic [TimeNsW-1:0] engine_q;
+  logic [       32:0] upper_lo_q;
+  logic [       32:0] lower_lo_q;
+  logic [       31:0] engine_hi_q;
+  logic [TimeNsW-1:0] upper_q;
+  logic [TimeNsW-1:0] lower_q;
+  logic               step_q;
+
+  // The bounds follow a step three cycles later, so no step is taken in the
+  // three cycles after one
+  logic [        1:0] settle_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       valid_q  <= 1'b0;
-      valid_qq <= 1'b0;
-      judged_q <= 1'b0;
+      step_q   <= 1'b0;
+      settle_q <= '0;
     end else begin
-      valid_q  <= ptp_time_valid_i;
-      valid_qq <= valid_q;
-      judged_q <= valid_q && started_q;
+      valid_q <= ptp_time_valid_i;
+      step_q   <= valid_q && started_q && !step_q && (settle_q == '0) &&
+          (time_q > upper_q || time_q < lower_q);
+      if (step_q) begin
+        settle_q <= 2'd3;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
     end
   end
 
+  // Bounds saturate at the ends of the time range
   always_ff @(posedge clk_i) begin
-    time_q   <= ptp_time_i.ns;
-    time_qq  <= time_q;
-    ahead_q  <= time_q - engine_q;
-    behind_q <= engine_q - time_q;
-    thresh_q <= rearm_thresh_i;
+    time_q      <= ptp_time_i.ns;
+    time_qq     <= time_q;
+    thresh_q    <= rearm_thresh_i;
+    upper_lo_q  <= {1'b0, engine_q[31:0]} + {1'b0, thresh_q};
+    lower_lo_q  <= {1'b0, engine_q[31:0]} - {1'b0, thresh_q};
+    engine_hi_q <= engine_q[63:32];
+    if (engine_hi_q == '1 && upper_lo_q[32]) begin
+      upper_q <= '1;
+    end else begin
+      upper_q <= {engine_hi_q + 32'(upper_lo_q[32]), upper_lo_q[31:0]};
+    end
+    if (engine_hi_q == '0 && lower_lo_q[32]) begin
+      lower_q <= '0;
+    end else begin
+      lower_q <= {engine_hi_q - 32'(lower_lo_q[32]), lower_lo_q[31:0]};
+    end
   end
 
   // ===========================================================================
   // Engine time and steps
   // ===========================================================================
 
-  logic               big_ahead;
-  logic               big_behind;
   logic               step;
   logic               forward;
   logic               backward;
@@ -79,12 +102,8 @@ module sl_wd_time
   logic [TimeNsW-1:0] amb_lo_q;
   logic [TimeNsW-1:0] amb_hi_q;
 
-  assign big_ahead = !ahead_q[TimeNsW-1] &&
-      (ahead_q[TimeNsW-1:32] != '0 || ahead_q[31:0] > thresh_q);
-  assign big_behind = !behind_q[TimeNsW-1] &&
-      (behind_q[TimeNsW-1:32] != '0 || behind_q[31:0] > thresh_q);
-  assign step = valid_qq && judged_q && (big_ahead || big_behind);
-  assign forward = valid_q && time_q > engine_q;
+  assign step     = step_q;
+  assign forward  = valid_q && time_q > engine_q;
   assign backward = valid_q && time_q < engine_q;
 
   // While the time is held, a stamp between the new time and the engine time

@@ -168,14 +168,11 @@ module sl_wd_wheel
   // while the cursor moves on, and the stream is looked at in the next cycle.
   // Streams of later laps stay where they are. A slot is started only in a
   // cycle without a new close, so a close pushed into it is never missed.
-  logic [SlotNumW-1:0] target;
-  logic                walk_step;
-  logic                walk_start;
-  ptr_t                cursor_next;
-
-  assign target = now_slot_i + SlotNumW'(1);
+  logic walk_step;
+  logic walk_start;
+  ptr_t cursor_next;
   assign walk_step = walking_q && cursor_q.valid && !look_hold;
-  assign walk_start = !walking_q && !look_valid_q && (walk_q < target) && !link_valid_i &&
+  assign walk_start = !walking_q && !look_valid_q && (walk_q <= now_slot_i) && !link_valid_i &&
       !unlink_valid_i;
 
   // The cursor steps past a stream that a new configuration takes out of the
