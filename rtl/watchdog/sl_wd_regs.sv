@@ -307,7 +307,8 @@ module sl_wd_regs
           alarm_stream_q <= alarm_stream_i;
         end
       end else if (alarm_clear) begin
-        alarm_q <= 1'b0;
+        alarm_q        <= 1'b0;
+        alarm_stream_q <= '0;
       end
     end
   end
