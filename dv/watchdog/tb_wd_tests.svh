@@ -347,6 +347,7 @@ task automatic test_alarm();
   reg_write(AddrAlarm, 32'h1);
   run_cycles(2);
   if (alarm) fail("alarm not cleared by a write of 1");
+  reg_expect(AddrAlarm, 32'h0);
   // D's next miss takes its count past the threshold, which raises nothing
   run_until(sched[stream_d].close_of(2) + 1000);
   reg_expect(stream_reg(stream_d, OffStatus), 32'h0000_0301);
