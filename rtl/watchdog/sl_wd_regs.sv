@@ -90,7 +90,8 @@ module sl_wd_regs
     StCommitRead,
     StCommit,
     StCounter,
-    StLog
+    StLog,
+    StReply
   } state_e;
 
   // ===========================================================================
@@ -119,6 +120,7 @@ module sl_wd_regs
   logic    [ CountIndexW-1:0] count_index;
   logic    [     StreamW-1:0] stream_sel;
   access_e                    access;
+  access_e                    access_q;
 
   assign stream_index = req_q.addr[16:6];
   assign count_index  = req_q.addr[13:6];
@@ -217,6 +219,7 @@ module sl_wd_regs
   always_ff @(posedge clk_i) begin
     if (accept) begin
       stream_q <= stream_sel;
+      access_q <= access;
       word_q   <= req_q.addr[3:2];
       for (int unsigned w = 0; w < NumWords; w++) begin
         stage_set_rd_q[w] <= stage_set_q[w][stream_sel];
@@ -326,7 +329,7 @@ module sl_wd_regs
   state_e             state_d;
   logic        [31:0] read_word;
 
-  assign miss_raddr_o   = stream_sel;
+  assign miss_raddr_o   = stream_q;
   assign cnt_rd_valid_o = accept && access == AccCounter;
   assign cnt_rd_addr_o  = '{stream: stream_sel, index: req_q.addr[4:2]};
   assign log_rd_valid_o = accept && access == AccLog;
@@ -334,18 +337,16 @@ module sl_wd_regs
 
   always_comb begin
     read_word = '0;
-    unique case (access)
+    unique case (access_q)
       AccCtrl:     read_word = {31'b0, log_on_time_q};
       AccAlarm:    read_word = {16'(alarm_stream_q), 15'b0, alarm_q};
       AccWptr:     read_word = {15'b0, full_i, 7'b0, wptr_i};
       AccRptr:     read_word = {23'b0, rptr_i};
       AccOverflow: read_word = overflow_i;
       AccCtrlS: begin
-        read_word = {
-          16'b0, thresh_q[stream_sel], 6'b0, critical_q[stream_sel], enable_q[stream_sel]
-        };
+        read_word = {16'b0, thresh_q[stream_q], 6'b0, critical_q[stream_q], enable_q[stream_q]};
       end
-      AccStatus:   read_word = {16'b0, miss_rdata_i, 7'b0, armed_i[stream_sel]};
+      AccStatus:   read_word = {16'b0, miss_rdata_i, 7'b0, armed_i[stream_q]};
       default:     read_word = '0;
     endcase
   end
@@ -369,12 +370,18 @@ module sl_wd_regs
               if (req_q.write) begin
                 state_d = StCommitRead;
               end else begin
-                rsp_d = '{done: 1'b1, err: 1'b0, rdata: read_word};
+                state_d = StReply;
               end
             end
             AccCounter: state_d = StCounter;
             AccLog:     state_d = StLog;
-            default:    rsp_d = '{done: 1'b1, err: 1'b0, rdata: read_word};
+            default: begin
+              if (req_q.write) begin
+                rsp_d = '{done: 1'b1, err: 1'b0, rdata: '0};
+              end else begin
+                state_d = StReply;
+              end
+            end
           endcase
         end
       end
@@ -394,6 +401,10 @@ module sl_wd_regs
           rsp_d   = '{done: 1'b1, err: 1'b0, rdata: cnt_rd_data_i};
           state_d = StIdle;
         end
+      end
+      StReply: begin
+        rsp_d   = '{done: 1'b1, err: 1'b0, rdata: read_word};
+        state_d = StIdle;
       end
       StLog: begin
         if (log_rd_done_i) begin
