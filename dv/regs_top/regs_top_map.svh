@@ -22,7 +22,8 @@ typedef enum int {
   RuleGateCtrl,
   RuleGateAdmin,
   RuleGateInterval,
-  RuleGateBits
+  RuleGateBits,
+  RuleSeqCtrl
 } rule_e;
 
 typedef struct {
@@ -217,7 +218,7 @@ class regs_top_map;
     stream_table['h2C] = rw("WD_WINDOW", "watchdog", '0, '1, RuleStage, 1'b0);
     stream_table['h30] = rw("WD_CTRL_S", "watchdog", '0, 32'h0000_FF03, RuleWdCtrl);
     stream_table['h34] = ro("WD_STATUS", "watchdog", '0, 32'h0000_FF01);
-    stream_table['h38] = rw("SEQ_CTRL", "sequence", '0, 32'hFFFF_003F, RulePlain, 1'b0);
+    stream_table['h38] = rw("SEQ_CTRL", "sequence", '0, 32'hFFFF_003F, RuleSeqCtrl, 1'b0);
     stream_table['h3C] = ro("SEQ_STATUS", "sequence", '0, '1, 1'b0);
   endfunction
 
@@ -444,6 +445,13 @@ class regs_top_map;
     resp  = Okay;
     data  = value[addr];
     mask  = compare[addr];
+    // Staged words read back the value last written, committed or not,
+    // except FWD_MASK, which reads the mask in effect
+    if (staged.exists(addr) && !(32'(addr) >= 'h20000 && 32'(addr) < 'h40000 &&
+                                 (32'(addr) % 'h40) == 'h10)) begin
+      data = staged[addr];
+      mask = staged_compare[addr];
+    end
     range = slack[addr];
   endfunction
 
@@ -451,7 +459,9 @@ class regs_top_map;
     reg_t r = decode(addr);
     if (!r.mapped || strb != 4'hF) return SlvErr;
     touch(addr);
-    if (r.access == Ro) return Okay;
+    // Read-only registers ignore writes, answering OKAY in the global page
+    // and among the gate registers and SLVERR elsewhere
+    if (r.access == Ro) return ro_write_okay(addr) ? Okay : SlvErr;
 
     // The administrative settings and list are refused while a change is pending
     if (r.rule inside {RuleGateAdmin, RuleGateInterval, RuleGateBits} &&
@@ -486,9 +496,19 @@ class regs_top_map;
           interval_written.delete(addr - 4);
         end
       end
+      // A history length above 32 is stored as 32
+      RuleSeqCtrl: store(r, (data[5:0] > 6'd32) ? {data[31:6], 6'd32} : data);
       default: store(r, data);
     endcase
     return Okay;
+  endfunction
+
+  function bit ro_write_okay(addr_t addr);
+    int unsigned a = 32'(addr);
+    if (a < 'h100) return 1'b1;
+    if (a >= 'h10000 && a < 'h20000 && (a % 'h400) >= 'h100) return 1'b1;
+    if (a >= 'h40000 && a < 'h50000) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void store(reg_t r, bit [31:0] data);
