@@ -687,13 +687,28 @@ module sl_regs
   `SL_ASSERT_NEVER(a_drain_alone, (drain_q & cfg_valid_q) != '0, clk_i, rst_n_i)
 
   for (genvar target = 0; target < NumCfgTargets; target++) begin : g_cfg_assert
-    sl_cfg_req_t request;
-    assign request = cfg_req_o[target];
     `SL_ASSERT(a_cfg_hold,
-               request.valid && !cfg_rsp_i[target].done |=> request.valid && $stable(request),
+               cfg_valid_q[target] && !cfg_rsp_i[target].done && !cfg_timeout |=>
+               cfg_valid_q[target] && $stable(
+                   {op_write_q, op_addr_q, op_wdata_q}
+               ),
                clk_i, rst_n_i)
-    `SL_ASSERT(a_cfg_release, cfg_rsp_i[target].done |=> !request.valid, clk_i, rst_n_i)
-    `SL_ASSERT(a_cfg_done_requested, cfg_rsp_i[target].done |-> request.valid, clk_i, rst_n_i)
+    `SL_ASSERT(a_drain_hold,
+               drain_q[target] && !cfg_rsp_i[target].done |=> drain_q[target] && $stable(
+                   {drain_write_q[target], drain_addr_q[target], drain_wdata_q[target]}
+               ),
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_drain_takes_over,
+               cfg_timeout && cfg_target_q == TargetW'(target) |=> drain_q[target] && {
+                 drain_write_q[target], drain_addr_q[target], drain_wdata_q[target]
+               } == $past(
+                   {op_write_q, op_addr_q, op_wdata_q}
+               ),
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_cfg_release, cfg_rsp_i[target].done |=> !cfg_valid_q[target] && !drain_q[target],
+               clk_i, rst_n_i)
+    `SL_ASSERT(a_cfg_done_requested,
+               cfg_rsp_i[target].done |-> cfg_valid_q[target] || drain_q[target], clk_i, rst_n_i)
   end
 
 endmodule
