@@ -960,9 +960,15 @@ Counters are 32 bits and wrap, except the byte counters, which are 64 bits.
 Reading the low word of a 64-bit counter latches its high word, which the
 next read of the high word returns.
 
-Multi-word table entries take effect with the write of their last word, so the
-datapath sees either the old or the new entry. Reads return the entry in
-effect.
+Multi-word table entries take effect with the write of their commit word, so
+the datapath sees either the old or the new entry. The words written ahead of
+the commit (``KEY_DA_LO``, ``KEY_DA_HI``, ``FWD_MASK``, ``WD_START_LO``,
+``WD_START_HI``, ``WD_PERIOD`` and ``WD_WINDOW``) read back the value last
+written to them, whether or not it has been committed.
+
+A write to a read-only register of the global page (0x000 to 0x0FF) answers
+OKAY and changes nothing. A write to any other read-only register answers
+SLVERR and changes nothing.
 
 The settings that the port domains use (``MAX_FRAME_LEN``, ``ESTOP_DA_LO``,
 ``ESTOP_DA_HI`` and ``ESTOP_CTRL``) reach every port within 100 ns of the
@@ -1451,7 +1457,8 @@ state, so its next frame is accepted, and leaves its generator as it is.
    * - 0x38
      - ``SEQ_CTRL``
      - RW
-     - [5:0] history length from 1 to 32 (0 acts as 1, larger values as 32),
+     - [5:0] history length from 1 to 32. A written value above 32 is
+       stored as 32, and 0 is stored as 0 and acts as 1. [15:6] read as 0.
        [31:16] reset timeout in ticks (0 never times out)
    * - 0x3C
      - ``SEQ_STATUS``
