@@ -946,8 +946,9 @@ Registers are 32 bits wide at byte addresses aligned to four. The AXI4-Lite
 slave serves one access at a time. A write completes when both its address
 and its data have arrived, and its response is given after the register or
 table has taken the value. An access to an address not listed, and a write
-whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Every
-other access answers OKAY. Reserved bits read as zero and ignore writes.
+whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Other
+accesses answer OKAY, except the writes to read-only registers and the refused
+writes that this section and the register tables name. Reserved bits read as zero and ignore writes.
 ``awprot`` and ``arprot`` are ignored. An access to a unit's registers is
 answered within 64 core cycles, or with SLVERR if the unit does not answer.
 The unit keeps such a request until it answers, and that late answer is
@@ -966,9 +967,9 @@ the commit (``KEY_DA_LO``, ``KEY_DA_HI``, ``FWD_MASK``, ``WD_START_LO``,
 ``WD_START_HI``, ``WD_PERIOD`` and ``WD_WINDOW``) read back the value last
 written to them, whether or not it has been committed.
 
-A write to a read-only register of the global page (0x000 to 0x0FF) answers
-OKAY and changes nothing. A write to any other read-only register answers
-SLVERR and changes nothing.
+A write to a read-only register changes nothing. It answers OKAY in the
+global page (0x000 to 0x0FF) and among the gate registers (section 13.10),
+and SLVERR everywhere else.
 
 The settings that the port domains use (``MAX_FRAME_LEN``, ``ESTOP_DA_LO``,
 ``ESTOP_DA_HI`` and ``ESTOP_CTRL``) reach every port within 100 ns of the
