@@ -44,13 +44,14 @@ The findings of the first review are listed below.
        schedule, keeps hold raised, so preemptable queues never send.
      - high
      - Hold comes from a hold bit per gate-list entry.
-     - Gate engine not built yet
+     - ``sched_r2_large``, ``sched_r2_small``, ``top_gate_r2_large_s2117``
    * - R3
      - An emergency stop started on two buffered words runs dry before its
        end status arrives and goes out with a complemented FCS.
      - high
-     - Start threshold of four words.
-     - Emergency-stop path not built yet
+     - Start threshold of four words, or the whole frame.
+     - ``tx_mac_stop_start``, ``top_estop_latency_large_s2101`` (stops on idle
+       egresses, port clocks at random offsets within 100 ppm)
    * - R4
      - The due set loads a stream before its window opens and its copy of the
        satisfied bit is stale at retirement, so an on-time frame is flagged
@@ -58,32 +59,34 @@ The findings of the first review are listed below.
      - high
      - Satisfied bits for the current and next window in flops, read at
        retirement, verdict first in a tie.
-     - Watchdog not built yet
+     - ``wd_same_cycle_large``, ``wd_same_cycle_small``
    * - R5
      - Verdicts and re-arms share one state port, so with 32 re-arms and
        eight headers a verdict arrives after its window retired.
      - high
      - Verdict lanes with their own state copies and priority, and closes
        retire only after every earlier SFD has its verdict.
-     - Watchdog not built yet
+     - ``wd_rearm_load_large``, ``wd_burst32_instant_large``,
+       ``top_wd_missing_latency_large_s2107``
    * - L1
      - A critical stream's on-time frames all fail CRC, yet satisfied their
        windows, so no miss is counted.
      - high
      - Satisfaction is provisional until the frame ends (see also case S3).
-     - Watchdog not built yet
+     - ``wd_alarm_large``, ``wd_alarm_small``, ``top_wd_alarm_large_s2111``
    * - L2
      - A time step leaves the replicas in the old time base with lock set.
      - high
      - Steps are detected in the core and sent with a new epoch (see also
        case S6).
-     - Time replica not built yet
+     - ``time_steps_large``, ``time_steps_rev_large``, ``wd_steps_large``,
+       ``top_wd_time_step_large_s2108``
    * - L3
      - A short-period stream re-armed into a wheel slot already walked waits
        a whole wheel turn.
      - high
      - A close in a walked slot goes straight into the due set.
-     - Watchdog not built yet
+     - ``wd_short_period_large``, ``wd_short_period_small``
    * - L4
      - A port reset after the classifier popped a header lets its result
        reach the result FIFO after the flush, and every later frame takes
@@ -104,7 +107,8 @@ The findings of the first review are listed below.
        flag past 80 ns.
      - high
      - Two verdict lanes, early header extraction.
-     - Watchdog not built yet
+     - ``top_wd_missing_latency_large_s2107`` (measures close to flag),
+       ``wd_burst64_instant_large``
    * - B2
      - The free list needs two returns and one allocation per cycle on a
        1R1W array, and the reference counts need two writes in one cycle.
@@ -123,7 +127,7 @@ The findings of the first review are listed below.
        bound.
      - medium
      - The minimum fragment is fixed at 64 bytes (see case S5).
-     - Preemption not built yet
+     - ``tx_mac_stop_tail``, ``top_estop_preempt_large_s2105``
    * - B5
      - A replica locked within 0.25 ns cannot give bit-identical stamps,
        and an arrival within that error of a window edge can get the other
@@ -133,7 +137,8 @@ The findings of the first review are listed below.
        outside the locked-error band and against the logged stamp inside
        it, and the edge rule is tested exactly in the watchdog's own
        testbench.
-     - Watchdog not built yet, listed in the known issues
+     - ``wd_edges_large``, ``wd_edges_small``, ``top_wd_verdicts_large_s2106``,
+       listed in the known issues
 
 3 Second reading
 ================
@@ -157,42 +162,110 @@ The cases of the second reading are listed below.
      - One header record per SFD, void where there is no header, numbered
        in SFD order. Closes wait for records numbered before them, and ports
        that are down are excluded.
-     - Void records for runts are built in the receive MAC
-       (``rx_mac_errors_s1``). Records for emergency stops and lost headers,
-       and the watchdog, are not built yet.
+     - ``rx_mac_errors_s1`` (void records), ``wd_count_ahead_large``,
+       ``wd_port_reset_large``. Closes wait for the count of header records
+       pushed into the crossing, so a record lost to a full crossing never
+       holds a close.
    * - S2
      - One egress port busy with a long express frame, or held in reset,
        stalls the emergency-stop channel, so idle ports run dry and send the
        stop with a complemented FCS.
      - high
-     - The channel never waits for one egress. Ports that are down are
-       skipped and each egress FIFO holds the stops that can arrive during
-       one maximum-size express frame.
-     - Emergency-stop path not built yet
+     - Stop buffers per source and selection per egress (see case V1).
+       Ports that are down are skipped and a slow egress truncates its own
+       copy.
+     - ``estop_busy_egress_large``, ``estop_egress_down_large``,
+       ``top_estop_busy_large_s2102``
    * - S3
      - A corrupted replica withdraws a window that the good replica
        satisfied, so a false miss is declared.
      - high
-     - A count per window of on-time frames that are good or pending.
-     - Watchdog not built yet
+     - Counts per window of good and of pending on-time frames.
+     - ``wd_replicas_large``, ``wd_replicas_small``,
+       ``top_wd_replicas_large_s2109``
    * - S4
      - 32 missing windows at one instant leave the block one event per
        cycle, the last about 147 ns after the close.
      - high
      - ``wd_missing_o`` carries one flag per stream in the cycle of the
        decision.
-     - Port present and held low, watchdog not built yet
+     - ``wd_burst64_instant_large``, ``top_wd_missing_latency_large_s2107``
    * - S5
      - With a 128-byte minimum fragment the unsplittable tail is 255 bytes,
        so an emergency stop waits about 305 ns against 250.
      - high
      - Only the 64-byte setting is kept. The bound on express waiting is a
        127-byte tail plus mCRC and gap.
-     - Preemption not built yet
+     - ``tx_mac_tail_wait``, ``top_preempt_loopback_large_s2115``
    * - S6
      - A time step under the 8 ns threshold leaves each replica off by the
        step with lock set, so a frame just inside a window is judged late.
      - high
      - Every departure above 0.1 ns from the rate-adjusted increment is sent
        as a step.
-     - Time replica not built yet
+     - ``time_steps_large``, ``time_steps_small`` (steps of 0.2, 6 and 100
+       ns)
+
+4 Review of the revised plan
+============================
+
+One reviewer with only the requirements and the revised plan worked cases
+through the parts that were still to be built. The findings are listed below.
+
+.. list-table:: Review of the revised plan
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - V1
+     - Stops arrive 1 ns apart on ports 0 and 1, both for every port. A
+       single channel forwards the first for about 90 ns while the second
+       waits, so it reaches an idle egress after about 120 ns, and it is
+       dropped if longer than its FIFO.
+     - high
+     - A stop buffer per source and selection per egress in order of
+       arrival, so a stop waits only for stops bound to the same egress.
+     - ``estop_same_cycle_large``, ``estop_same_cycle_small``,
+       ``top_estop_v1_large_s2103``
+   * - V2
+     - A due entry records a port's count, the port is reset briefly and
+       restarts its count at 0, and the entry waits for ever, so the stream
+       is never re-armed.
+     - high
+     - A wait bit per port in each due entry, set only for ports that are
+       up and cleared when a port goes down, and counts used again only
+       after the port has been up for the synchronizer depth.
+     - ``wd_port_reset_large``, ``wd_port_reset_small``,
+       ``wd_port_reset_large_s38``, ``top_wd_v2_large_s2112``
+   * - V3
+     - A long on-time frame with its SFD 100 ns before the close fails its
+       CRC after the window re-armed, and finds no count. A frame abandoned
+       by a port reset never reports.
+     - high
+     - The verdict carries the window, a closed-pending record per stream
+       lives until its frames resolve or 2 us pass, and frames still pending
+       then count as failed.
+     - ``wd_alarm_large``, ``wd_port_reset_large``,
+       ``top_wd_v3_large_s2113``
+   * - V4
+     - A 50 ppm rate change or a slew of 0.05 ns per cycle stays under the
+       0.1 ns step test, and the phase loop leaves the replicas off by up to
+       20 ns with lock set.
+     - high
+     - The rate is sent feed-forward, the core keeps a copy of the
+       replicas' time and sends every departure above 0.1 ns, and the loop
+       trims only the clock ratio.
+     - ``time_rate_large``, ``time_slew_large``, ``time_slew_small``,
+       ``top_wd_time_step_large_s2108``
+   * - V5
+     - After a 1 us backward step engine time holds, and a frame stamped in
+       the new time base is judged against a re-armed window and dropped.
+     - high
+     - While engine time holds, a stamp below it gets no verdict and no
+       drop.
+     - ``wd_steps_large``, ``top_wd_v5_large_s2114``
+
