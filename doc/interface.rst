@@ -858,8 +858,10 @@ one per core cycle, including both replicas of a frame that complete in one
 cycle. ``DROP_RECOVERY`` equals ``SEQ_DUPLICATE`` plus ``SEQ_ROGUE``. A frame
 dropped under reason 5 still counts in ``RX_FRAMES`` of its ingress port.
 
-The reset value of ``SEQ_CTRL`` gives a history of one number and no timeout,
-with which a recovery stream discards every frame after its first as rogue.
+A history of one number accepts no new number, because every jump ahead is
+rogue, so a recovery stream needs a history of at least two. The reset value
+of ``SEQ_CTRL`` gives a history of one number and no timeout, with which a
+recovery stream discards every frame after its first as rogue.
 Software must write ``SEQ_CTRL`` before it sets ``FWD_CTRL[9]``. Clearing and
 setting ``FWD_CTRL[8]`` or ``FWD_CTRL[9]`` keeps the generator, history and
 age.
@@ -932,7 +934,8 @@ in the table below.
        judged
      - Frames judged after the write's response use the new entry
    * - Gate change request while a change is pending
-     - The later request replaces the earlier one
+     - The later request has no effect, and the write of the enable bit in
+       it takes effect
    * - Template written while an injected stop is requested
      - A stop uses the template as it stood when its request was taken
 
