@@ -49,7 +49,8 @@ The findings of the first review are listed below.
      - An emergency stop started on two buffered words runs dry before its
        end status arrives and goes out with a complemented FCS.
      - high
-     - Start threshold of four words, or the whole frame.
+     - Start threshold of four words, or the whole frame, later three once
+       the receive MAC sends stop words without gaps (margin 3.8 ns).
      - ``tx_mac_stop_start``, ``top_estop_latency_large_s2101`` (stops on idle
        egresses, port clocks at random offsets within 100 ppm)
    * - R4

@@ -745,8 +745,11 @@ keeps up to four stops. A fifth stop on a source whose four stops are all
 still being copied takes the place of the oldest, whose remaining copies are
 cut as for a slow egress.
 
-The egress MAC starts a stop once four words, or the whole frame, are in its
-crossing, ahead of any frame that has not started. A stop word that carries
+The egress MAC starts a stop once three words, or the whole frame, are in its
+crossing, ahead of any frame that has not started. Words of a stop cross at
+one per port cycle without gaps, so three words cover the jitter of both
+crossings and 200 ppm between the port clocks over the longest stop, and the
+crossing never runs dry on an idle network. A stop word that carries
 the ingress error ends the stop at once with the complemented FCS and without
 padding. It waits for an express
 frame already on the wire and preempts a preemptable frame at the earliest
@@ -966,9 +969,10 @@ next read of the high word returns.
 
 Multi-word table entries take effect with the write of their commit word, so
 the datapath sees either the old or the new entry. The words written ahead of
-the commit (``KEY_DA_LO``, ``KEY_DA_HI``, ``FWD_MASK``, ``WD_START_LO``,
-``WD_START_HI``, ``WD_PERIOD`` and ``WD_WINDOW``) read back the value last
-written to them, whether or not it has been committed.
+the commit (``KEY_DA_LO``, ``KEY_DA_HI``, ``WD_START_LO``, ``WD_START_HI``,
+``WD_PERIOD`` and ``WD_WINDOW``) read back the value last written to them,
+whether or not it has been committed. ``FWD_MASK`` reads back the mask in
+effect.
 
 A write to a read-only register changes nothing. It answers OKAY in the
 global page (0x000 to 0x0FF) and among the gate registers (section 13.10),
