@@ -745,8 +745,11 @@ keeps up to four stops. A fifth stop on a source whose four stops are all
 still being copied takes the place of the oldest, whose remaining copies are
 cut as for a slow egress.
 
-The egress MAC starts a stop once four words, or the whole frame, are in its
-crossing, ahead of any frame that has not started. A stop word that carries
+The egress MAC starts a stop once three words, or the whole frame, are in its
+crossing, ahead of any frame that has not started. Words of a stop cross at
+one per port cycle without gaps, so three words cover the jitter of both
+crossings and 200 ppm between the port clocks over the longest stop, and the
+crossing never runs dry on an idle network. A stop word that carries
 the ingress error ends the stop at once with the complemented FCS and without
 padding. It waits for an express
 frame already on the wire and preempts a preemptable frame at the earliest
@@ -858,8 +861,10 @@ one per core cycle, including both replicas of a frame that complete in one
 cycle. ``DROP_RECOVERY`` equals ``SEQ_DUPLICATE`` plus ``SEQ_ROGUE``. A frame
 dropped under reason 5 still counts in ``RX_FRAMES`` of its ingress port.
 
-The reset value of ``SEQ_CTRL`` gives a history of one number and no timeout,
-with which a recovery stream discards every frame after its first as rogue.
+A history of one number accepts no new number, because every jump ahead is
+rogue, so a recovery stream needs a history of at least two. The reset value
+of ``SEQ_CTRL`` gives a history of one number and no timeout, with which a
+recovery stream discards every frame after its first as rogue.
 Software must write ``SEQ_CTRL`` before it sets ``FWD_CTRL[9]``. Clearing and
 setting ``FWD_CTRL[8]`` or ``FWD_CTRL[9]`` keeps the generator, history and
 age.
@@ -932,7 +937,8 @@ in the table below.
        judged
      - Frames judged after the write's response use the new entry
    * - Gate change request while a change is pending
-     - The later request replaces the earlier one
+     - The later request has no effect, and the write of the enable bit in
+       it takes effect
    * - Template written while an injected stop is requested
      - A stop uses the template as it stood when its request was taken
 
@@ -946,8 +952,9 @@ Registers are 32 bits wide at byte addresses aligned to four. The AXI4-Lite
 slave serves one access at a time. A write completes when both its address
 and its data have arrived, and its response is given after the register or
 table has taken the value. An access to an address not listed, and a write
-whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Every
-other access answers OKAY. Reserved bits read as zero and ignore writes.
+whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Other
+accesses answer OKAY, except the writes to read-only registers and the refused
+writes that this section and the register tables name. Reserved bits read as zero and ignore writes.
 ``awprot`` and ``arprot`` are ignored. An access to a unit's registers is
 answered within 64 core cycles, or with SLVERR if the unit does not answer.
 The unit keeps such a request until it answers, and that late answer is
@@ -960,9 +967,16 @@ Counters are 32 bits and wrap, except the byte counters, which are 64 bits.
 Reading the low word of a 64-bit counter latches its high word, which the
 next read of the high word returns.
 
-Multi-word table entries take effect with the write of their last word, so the
-datapath sees either the old or the new entry. Reads return the entry in
+Multi-word table entries take effect with the write of their commit word, so
+the datapath sees either the old or the new entry. The words written ahead of
+the commit (``KEY_DA_LO``, ``KEY_DA_HI``, ``WD_START_LO``, ``WD_START_HI``,
+``WD_PERIOD`` and ``WD_WINDOW``) read back the value last written to them,
+whether or not it has been committed. ``FWD_MASK`` reads back the mask in
 effect.
+
+A write to a read-only register changes nothing. It answers OKAY in the
+global page (0x000 to 0x0FF) and among the gate registers (section 13.10),
+and SLVERR everywhere else.
 
 The settings that the port domains use (``MAX_FRAME_LEN``, ``ESTOP_DA_LO``,
 ``ESTOP_DA_HI`` and ``ESTOP_CTRL``) reach every port within 100 ns of the
@@ -1451,7 +1465,8 @@ state, so its next frame is accepted, and leaves its generator as it is.
    * - 0x38
      - ``SEQ_CTRL``
      - RW
-     - [5:0] history length from 1 to 32 (0 acts as 1, larger values as 32),
+     - [5:0] history length from 1 to 32. A written value above 32 is
+       stored as 32, and 0 is stored as 0 and acts as 1. [15:6] read as 0.
        [31:16] reset timeout in ticks (0 never times out)
    * - 0x3C
      - ``SEQ_STATUS``
