@@ -823,7 +823,9 @@ task automatic recover(int stream, int ingress, int egress, int history, bit [15
       map.count(stream_counter_address(stream, CntSeqOutOfOrder), 1);
       passed++;
     end else begin
+      // A jump ahead by more than one is out of order too
       map.count(stream_counter_address(stream, CntSeqLost), delta - 1);
+      if (delta > 1) map.count(stream_counter_address(stream, CntSeqOutOfOrder), 1);
       latest = numbers[i];
       seen[numbers[i]] = 1'b1;
       passed++;

@@ -352,7 +352,8 @@ class sl_tb_env;
     end
 
     read_into(RegEstopReceived, value);
-    check_range("ESTOP_RECEIVED", 0, value, '{model.estop.received, model.estop.received});
+    check_range("ESTOP_RECEIVED", 0, value, '{model.estop.received - model.estop.cut_received,
+                                              model.estop.received});
 
     // Every missing destination is counted once
     if (sb.uncertain_frames == 0) begin

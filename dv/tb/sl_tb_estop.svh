@@ -54,6 +54,7 @@ class sl_tb_estop;
 
   // Counters and figures
   longint             received;
+  longint             cut_received;
   longint             injected;
   longint             copies;
   longint             copies_may;
@@ -76,6 +77,7 @@ class sl_tb_estop;
 
   function void reset_counters();
     received    = 0;
+    cut_received = 0;
     injected    = 0;
     copies      = 0;
     copies_may  = 0;
@@ -164,8 +166,10 @@ class sl_tb_estop;
   endfunction
 
   // The ingress port was reset during the stop
+  // A stop whose end never reached the core is not counted as received
   function void ingress_cut(sl_tb_stop stop);
     stop.may_cut = 1'b1;
+    cut_received++;
   endfunction
 
   // An egress port was reset: its stops in flight may be lost

@@ -82,7 +82,8 @@ class sl_tb_watchdog;
   localparam real StampTolerance = 0.8;
   localparam real LockedError = 0.25;
   localparam real MissingBound = 80.0;
-  localparam real LateMissingBound = 2000.0;
+  // The 2 us bound after the close, and the 80 ns in which a flag leaves
+  localparam real LateMissingBound = 2080.0;
   localparam real EngineSlack = 250.0;
   localparam real SlewSlack = 300.0;
   localparam real Horizon = 4000.0;
