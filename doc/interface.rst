@@ -270,7 +270,8 @@ A frame whose destination address equals ``ESTOP_DA`` while
 ``ESTOP_CTRL.enable`` is set is an emergency stop. Its DA is complete in the
 first or second XGMII data word. It is always an express frame, never enters
 the buffer or the queues, and is forwarded by the emergency-stop path
-(section 10). Each stop received is counted in ``ESTOP_RECEIVED``.
+(section 10). Each stop whose end reaches the core is counted in
+``ESTOP_RECEIVED``, so a stop cut by a reset of its ingress port may not be.
 
 5 Reception
 ===========
