@@ -672,7 +672,8 @@ reason 1 or 2 is removed, and any other frame becomes good. A window that
 closes with pending frames stays open for outcomes until every pending frame
 has resolved or 2 us have passed after the close. Frames still pending at
 that bound are taken as failed. The window is then missing if it has no good
-frame, which raises a late missing event.
+frame, which raises a late missing event, flagged on ``wd_missing_o`` within
+80 ns of the frame's outcome or of the bound.
 
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails.
