@@ -270,7 +270,8 @@ A frame whose destination address equals ``ESTOP_DA`` while
 ``ESTOP_CTRL.enable`` is set is an emergency stop. Its DA is complete in the
 first or second XGMII data word. It is always an express frame, never enters
 the buffer or the queues, and is forwarded by the emergency-stop path
-(section 10). Each stop received is counted in ``ESTOP_RECEIVED``.
+(section 10). Each stop whose end reaches the core is counted in
+``ESTOP_RECEIVED``, so a stop cut by a reset of its ingress port may not be.
 
 5 Reception
 ===========
@@ -671,7 +672,8 @@ reason 1 or 2 is removed, and any other frame becomes good. A window that
 closes with pending frames stays open for outcomes until every pending frame
 has resolved or 2 us have passed after the close. Frames still pending at
 that bound are taken as failed. The window is then missing if it has no good
-frame, which raises a late missing event.
+frame, which raises a late missing event, flagged on ``wd_missing_o`` within
+80 ns of the frame's outcome or of the bound.
 
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails.
