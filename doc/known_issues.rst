@@ -17,52 +17,82 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-2. Features not built
-=====================
+The failures below come from the watchdog at the top level. Its own
+testbench passes, so each needs a closer look at the watchdog or at the
+top-level model.
 
-The features below are specified in the interface specification and are not
-built in this release. Their outputs are held inactive and their register
-regions answer SLVERR.
+* Test ``top_wd_missing_latency_large_s2107``: missing flags leave up to
+  97.0 ns after the close against the 80 ns target. The close waits 64 ns
+  for the header record count, which is pushed only at byte 22 of a frame.
+* Test ``top_wd_missing_latency_small_s2207``: the same missed target as the
+  large build.
+* Test ``top_wd_verdicts_large_s2106``: missing flags up to 88.5 ns after the
+  close, and a flag that comes after 80 ns is then taken as a spurious flag.
+* Test ``top_wd_verdicts_small_s2206``: the same late flags as the large
+  build.
+* Test ``top_wd_v2_large_s2112``: the flags after a short port reset are
+  right but up to 88.5 ns after the close.
+* Test ``top_wd_v2_small_s2212``: the same late flags as the large build.
+* Test ``top_wd_time_step_large_s2108``: a frame whose delimiter comes just
+  before a servo step is logged in the time base after the step, 6 ns from
+  the model's stamp, and two frames get no verdict where the model expects
+  one. Whether such a stamp is corrected is not yet specified exactly.
+* Test ``top_wd_time_step_small_s2208``: the same stamp-base question as the
+  large build.
+* Test ``top_resets_new_large_s2121``: around a core reset in mid-traffic a
+  window is flagged about 1.5 us after its close, and later flags of the same
+  stream come with no window closed.
+* Test ``top_resets_new_small_s2221``: a flag with no window closed after the
+  resets, and one more recovery pass than the model counts.
+* Test ``regs_top_random_init_small_s4``: from a random start state the
+  watchdog counts two more missing windows than the test's model expects.
 
-* Gate control lists, hold and the latency-compensation check of the egress
-  scheduler (every gate is open and no port holds).
-* Per-port time replicas and SFD timestamps (stamps are taken from a zero
-  time and marked unlocked).
-* The arrival watchdog, its event port, event log, alarm and
-  ``wd_missing_o`` (held low).
-* The emergency-stop path (emergency-stop frames are discarded and counted
-  in ``ESTOP_RECEIVED``).
-* Frame preemption, fragment reassembly and the mCRC (received fragments are
-  dropped under reason 1, and preemptable queues are sent as whole frames).
-* Sequence generation and recovery (a tag inserted on transmit carries the
-  received sequence number, or zero).
-* Per-stream counters (reasons 4 and 5, recovery counts).
+2. Features not finished
+========================
+
+Every feature of the specification is built. The items below are not done
+in this release.
+
+* The delivery invariant has two gaps. A port reset discards the cells held
+  in its transmit crossings, at most eight cells per class, and those frames
+  were already counted in ``TX_FRAMES``. A frame that finds the receive cell
+  crossing without a free slot at its first word (two slots for a
+  preemptable start fragment) is not taken and is not counted.
+* The descriptor length RAMs of the queue manager still use 12 of 64 bits of
+  each register-file word. The reference counts now pack 16 counts a word.
+* The whole switch with every feature has not been synthesized, and
+  ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
+  routing (``make pnr``), hold timing, the fast corner and the equivalence
+  check have not been run.
+* Coverage, formal proofs and the remaining mutants do not run in CI yet.
+  ``make coverage`` runs outside CI with the coverage tool's own summary.
+* Six mutants of the new units survive the tests tried for them and
+  have not joined CI (``doc/mutants.rst``).
+* No top-level test makes a transmit crossing run empty, so the underrun
+  interrupt is checked only through its pulse in the transmit MAC's own
+  testbench.
 
 3. Limits and open issues
 =========================
 
-* A port reset discards the cells held in its transmit crossings, at most
-  eight cells per class. Those frames were already counted in
-  ``TX_FRAMES``.
-* A frame that finds the receive cell crossing without a free slot at its
-  first word is not taken and is not counted. This can only happen while
-  the core does not drain the crossing.
-* Timing has been checked by synthesis only, at the slow corner with ideal
-  clocks and wire loads estimated by fan-out. The core clock is met with
-  159 ps to spare in the whole switch. Placement and routing
-  (``make pnr``), hold timing, the fast corner and the equivalence check
-  have not been run.
-* The RAM macro models have timing at one corner only, which synthesis also
-  uses at the slow corner. Some arrays fill their macros poorly (the
-  reference counts use 3 of 64 bits of each register-file word).
-* Coverage, formal proofs and the remaining mutants join CI once every unit
-  of the block runs at the top level. ``make coverage`` runs outside CI. The
-  shared primitives reach 72.6 percent of lines, because the shape function
-  of the RAM macro wrappers runs only during elaboration, and six branch
-  points that return from a function are never counted by the coverage
-  tool.
 * Agreement of watchdog verdicts at 0.8 ns resolution is read as a
   difference below 0.8 ns between stamp and model, because no crossing
   between asynchronous clocks can give identical values. Verdicts within the
   locked error of a window edge are checked against the logged stamp.
-
+* The locked error of a replica leaves little margin: 0.188 ns at worst
+  under a 0.05 ns per cycle slew against 0.25 ns. During such a slew stamps
+  can fall more than four epochs behind and then get no verdict.
+* The emergency-stop latency on an idle egress leaves 4.3 ns of margin
+  (95.7 ns against 100 ns). Most of the rest is the egress crossing.
+* The emergency-stop path keeps each source's 256-byte buffer in flops, and
+  its four read lanes each select from 289 words, about 130,000 cells in
+  all. The gate engine takes about 55,600 cells in eight copies.
+* A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
+  an entry shorter than 40 ns.
+* A reassembly has no timeout, so a frame abandoned by its transmitter keeps
+  a crossing slot and its cells until the next start fragment or a reset. A
+  continuation without its start has its bytes stored before it is dropped.
+* The RAM macro models have timing at one corner only, which synthesis also
+  uses at the slow corner.
+* The shared primitives reach less line coverage than the units, because the
+  shape function of the RAM macro wrappers runs only during elaboration.

@@ -22,6 +22,17 @@ The product never carries a mutant or a switch for one. A mutant is killed
 when its test fails, including by the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill.
 
+The first draw took 30 lines across the units of the forwarding path. Three
+of its rows left the table because their lines were removed: M17 (a flag of
+the release walker that never changed a choice) and M03 and M24 (lines of the
+receive packer whose stop handling moved to its own module). A later draw
+added 22 rows for the time replicas, the watchdog, the emergency-stop path
+and the sequence unit (four each) and for the new logic of the gate engine,
+the receive MAC and the transmit MAC (two each). Of these, 16 were killed by
+the tests named in their rows and joined CI. Six survived every test tried
+so far (the tests are named in their rows) and have not joined CI until a
+test that kills them is written. M20 stays waived with its reason.
+
 2 Table
 =======
 

@@ -145,6 +145,28 @@ elsewhere in the design. Synthesis does not buffer nets of high fan-out, so
 the register copies that keep such nets short in the queue manager and the
 buffer are written in the RTL.
 
+The table above was measured before the timing, stop, preemption, gate and
+sequence features were added, and the whole switch has not been synthesized
+again since. Each new or changed unit was synthesized alone with
+``make synth-UNIT`` while it was built, before the units were joined. The
+results are listed below.
+
+=================  =======  =========  ======  ===============================
+Unit               Cells    Area       Macros  Worst slack (ps)
+=================  =======  =========  ======  ===============================
+sl_rx_mac           12,431    1,825.5       0  clk_port 2,056
+sl_tx_mac            5,429      769.5       0  clk_port 1,771, outputs 1,054
+sl_egress_sched     55,626   11,033.8       8  clk_core 57
+sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
+sl_time_core             -    1,541.0       0  clk_core 11
+sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
+sl_queue_mgr       100,234   35,863.0      74  clk_core 120
+=================  =======  =========  ======  ===============================
+
+The queue manager includes the sequence unit. The watchdog was not
+synthesized alone in a final state. Cell counts of the time units were not
+recorded.
+
 5. Reports
 ==========
 

@@ -134,15 +134,8 @@ selection is the first moment that follows all of the events listed below.
   frame by its end or by its own earliest selection.
 * Its own start less 200 ns, when the line was idle for more than 40 ns.
 
-That moment is then moved past every express frame that holds the class. An
-express frame holds it from 400 ns after its Terminate until 200 ns before
-its end on the line. If an express frame admitted by the moment has still not
-started, the preemptable start is an error, because its class could not have
-selected it.
-
-An express frame still waiting at a preemptable start must have been sent
-first when it was admitted before the bound that the table above gives for
-the frame sent before, with the two classes exchanged.
+Each class selects on its own, so the moment is not moved past express
+frames, and an express frame waiting at a preemptable start is no error.
 
 2 Tests
 =======
@@ -330,51 +323,60 @@ bounds. They are listed in the table below.
 Traffic is kept short so that the whole suite runs in about 5 minutes on 8
 cores. The frame counts per test can be raised with ``+FRAMES=``.
 
-6 Planned cases
-===============
+6 Tests of the timing, stop, preemption and sequence features
+=============================================================
 
-The cases below belong to units that are not built yet. Their rules are in
-the interface specification (section 8) and in the protocol models, and each
-becomes a directed test when its unit is built.
+The tests below run in both builds. Each prints its measured figures on
+lines that begin with ``MEASURED`` and the test name.
 
-.. list-table:: Planned cases
+.. list-table:: Tests of the new features
    :header-rows: 1
    :widths: 30 70
 
-   * - Unit
-     - Case and expected outcome
-   * - Watchdog
-     - An emergency stop, a runt cut before byte 22 and a lost header each
-       count one SFD. Later window closes still raise their missing flags
-       within 80 ns, also while the port stays idle and after a port reset.
-   * - Watchdog
-     - Replica A on time on port 0, replica B on time on port 1, then A ends
-       with a bad CRC. The window stays satisfied and no missing flag or
-       emergency stop follows, whether A's error is reported before or after
-       the close.
-   * - Watchdog
-     - 32 missing windows close at one instant. Every flag of
-       ``wd_missing_o`` rises within 80 ns of the close.
-   * - Watchdog
-     - An arrival exactly on an open edge is on time and one on a close edge
-       is late, with exact timestamps in the watchdog's own testbench.
-   * - Emergency-stop path
-     - Port 3 sends a 1,518-byte express frame while a 256-byte emergency
-       stop arrives for every port. Idle ports send the stop whole with a
-       good FCS, port 3 sends it after its frame, and a port held in reset
-       never stalls the channel.
-   * - Emergency-stop path
-     - An emergency stop arrives during the unsplittable tail of a
-       preemptable frame. It leaves within 250 ns of arrival.
-   * - Preemption
-     - A maximum-size preemptable frame is preempted with 255 bytes left
-       and its continuation has started when an express frame arrives. The
-       express frame waits at most the 127-byte tail, its mCRC and one gap.
-   * - Time replica
-     - Backward and forward steps of 0.2 ns, 6 ns and 100 ns, with frames in
-       flight and one SFD 3 ns before a window close. Every stamp is within
-       0.8 ns of the model and the verdict is on time.
-   * - Sequence recovery
-     - A sequence wrap in the same cycle as a recovery reset, and both
-       replicas of one frame in one cycle. Decisions and counts match the
-       model of the recovery pipeline.
+   * - Test
+     - Checks
+   * - ``top_estop_latency``
+     - A stop from every port in both start lanes, first byte out against
+       100 ns on every idle egress
+   * - ``top_estop_busy``
+     - A 256-byte stop while port 3 sends a 1,518-byte express frame and a
+       masked port is held in reset
+   * - ``top_estop_v1``
+     - Stops 1 ns apart and in one cycle on two ports, each within 100 ns on
+       the other's idle egress
+   * - ``top_estop_errors``
+     - Bad ingress FCS, ingress and egress resets in mid-stop, two stops in
+       one cycle, a stop meeting an injected stop
+   * - ``top_estop_preempt``
+     - Stops against maximum-size preemptable frames and in the unsplittable
+       tail, against 250 ns
+   * - ``top_wd_verdicts``
+     - Stamps within 0.8 ns, verdicts against the model away from an edge
+       and against the logged stamp near one, missing flags, event log
+   * - ``top_wd_missing_latency``
+     - 32 closes in one microsecond and 32 at one instant with eight headers
+       together, close to flag against 80 ns
+   * - ``top_wd_time_step``
+     - Forward and backward steps, a 50 ppm rate change and a slew with
+       frames in flight
+   * - ``top_wd_replicas``, ``top_wd_drop``, ``top_wd_alarm``
+     - Replicas in one cycle and a failing replica, drop on verdict under
+       reason 4, alarm and injected stop
+   * - ``top_wd_v2``, ``top_wd_v3``, ``top_wd_v5``
+     - The review cases V2, V3 and V5
+   * - ``top_preempt_loopback``, ``top_preempt_line_rate``
+     - Fragments looped from one port into another and reassembled, express
+       waits, and line rate with mixed classes
+   * - ``top_gate_r2``, ``top_gate_schedule``
+     - Preemptable traffic with no schedule and with express always open,
+       and express starts against their gate opening under hold
+   * - ``top_seq_recovery``, ``top_seq_generation``
+     - Elimination over two paths with losses, rogue bursts, wraps and
+       timeouts, and generated numbers in inserted tags
+   * - ``top_resets_new``
+     - A reset of each domain in mid-traffic with every feature on, and an
+       access in the first cycle after each reset
+   * - ``regs_top_*``
+     - Every register of the map through the AXI port: reset values, access
+       types, refusals, back-to-back and simultaneous accesses, counters read
+       as they count (``dv/regs_top``)
