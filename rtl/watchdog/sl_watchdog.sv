@@ -58,6 +58,9 @@ module sl_watchdog
   logic                          commit_valid;
   logic         [   StreamW-1:0] commit_stream;
   logic                          commit_enable;
+  logic                          clear_valid;
+  logic         [   StreamW-1:0] clear_stream;
+  logic                          clear_enable;
   sl_wd_sched_t                  commit_sched;
 
   logic                          win_we;
@@ -154,6 +157,24 @@ module sl_watchdog
   logic         [         127:0] log_rd_data;
 
   // ===========================================================================
+  // Commits
+  // ===========================================================================
+
+  // A commit clears its stream's windows a cycle after its schedule is
+  // written, which keeps the register decode off the deadline engine
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      clear_valid  <= 1'b0;
+      clear_stream <= '0;
+      clear_enable <= 1'b0;
+    end else begin
+      clear_valid  <= commit_valid;
+      clear_stream <= commit_stream;
+      clear_enable <= commit_enable;
+    end
+  end
+
+  // ===========================================================================
   // Engine time
   // ===========================================================================
 
@@ -225,8 +246,8 @@ module sl_watchdog
       .arm_valid_i    (armed_valid),
       .arm_stream_i   (armed_stream),
       .arm_quiet_i    (armed_quiet),
-      .clear_valid_i  (commit_valid),
-      .clear_stream_i (commit_stream),
+      .clear_valid_i  (clear_valid),
+      .clear_stream_i (clear_stream),
       .clear_all_i    (step),
       .ack_valid_i    (ack_valid),
       .ack_stream_i   (ack_stream),
@@ -264,8 +285,8 @@ module sl_watchdog
       .ins_stream_i   (due_stream),
       .ins_close_i    (due_close),
       .ins_ready_o    (due_ready),
-      .remove_valid_i (commit_valid),
-      .remove_stream_i(commit_stream),
+      .remove_valid_i (clear_valid),
+      .remove_stream_i(clear_stream),
       .clear_all_i    (step),
       .retire_o       (retire)
   );
@@ -285,8 +306,8 @@ module sl_watchdog
       .link_stream_i  (link_stream),
       .link_close_i   (link_close),
       .link_ready_o   (link_ready),
-      .unlink_valid_i (commit_valid),
-      .unlink_stream_i(commit_stream),
+      .unlink_valid_i (clear_valid),
+      .unlink_stream_i(clear_stream),
       .due_valid_o    (due_valid),
       .due_stream_o   (due_stream),
       .due_close_o    (due_close),
@@ -313,8 +334,8 @@ module sl_watchdog
       .ack_late_o    (ack_late),
       .ack_good_o    (ack_good),
       .ack_rearm_o   (ack_rearm),
-      .clear_valid_i (commit_valid),
-      .clear_stream_i(commit_stream),
+      .clear_valid_i (clear_valid),
+      .clear_stream_i(clear_stream),
       .clear_all_i   (step),
       .win_we_i      (win_we),
       .win_waddr_i   (win_waddr),
@@ -371,9 +392,9 @@ module sl_watchdog
         arm_pend_q <= enable;
         arm_step_q <= enable;
       end
-      if (commit_valid) begin
-        arm_pend_q[commit_stream] <= commit_enable;
-        arm_step_q[commit_stream] <= 1'b0;
+      if (clear_valid) begin
+        arm_pend_q[clear_stream] <= clear_enable;
+        arm_step_q[clear_stream] <= 1'b0;
       end
     end
   end
@@ -386,8 +407,8 @@ module sl_watchdog
       .step_i        (arm_step_q),
       .ack_valid_o   (arm_ack_valid),
       .ack_stream_o  (arm_ack_stream),
-      .clear_valid_i (commit_valid),
-      .clear_stream_i(commit_stream),
+      .clear_valid_i (clear_valid),
+      .clear_stream_i(clear_stream),
       .clear_all_i   (step),
       .sched_we_i    (commit_valid),
       .sched_waddr_i (commit_stream),

@@ -67,7 +67,7 @@ module sl_wd_service
   } op_e;
 
   localparam int unsigned OffW = 35;
-  localparam int unsigned Stages = 4;
+  localparam int unsigned Stages = 5;
 
   // ===========================================================================
   // Pick
@@ -148,8 +148,8 @@ module sl_wd_service
   // Pipeline
   // ===========================================================================
 
-  // Stage 0 has the window from the RAM, stage 1 the low halves of the sums,
-  // stage 2 the full sums and stage 3 acts. A request of a stream that is
+  // Stage 0 has the window from the RAM, stage 1 the offsets, stage 2 the low
+  // halves of the sums, stage 3 the full sums and stage 4 acts. A request of a stream that is
   // cleared meanwhile still gives its missing event, but changes nothing else.
   logic [Stages-1:0] kill;
   logic [Stages-1:0] drop_q;
@@ -176,22 +176,14 @@ module sl_wd_service
 
   logic        [        2:0] off_close_hi_q;
   logic        [        2:0] off_next_hi_q;
-  sl_wd_win_t                win0;
-  logic        [ WdWinW-1:0] back;
-  logic        [       33:0] back_span;
+  logic        [        1:0] back_q;
+  sl_wd_win_t                win_read;
 
-  // A late missing lies one to three windows behind the window in the RAM
-  always_comb begin
-    win0 = (stage_valid[0]) ? sl_wd_win_t'(win_rdata) : '0;
-    back = win0.tag - late_tag_q[0];
-    unique case (back[1:0])
-      2'd0:    back_span = '0;
-      2'd1:    back_span = {2'b00, win0.period};
-      2'd2:    back_span = {1'b0, win0.period, 1'b0};
-      default: back_span = {1'b0, win0.period, 1'b0} + {2'b00, win0.period};
-    endcase
-  end
+  assign win_read = win_rdata;
 
+  // A late missing lies one to three windows behind the window in the RAM.
+  // The window is registered as read, and the offset of the close from its
+  // open is formed in the next stage, each choice with its own subtractor.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       stage_valid <= '0;
@@ -220,23 +212,43 @@ module sl_wd_service
         end_q[i]        <= end_q[i-1];
         late_tag_q[i]   <= late_tag_q[i-1];
       end
-      win_q[1] <= win0;
-      win_q[2] <= win_q[1];
-      win_q[3] <= win_q[2];
-      off_close_q <= OffW'(win0.width) - ((op_q[0] == OpLate) ? OffW'(back_span) : '0);
-      off_next_q <= OffW'(win0.width) + OffW'(win0.period);
+      win_q[1] <= win_read;
+      back_q   <= 2'(win_read.tag - late_tag_q[0]);
+      for (int unsigned i = 2; i < Stages; i++) begin
+        win_q[i] <= win_q[i-1];
+      end
+
+      // Stage 1: offsets of the close and of the next close from the open
+      if (op_q[1] != OpLate) begin
+        off_close_q <= OffW'(win_q[1].width);
+      end else begin
+        unique case (back_q)
+          2'd0: off_close_q <= OffW'(win_q[1].width);
+          2'd1: off_close_q <= OffW'(win_q[1].width) - OffW'(win_q[1].period);
+          2'd2: off_close_q <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1);
+          default: begin
+            off_close_q <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1) -
+                OffW'(win_q[1].period);
+          end
+        endcase
+      end
+      off_next_q <= OffW'(win_q[1].width) + OffW'(win_q[1].period);
+
+      // Stage 2: low halves
       off_close_hi_q <= off_close_q[OffW-1:32];
       off_next_hi_q <= off_next_q[OffW-1:32];
-      close_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_close_q[31:0]};
-      open_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, win_q[1].period};
-      next_lo_q <= {1'b0, win_q[1].open[31:0]} + {1'b0, off_next_q[31:0]};
+      close_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_close_q[31:0]};
+      open_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, win_q[2].period};
+      next_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_next_q[31:0]};
+
+      // Stage 3: high halves
       close_q <= {
-        win_q[2].open[63:32] + {{29{off_close_hi_q[2]}}, off_close_hi_q} + 32'(close_lo_q[32]),
+        win_q[3].open[63:32] + {{29{off_close_hi_q[2]}}, off_close_hi_q} + 32'(close_lo_q[32]),
         close_lo_q[31:0]
       };
-      open_next_q <= {win_q[2].open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
+      open_next_q <= {win_q[3].open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
       close_next_q <= {
-        win_q[2].open[63:32] + 32'(off_next_hi_q) + 32'(next_lo_q[32]), next_lo_q[31:0]
+        win_q[3].open[63:32] + 32'(off_next_hi_q) + 32'(next_lo_q[32]), next_lo_q[31:0]
       };
     end
   end
@@ -261,12 +273,12 @@ module sl_wd_service
   logic       [  MissW-1:0] miss_now;
   logic       [  MissW-1:0] miss_new;
 
-  assign act = stage_valid[3];
-  assign dropped = drop_q[3] || kill[3];
-  assign act_stream = stage_stream[3];
-  assign act_op = op_q[3];
-  assign act_end = end_q[3];
-  assign act_win = win_q[3];
+  assign act = stage_valid[Stages-1];
+  assign dropped = drop_q[Stages-1] || kill[Stages-1];
+  assign act_stream = stage_stream[Stages-1];
+  assign act_op = op_q[Stages-1];
+  assign act_end = end_q[Stages-1];
+  assign act_win = win_q[Stages-1];
   assign miss_now = miss_q[act_stream];
   assign missing    = (act_op == OpLate) || (act_op == OpRearm && act_end == EndMissing &&
                                              !act_win.quiet);
@@ -348,8 +360,9 @@ module sl_wd_service
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(a_late_back, !(stage_valid[0] && op_q[0] == OpLate) || back <= WdWinW'(3), clk_i,
-             rst_n_i)
+  `SL_ASSERT(a_late_back,
+             !(stage_valid[0] && op_q[0] == OpLate) || (win_read.tag - late_tag_q[0]) <= WdWinW'(3),
+             clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
 
 endmodule
