@@ -226,17 +226,29 @@ module sl_wd_lane
   // The high halves of stamp and correction were added in the first half.
   // The low half's carry is 0 or 1 for the stamp and -1, 0 or 1 for the
   // offset, taken from the top two bits of its sum; the offset subtracts the
-  // open as its complement plus one plus that carry.
+  // open as its complement plus one plus that carry. Only the offset's low
+  // eleven high bits are formed in full; the rest are only tested for being
+  // all equal, from the sum without that carry and the carry into bit 10.
+  localparam int unsigned KeepW = TimeFracW + DiffW + 1 - LoW;
+
   logic [  HiW-1:0] stamp_hi;
-  logic [  HiW-1:0] diff_hi;
+  logic [  HiW-1:0] open_base;
+  logic [      1:0] carry_in;
+  logic [KeepW-1:0] keep;
+  logic [KeepW-1:0] low_carry;
+  logic             fits;
   logic [TimeW-1:0] stamp_now;
-  logic [TimeW-1:0] diff;
 
   always_comb begin
     stamp_hi = s2_sum_hi_q + HiW'(s2_stamp_lo_q[LoW]);
-    diff_hi = s2_sum_hi_q + ~s2_open_hi_q + HiW'(2'(s2_diff_lo_q[LoW+1:LoW] + 2'd1));
     stamp_now = {stamp_hi, s2_stamp_lo_q[LoW-1:0]};
-    diff = {diff_hi, s2_diff_lo_q[LoW-1:0]};
+    open_base = s2_sum_hi_q + ~s2_open_hi_q;
+    carry_in = 2'(s2_diff_lo_q[LoW+1:LoW] + 2'd1);
+    keep = open_base[KeepW-1:0] + KeepW'(carry_in);
+    low_carry = {1'b0, open_base[KeepW-2:0]} + KeepW'(carry_in);
+    fits = (open_base[HiW-1:KeepW-1] == '0 && !low_carry[KeepW-1]) ||
+        (open_base[HiW-1:KeepW-1] == '1) ||
+        (open_base[HiW-1:KeepW-1] == {{(HiW - KeepW) {1'b1}}, 1'b0} && low_carry[KeepW-1]);
   end
 
   logic                      s3_valid_q;
@@ -248,7 +260,9 @@ module sl_wd_lane
   logic        [  PortW-1:0] s3_port_q;
   logic                      s3_session_q;
   sl_time_t                  s3_stamp_q;
-  logic        [  TimeW-1:0] s3_diff_q;
+  logic signed [    DiffW:0] s3_off_q;
+  logic                      s3_fits_q;
+  logic                      s3_half_q;
   logic        [ WdWinW-1:0] s3_tag_q;
   logic                      s3_quiet_q;
   logic                      s3_odd_q;
@@ -273,7 +287,9 @@ module sl_wd_lane
       s3_port_q     <= s2_port_q;
       s3_session_q  <= s2_session_q;
       s3_stamp_q    <= stamp_now;
-      s3_diff_q     <= diff;
+      s3_off_q      <= {keep, s2_diff_lo_q[LoW-1:TimeFracW]};
+      s3_fits_q     <= fits;
+      s3_half_q     <= s2_diff_lo_q[TimeFracW-1];
       s3_tag_q      <= s2_tag_q;
       s3_quiet_q    <= s2_quiet_q;
       s3_odd_q      <= s2_odd_q;
@@ -298,9 +314,9 @@ module sl_wd_lane
   logic        [WdWinW-1:0] window;
   logic                     counted;
 
-  assign off = s3_diff_q[TimeFracW+DiffW:TimeFracW];
-  assign in_range = (&s3_diff_q[TimeW-1:TimeFracW+DiffW]) || !(|s3_diff_q[TimeW-1:TimeFracW+DiffW]);
-  assign half_low = s3_odd_q && !s3_diff_q[TimeFracW-1];
+  assign off = s3_off_q;
+  assign in_range = s3_fits_q;
+  assign half_low = s3_odd_q && !s3_half_q;
   assign amb_hit = amb_valid_i && (s3_stamp_q.ns >= amb_lo_i) && (s3_stamp_q.ns < amb_hi_i);
 
   always_comb begin
