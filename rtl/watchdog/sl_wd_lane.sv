@@ -133,19 +133,11 @@ module sl_wd_lane
   // two halves of 40 bits, in 2^-16 ns. The open has no fraction.
   // The alarm settings of the window serve the service engine
   /* verilator lint_off UNUSEDSIGNAL */
-  sl_wd_win_t              win;
+  sl_wd_win_t             win;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [TimeW-1:0] open_full;
-  logic        [    LoW:0] stamp_lo;
-  logic        [  LoW+1:0] diff_lo;
-  logic signed [  DiffW:0] thr_width;
-  logic signed [  DiffW:0] thr_late;
-  logic signed [  DiffW:0] thr_period;
-  logic signed [  DiffW:0] thr_next_close;
-  logic signed [  DiffW:0] thr_next_late;
-  logic signed [  DiffW:0] thr_beyond;
-  logic signed [  DiffW:0] thr_prev_close;
-  logic signed [  DiffW:0] thr_prev_late;
+  logic       [TimeW-1:0] open_full;
+  logic       [    LoW:0] stamp_lo;
+  logic       [  LoW+1:0] diff_lo;
 
   assign win = s1_bypass_q ? s1_bypass_data_q : win_rdata;
   assign open_full = {win.open, {TimeFracW{1'b0}}};
@@ -153,35 +145,24 @@ module sl_wd_lane
   assign diff_lo   = {2'b00, s1_stamp_q[LoW-1:0]} + {2'b00, s1_corr_q[LoW-1:0]} -
       {2'b00, open_full[LoW-1:0]};
 
-  // Offsets of the zone edges from the open, in ns:
-  // prev_close, prev_late | early | 0 on time width | late | late end ... period
-  always_comb begin
-    thr_width      = (DiffW + 1)'(win.width);
-    thr_late       = (DiffW + 1)'(win.width_late);
-    thr_period     = (DiffW + 1)'(win.period);
-    thr_next_close = (DiffW + 1)'(win.period) + (DiffW + 1)'(win.width);
-    thr_next_late  = (DiffW + 1)'(win.width_late) + (DiffW + 1)'(win.period);
-    thr_beyond     = (DiffW + 1)'(win.period) << 1;
-    thr_prev_close = (DiffW + 1)'(win.width) - (DiffW + 1)'(win.period);
-    thr_prev_late  = (DiffW + 1)'(win.width_late) - (DiffW + 1)'(win.period);
-  end
-
-  logic                      s2_valid_q;
-  logic                      s2_judge_q;
-  logic                      s2_enabled_q;
-  logic                      s2_armed_q;
-  logic                      s2_epoch_ok_q;
-  logic        [StreamW-1:0] s2_stream_q;
-  logic        [  PortW-1:0] s2_port_q;
-  logic                      s2_session_q;
-  logic        [    HiW-1:0] s2_sum_hi_q;
-  logic        [    HiW-1:0] s2_open_hi_q;
-  logic        [      LoW:0] s2_stamp_lo_q;
-  logic        [    LoW+1:0] s2_diff_lo_q;
-  logic        [ WdWinW-1:0] s2_tag_q;
-  logic                      s2_quiet_q;
-  logic                      s2_odd_q;
-  logic signed [    DiffW:0] s2_thr_q      [8];
+  logic               s2_valid_q;
+  logic               s2_judge_q;
+  logic               s2_enabled_q;
+  logic               s2_armed_q;
+  logic               s2_epoch_ok_q;
+  logic [StreamW-1:0] s2_stream_q;
+  logic [  PortW-1:0] s2_port_q;
+  logic               s2_session_q;
+  logic [    HiW-1:0] s2_sum_hi_q;
+  logic [    HiW-1:0] s2_open_hi_q;
+  logic [      LoW:0] s2_stamp_lo_q;
+  logic [    LoW+1:0] s2_diff_lo_q;
+  logic [ WdWinW-1:0] s2_tag_q;
+  logic               s2_quiet_q;
+  logic               s2_odd_q;
+  logic [       31:0] s2_width_q;
+  logic [       31:0] s2_period_q;
+  logic [       32:0] s2_wl_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -208,14 +189,9 @@ module sl_wd_lane
       s2_tag_q      <= win.tag;
       s2_quiet_q    <= win.quiet;
       s2_odd_q      <= win.period[0] ^ win.width[0];
-      s2_thr_q[0]   <= thr_prev_close;
-      s2_thr_q[1]   <= thr_prev_late;
-      s2_thr_q[2]   <= thr_width;
-      s2_thr_q[3]   <= thr_late;
-      s2_thr_q[4]   <= thr_period;
-      s2_thr_q[5]   <= thr_next_close;
-      s2_thr_q[6]   <= thr_next_late;
-      s2_thr_q[7]   <= thr_beyond;
+      s2_width_q    <= win.width;
+      s2_period_q   <= win.period;
+      s2_wl_q       <= win.width_late;
     end
   end
 
@@ -249,6 +225,23 @@ module sl_wd_lane
     fits = (open_base[HiW-1:KeepW-1] == '0 && !low_carry[KeepW-1]) ||
         (open_base[HiW-1:KeepW-1] == '1) ||
         (open_base[HiW-1:KeepW-1] == {{(HiW - KeepW) {1'b1}}, 1'b0} && low_carry[KeepW-1]);
+  end
+
+  // Offsets of the zone edges from the open, in ns, formed from the window as
+  // registered: prev_close, prev_late | early | 0, on time to width | late to
+  // width_late | early to period | on time to next_close | late to next_late |
+  // early to beyond
+  logic signed [DiffW:0] thr[8];
+
+  always_comb begin
+    thr[0] = (DiffW + 1)'(s2_width_q) - (DiffW + 1)'(s2_period_q);
+    thr[1] = (DiffW + 1)'(s2_wl_q) - (DiffW + 1)'(s2_period_q);
+    thr[2] = (DiffW + 1)'(s2_width_q);
+    thr[3] = (DiffW + 1)'(s2_wl_q);
+    thr[4] = (DiffW + 1)'(s2_period_q);
+    thr[5] = (DiffW + 1)'(s2_period_q) + (DiffW + 1)'(s2_width_q);
+    thr[6] = (DiffW + 1)'(s2_wl_q) + (DiffW + 1)'(s2_period_q);
+    thr[7] = (DiffW + 1)'(s2_period_q) << 1;
   end
 
   logic                      s3_valid_q;
@@ -293,7 +286,7 @@ module sl_wd_lane
       s3_tag_q      <= s2_tag_q;
       s3_quiet_q    <= s2_quiet_q;
       s3_odd_q      <= s2_odd_q;
-      s3_thr_q      <= s2_thr_q;
+      s3_thr_q      <= thr;
     end
   end
 
