@@ -366,9 +366,31 @@ module sl_watchdog
   );
 
   // Window writes of the service engine go first, those of the arm unit wait
-  assign win_we    = svc_win_req || arm_win_req;
-  assign win_waddr = svc_win_req ? svc_win_addr : arm_win_addr;
-  assign win_wdata = svc_win_req ? svc_win_data : arm_win_data;
+  // The service engine's re-arm is registered before it is written. The
+  // lanes judge against the retired window meanwhile, which covers the next
+  // window's zones as well.
+  logic                     svc_win_q;
+  logic       [StreamW-1:0] svc_win_addr_q;
+  sl_wd_win_t               svc_win_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      svc_win_q <= 1'b0;
+    end else begin
+      svc_win_q <= svc_win_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (svc_win_req) begin
+      svc_win_addr_q <= svc_win_addr;
+      svc_win_data_q <= svc_win_data;
+    end
+  end
+
+  assign win_we    = svc_win_q || arm_win_req;
+  assign win_waddr = svc_win_q ? svc_win_addr_q : arm_win_addr;
+  assign win_wdata = svc_win_q ? svc_win_data_q : arm_win_data;
 
   // ===========================================================================
   // Arming
@@ -419,7 +441,7 @@ module sl_watchdog
       .win_req_o     (arm_win_req),
       .win_req_addr_o(arm_win_addr),
       .win_req_data_o(arm_win_data),
-      .win_gnt_i     (!svc_win_req),
+      .win_gnt_i     (!svc_win_q),
       .link_valid_o  (arm_link_valid),
       .link_stream_o (arm_link_stream),
       .link_close_o  (arm_link_close),
