@@ -642,8 +642,9 @@ critical flag and a miss threshold (section 13.5). Window k of the stream
 opens at S + kP and closes at S + kP + W. A stream frame whose stamp t lies in
 [open, close) of a window is on time for that window. A frame in the first
 half of the gap after a close is late for that window, and a frame in the
-second half is early for the next window. The midpoint is close + (P - W) / 2,
-taken in whole 2^-16 ns, and a stamp exactly on it is early. A window that
+second half is early for the next window. The midpoint is close + (P - W) / 2
+exactly, so for an odd gap it falls on a half nanosecond, and a stamp exactly
+on it is early. Every comparison uses the stamp after its epoch correction. A window that
 closes without a good or pending on-time frame is missing.
 
 The first window that a stream considers after its configuration is committed
@@ -658,8 +659,14 @@ any of the following holds:
   than the offset history.
 * Its stamp lies below engine time (section 9.4).
 * Its stamp falls in a window that was open across a re-arming step.
+* Its stamp lies before the close of the window ahead of the first armed
+  window, or two periods or more past the open of the current window.
+* Its stream is still being armed after a commit or a step. Arming takes
+  about 80 core cycles per stream, one stream at a time.
 
-Such frames are counted in ``WD_NO_VERDICT``.
+Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. An
+on-time verdict carries a window tag that advances at every re-arm, commit
+and step, so an outcome of an older window matches nothing.
 
 9.2 Pending frames and outcomes
 -------------------------------
@@ -676,7 +683,12 @@ frame, which raises a late missing event, flagged on ``wd_missing_o`` within
 80 ns of the frame's outcome or of the bound.
 
 A window satisfied by one replica therefore stays satisfied when the other
-replica fails.
+replica fails. A window counts at most 15 pending frames, and one that
+reaches 15 waits for a good outcome or the bound. Each stream keeps one
+closed window with pending frames. If a later window of the stream closes with
+pending frames while one is kept, or the stream is committed or re-armed by a
+step, the kept window ends at once as a late missing window unless it already
+has a good frame.
 
 9.3 Missing flags
 -----------------
@@ -685,13 +697,20 @@ Closing windows are found by a timing wheel, never by a scan of the stream
 table. A close is declared only when every frame whose delimiter came before
 it has its verdict. For this each port publishes the count of header records
 it has sent to the core, and a close waits until the records counted by every
-port that is up have been judged. A port that is down or goes down never holds
-a close.
+port that is up have been judged. It takes the counts 64 ns after the close,
+which covers the 50.6 to 56.2 ns from a delimiter to its record counted in
+the core. A port is waited on only after it has been up for four core cycles.
+A port that is down or goes down never holds a close. Closes that come faster
+than the due set's 64 entries over two slots of the wheel load late, and
+their flags are late but correct.
 
 When a window is declared missing, ``wd_missing_o`` pulses for its stream in
-that core cycle, and interrupt bit 1 is set. The flag rises within 80 ns of
-the close, also when 32 windows close in the same microsecond or at one
-instant and eight header records arrive together. A late missing event pulses
+that core cycle, and interrupt bit 1 is set. The target is a flag within
+80 ns of the close, also when 32 windows close in the same microsecond or at
+one instant and eight header records arrive together. With no record in
+flight the flag rises within 78 ns. A record whose delimiter lies just before
+the close holds it until the record is judged, and the flag then rises up to
+124 ns after the close, which misses the target. A late missing event pulses
 ``wd_missing_o`` as well.
 
 9.4 Time steps
@@ -714,19 +733,29 @@ queued when several arise together.
 
 The event log holds 512 entries. It takes early, late and missing events,
 and on-time events as well while ``WD_CTRL[0]`` is set. Software reads entries
-between ``EVLOG_RPTR`` and ``EVLOG_WPTR`` and then advances ``EVLOG_RPTR``. An
-event that finds 512 unread entries is lost, counted in ``EVLOG_OVERFLOW`` and
-raises interrupt bit 3.
+between ``EVLOG_RPTR`` and ``EVLOG_WPTR`` and then advances ``EVLOG_RPTR``. A
+write of ``EVLOG_RPTR`` frees (new - old) mod 512 entries, so writing it
+unchanged frees none, and a full log is freed in two writes. Entries never
+written read 0. An event that finds 512 unread entries is lost, counted in
+``EVLOG_OVERFLOW`` and raises interrupt bit 3. A missing event carries port 0,
+the window close with a zero fraction as its stamp, and the time-valid state
+as its lock flag.
 
 9.6 Alarm
 ---------
 
-Every missing window of a critical stream increments its count of consecutive
-misses, and every satisfied window clears it. When the count reaches the
+Every missing window increments the stream's count of consecutive misses,
+which saturates at 255, and every satisfied window and every commit clears
+it. A step does not clear it. Only a critical stream with a threshold other
+than 0 alarms, in the cycle its count reaches the threshold. When the count reaches the
 stream's miss threshold, ``wd_alarm_o`` is raised and held until software
 clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
-the stream handle is injected (section 10.3). A threshold of zero never
-alarms. Requests for injected stops are queued and never lost.
+the stream handle and reason code 1 is injected (section 10.3). Requests for
+injected stops are queued, one per stream, served lowest stream first, and
+never lost. A stream that reaches its threshold again while its request
+waits adds no second request. An alarm in the cycle that ``WD_ALARM`` is
+cleared keeps the alarm raised with the new stream, and a clear also zeroes
+the stream field.
 
 10 Emergency-stop path
 ======================
