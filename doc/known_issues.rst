@@ -23,7 +23,9 @@ top-level model.
 
 * Test ``top_wd_missing_latency_large_s2107``: missing flags leave up to
   97.0 ns after the close against the 80 ns target. The close waits 64 ns
-  for the header record count, which is pushed only at byte 22 of a frame.
+  for the header record count, which is pushed only at byte 22 of a frame,
+  and then for the records counted to be judged (up to 124 ns in the
+  watchdog's own testbench with eight records in flight at the close).
 * Test ``top_wd_missing_latency_small_s2207``: the same missed target as the
   large build.
 * Test ``top_wd_verdicts_large_s2106``: missing flags up to 88.5 ns after the
@@ -60,6 +62,7 @@ in this release.
   preemptable start fragment) is not taken and is not counted.
 * The descriptor length RAMs of the queue manager still use 12 of 64 bits of
   each register-file word. The reference counts now pack 16 counts a word.
+* The watchdog missed the core clock by 42 ps alone at its last synthesis.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence
@@ -79,6 +82,15 @@ in this release.
   difference below 0.8 ns between stamp and model, because no crossing
   between asynchronous clocks can give identical values. Verdicts within the
   locked error of a window edge are checked against the logged stamp.
+* The watchdog loses one late missing event if a second one of the same
+  stream arises before the first is served, which needs two failing
+  outcomes within a few cycles. An assertion flags it and no test reaches it.
+* A forward time step below ``REARM_THRESH`` retires the closes inside the
+  jump at once, before records counted just ahead of the step are judged.
+  After a small backward step, a window whose only on-time frames fall in
+  the held interval is reported missing.
+* The watchdog arms 256 streams after a step in about 20,000 core cycles,
+  during which those streams give no verdicts.
 * The locked error of a replica leaves little margin: 0.188 ns at worst
   under a 0.05 ns per cycle slew against 0.25 ns. During such a slew stamps
   can fall more than four epochs behind and then get no verdict.

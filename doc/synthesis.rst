@@ -161,11 +161,13 @@ sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
 sl_time_core             -    1,541.0       0  clk_core 11
 sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
 sl_queue_mgr       100,234   35,863.0      74  clk_core 120
+sl_watchdog        245,000   50,443.0      56  clk_core -42
 =================  =======  =========  ======  ===============================
 
-The queue manager includes the sequence unit. The watchdog was not
-synthesized alone in a final state. Cell counts of the time units were not
-recorded.
+The queue manager includes the sequence unit. The watchdog misses the core
+clock by 42 ps in one verdict-lane path from its window RAM, before the last
+two changes to that path, which were not synthesized again. Cell counts of
+the time units were not recorded.
 
 5. Reports
 ==========
