@@ -405,9 +405,9 @@ module sl_port
   // Underrun event into the core
   // ===========================================================================
 
-  // Each underrun flips a level that the core watches for changes. Two
-  // underruns closer than the synchronizer delay raise one event, which is
-  // enough for an interrupt status bit.
+  // Each underrun flips a level that the core watches for changes. Underruns
+  // are at least one port cycle apart, longer than the synchronizer needs, so
+  // the core sees every one.
   logic underrun_toggle_q;
   logic underrun_core;
   logic underrun_core_q;
