@@ -92,6 +92,12 @@ class regs_top_port;
     end
   endfunction
 
+  // The reset changes at an edge of the port clock
+  task set_reset(bit held);
+    @(posedge vif.clk);
+    vif.rst_n = !held;
+  endtask
+
   task run();
     vif.rxd = {XgmiiLanes{XgmiiIdle}};
     vif.rxc = '1;

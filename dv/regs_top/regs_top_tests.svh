@@ -39,10 +39,11 @@ task automatic start_clocks();
 endtask
 
 // The reset changes at an edge of the port clock. The task returns at the
-// next falling core edge, where the AXI master drives its signals.
+// next falling core edge, where the AXI master drives its signals. The wait
+// for the port clock is made by the port's agent, because Verilator cannot
+// wait on an edge through an indexed array of virtual interfaces.
 task automatic set_port_reset(int port, bit held);
-  @(posedge port_vif[port].clk);
-  port_vif[port].rst_n = !held;
+  ports[port].set_reset(held);
   if (!held) port_release[port] = $realtime;
   @(negedge core_if.clk);
 endtask
@@ -1029,7 +1030,7 @@ task automatic check_interrupts(int stream_a, int stream_b);
   poll(IrqStatus, 32'h1 << IrqBitPortDown, 32'h1 << IrqBitPortDown, 2000, "ports",
        "port-down interrupt", data);
   map.set_irq(IrqBitPortDown);
-  repeat (20) @(posedge port_vif[port].clk);
+  wait_ns(130);
   set_port_reset(port, 1'b0);
   wait_ports_up("after a short port reset");
 
