@@ -658,11 +658,26 @@ class sl_tb_test_wd_time_step extends sl_tb_test_wd;
     super.new(env, "top_wd_time_step", 0);
   endfunction
 
-  // A step applied while port 1 is receiving a frame
+  // A step applied while port 1 is receiving a frame. The next request
+  // waits for the core edge that applies this one, which it would replace.
   task step_in_flight(real delta);
     while (env.drivers[1].current == null) @(posedge env.port_vif[1].clk);
     env.clock_model.step(delta);
     sl_tb_log::info($sformatf("time step of %0.1f ns", delta));
+    do env.axi.cycles(1); while (env.clock_model.step_pending);
+  endtask
+
+  // A step 20 ns after the delimiter of a frame on port 1, so the frame is
+  // judged after the step and its stamp is moved into the new time base
+  task step_after_delimiter(real delta);
+    sl_tb_frame frame;
+    while (env.drivers[1].current == null) @(posedge env.port_vif[1].clk);
+    frame = env.drivers[1].current;
+    wait_until(frame.t_sfd + 20.0);
+    env.clock_model.step(delta);
+    sl_tb_log::info($sformatf("time step of %0.1f ns, %0.1f ns after a delimiter", delta,
+                              $realtime - frame.t_sfd));
+    do env.axi.cycles(1); while (env.clock_model.step_pending);
   endtask
 
   virtual task body();
@@ -693,14 +708,21 @@ class sl_tb_test_wd_time_step extends sl_tb_test_wd;
     step_in_flight(-6.0);
     wait_until(from + 19000.0);
     env.clock_model.set_rate(50.0e-6);
+    sl_tb_log::info("rate change of 50 ppm");
     wait_until(from + 26000.0);
     env.clock_model.slew(0.05, 2000);
+    sl_tb_log::info("slew of 0.05 ns per cycle for 2000 cycles");
     wait_until(from + 36000.0);
     step_in_flight(5000.0);
     wait_until(from + 46000.0);
     env.clock_model.set_rate(0.0);
+    sl_tb_log::info("rate change back to 0 ppm");
+    wait_until(from + 50000.0);
+    step_after_delimiter(6.0);
+    wait_until(from + 54000.0);
+    step_after_delimiter(-6.0);
     wait_until(from + 62000.0);
-    measured($sformatf("%0d stamps through steps of -100, +6, +0.2, -0.2, -6 and +5000 ns, a 50 ppm rate change and a slew of 0.05 ns per cycle, worst error %0.4f ns (bound 0.8)",
+    measured($sformatf("%0d stamps through steps of -100, +6, +0.2, -0.2, -6 and +5000 ns, a 50 ppm rate change, a slew of 0.05 ns per cycle and steps of +6 and -6 ns just after a delimiter, worst error %0.4f ns (bound 0.8)",
                        env.wd.stamps_checked, env.wd.worst_stamp_error));
   endtask
 endclass

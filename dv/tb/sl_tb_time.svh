@@ -4,6 +4,8 @@
 
 class sl_tb_time;
   localparam real     CycleNs = 2.5;
+  // A rate change above this is measured over 8 core cycles
+  localparam real     FastRateNs = 1.0 / 4096.0;
   localparam real     FracPerNs = 65536.0;
   localparam realtime LockNs = 20000.0;
   localparam realtime Forever = 1.0e15;
@@ -36,6 +38,7 @@ class sl_tb_time;
   real         step_size[$];
   real         step_before[$];
   realtime     slope_changes[$];
+  real         slope_jumps[$];
 
   // Lock: stamps are surely unlocked in [from, release) and may be unlocked
   // until release + LockNs
@@ -216,8 +219,12 @@ class sl_tb_time;
       end
       if (slew_left > 0 && --slew_left == 0) change = 1'b1;
       if (change) begin
+        real previous = seg_slope[$];
         add_segment(now, value, slope_now());
-        if (!step_at.size() || step_at[$] != now) slope_changes.push_back(now);
+        if (!step_at.size() || step_at[$] != now) begin
+          slope_changes.push_back(now);
+          slope_jumps.push_back((slope_now() - previous) * CycleNs);
+        end
       end
     end
 
@@ -225,10 +232,12 @@ class sl_tb_time;
     vif.ptp_time_valid <= valid;
   endfunction
 
-  // True when the slope of time changed within [t - ahead, t + after]
-  function bit slope_changed_near(realtime t, realtime ahead, realtime after);
+  // True when the rate changed by more than FastRateNs per cycle within
+  // [t - ahead, t + after]
+  function bit fast_change_near(realtime t, realtime ahead, realtime after);
     foreach (slope_changes[i])
-      if (slope_changes[i] >= t - ahead && slope_changes[i] <= t + after) return 1'b1;
+      if (slope_changes[i] >= t - ahead && slope_changes[i] <= t + after &&
+          (slope_jumps[i] > FastRateNs || -slope_jumps[i] > FastRateNs)) return 1'b1;
     return 1'b0;
   endfunction
 endclass

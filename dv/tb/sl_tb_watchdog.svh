@@ -64,6 +64,7 @@ class sl_tb_wd_judgement;
   int             stream;
   int             port;
   real            stamp;
+  real            stamps[$];
   int             verdict;
   int             allowed;
   bit             edge_near;
@@ -84,8 +85,16 @@ class sl_tb_watchdog;
   localparam real MissingBound = 80.0;
   // The 2 us bound after the close, and the 80 ns in which a flag leaves
   localparam real LateMissingBound = 2080.0;
-  localparam real EngineSlack = 250.0;
   localparam real SlewSlack = 300.0;
+  // A header is judged after its record is counted, 50.6 ns or more after
+  // the delimiter, and early enough for a close flag 124 ns after it. The
+  // new epoch of a step reaches the watchdog within three core cycles.
+  localparam real JudgedFromNs = 50.6;
+  localparam real JudgedByNs = 124.0;
+  localparam real EpochDelayNs = 7.5;
+  // Arming takes about 80 core cycles per stream after a commit or a re-arm,
+  // taken here as up to 120
+  localparam real ArmNsPerStream = 300.0;
   localparam real Horizon = 4000.0;
 
   virtual sl_tb_time_if vif;
@@ -102,6 +111,7 @@ class sl_tb_watchdog;
   longint               first_k[NumStreams];
   real                  commit_lo[NumStreams];
   real                  commit_hi[NumStreams];
+  realtime              commit_hi_sim[NumStreams];
   longint               next_k[NumStreams];
   bit                   log_on_time;
   longint               rearm_thresh = RearmThreshReset;
@@ -113,9 +123,11 @@ class sl_tb_watchdog;
   int                   enabled[$];
   bit                   touched[NumStreams];
 
-  // Engine high-water marks left by backward steps
+  // Engine high-water marks left by small backward steps, and re-arms
   realtime              back_sim[$];
   real                  back_high[$];
+  realtime              rearm_sim[$];
+  int                   rearm_streams[$];
   int                   steps_seen;
 
   // Events as given on wd_event_o, for the event log
@@ -204,6 +216,7 @@ class sl_tb_watchdog;
         cfg[s]       = next;
         commit_lo[s] = clock_model.at(issued);
         commit_hi[s] = clock_model.now();
+        commit_hi_sim[s] = $realtime;
         consecutive[s] = 0;
         touched[s] = 1'b1;
         if (next.enable) begin
@@ -311,28 +324,81 @@ class sl_tb_watchdog;
     end
   endfunction
 
-  // Verdicts possible after small backward steps. Engine time holds at the
-  // time reached before the step until time passes it again, so a stamp
-  // taken after the step below that mark gets none. Stamps near the mark,
-  // and frames whose delimiter came just before the step and are judged
-  // after it, may get one or not.
-  function int engine_allowed(realtime t_sfd, real stamp);
-    int allowed = 0;
-    foreach (back_sim[i]) begin
-      if (stamp >= back_high[i]) continue;
-      if (t_sfd >= back_sim[i]) begin
-        allowed = VerdictBitNone;
-      end else if (t_sfd >= back_sim[i] - EngineSlack) begin
-        allowed = VerdictBitNone;
-      end
+  // Close of the window ahead of the first armed window. Stamps below it get
+  // no verdict, and below the close of the first armed window too when the
+  // commit may have come after that close.
+  function void first_armed_edges(int s, output real sure, output real unsure);
+    sl_tb_wd_config c = cfg[s];
+    sure   = c.start + (first_k[s] - 1) * c.period + c.window;
+    unsure = sure;
+    if (c.start + first_k[s] * c.period + c.window <= commit_hi[s])
+      unsure = sure + c.period;
+  endfunction
+
+  // Verdicts that a corrected stamp can get, and the window it names
+  function int stamp_allowed(sl_tb_wd_judgement j, real stamp, output int verdict);
+    int     s = j.stream;
+    longint k;
+    int     allowed;
+    bit     edge_near;
+    bit     midpoint;
+    real    sure_edge;
+    real    unsure_edge;
+    sl_tb_wd_window w;
+
+    verdict     = verdict_of(s, stamp, k, allowed, edge_near, midpoint);
+    j.edge_near = j.edge_near || edge_near || midpoint;
+
+    // Before the window ahead of the first armed one. A schedule that starts
+    // at window 0 has no window ahead.
+    first_armed_edges(s, sure_edge, unsure_edge);
+    if (first_k[s] == 0 && k < 0) return VerdictBitsAny;
+    if (stamp < sure_edge - LockedError) return VerdictBitNone;
+    if (stamp < sure_edge + LockedError) allowed |= VerdictBitNone;
+    if (stamp < unsure_edge + LockedError && unsure_edge > sure_edge) allowed |= VerdictBitNone;
+    if (k < first_k[s] - 1) return allowed;
+
+    if (allowed & VerdictBitOnTime) begin
+      w = window_of(s, k);
+      if (w == null || w.maybe || (j.window != null && j.window != w)) return VerdictBitsAny;
+      j.window = w;
     end
     return allowed;
   endfunction
 
-  function bit sure_none(realtime t_sfd, real stamp);
-    foreach (back_sim[i])
-      if (t_sfd >= back_sim[i] && stamp < back_high[i] - EngineSlack) return 1'b1;
+  // Sum of the steps applied in (after, upto]
+  function real steps_between(realtime after, realtime upto);
+    real sum = 0.0;
+    foreach (clock_model.step_at[i])
+      if (clock_model.step_at[i] > after && clock_model.step_at[i] <= upto)
+        sum += clock_model.step_size[i];
+    return sum;
+  endfunction
+
+  // Engine time holds from a small backward step until core time passes the
+  // mark again, or until a re-arm
+  function bit holding(realtime t);
+    foreach (back_sim[i]) begin
+      realtime latest = crossing(back_high[i], back_sim[i]);
+      foreach (rearm_sim[r]) if (rearm_sim[r] > back_sim[i] && rearm_sim[r] < latest) latest = rearm_sim[r];
+      if (t >= back_sim[i] && t < latest) return 1'b1;
+    end
     return 1'b0;
+  endfunction
+
+  // Every instant in [from, latest] at which a step, a hold or a re-arm
+  // changes what the judging of a frame sees, and the instants just before
+  function void judging_instants(realtime from, realtime latest, ref realtime instants[$]);
+    realtime marks[$];
+    instants = '{from, latest};
+    foreach (clock_model.step_at[i]) marks.push_back(clock_model.step_at[i]);
+    foreach (back_sim[i]) marks.push_back(crossing(back_high[i], back_sim[i]));
+    foreach (rearm_sim[i]) marks.push_back(rearm_sim[i] + ArmNsPerStream * rearm_streams[i]);
+    foreach (marks[i])
+      if (marks[i] > from && marks[i] <= latest) begin
+        instants.push_back(marks[i]);
+        instants.push_back(marks[i] - 0.001);
+      end
   endfunction
 
   // ===========================================================================
@@ -343,9 +409,6 @@ class sl_tb_watchdog;
   // watchdog may give it.
   function sl_tb_wd_judgement judge(sl_tb_frame frame, int s);
     sl_tb_wd_judgement j;
-    longint k;
-    bit     midpoint;
-    int     lock;
 
     sync_steps();
     if (!cfg[s].enable) begin
@@ -356,39 +419,107 @@ class sl_tb_watchdog;
     j.frame  = frame;
     j.stream = s;
     j.port   = frame.ingress;
-    j.stamp  = clock_model.at(frame.t_sfd) + 0.8 * frame.sfd_lane;
-    frame.stamp = j.stamp;
-    j.verdict   = verdict_of(s, j.stamp, k, j.allowed, j.edge_near, midpoint);
-    j.edge_near = j.edge_near || midpoint;
+    evaluate(j);
+    judged[s].push_back(j);
+    return j;
+  endfunction
 
-    // Windows before the first one considered, or marked by a change
-    if (k < first_k[s] || (j.verdict == VerdictLate && k == first_k[s] - 1))
-      j.allowed = VerdictBitsAny;
-    if (j.allowed & VerdictBitOnTime) begin
-      j.window = window_of(s, k);
-      if (j.window == null || j.window.maybe) j.allowed = VerdictBitsAny;
+  // The verdicts a frame can get over the instants at which its header may
+  // be judged. Every step applied after the delimiter and known to the
+  // watchdog by then moves the stamp into the newest time base. A frame
+  // judged while engine time holds, or while its stream is armed, gets none.
+  function void evaluate(sl_tb_wd_judgement j);
+    sl_tb_frame frame = j.frame;
+    int         s = j.stream;
+    real        raw = clock_model.at(frame.t_sfd) + 0.8 * frame.sfd_lane;
+    realtime    from = frame.t_sfd + JudgedFromNs - EpochDelayNs;
+    realtime    latest = frame.t_sfd + JudgedByNs;
+    realtime    instants[$];
+    int         lock;
+    bit         first = 1'b1;
+
+    j.stamps.delete();
+    j.allowed   = 0;
+    j.edge_near = 1'b0;
+    j.window    = null;
+    j.verdict   = VerdictNone;
+    j.stamp     = raw + steps_between(frame.t_sfd, from);
+    judging_instants(from, latest, instants);
+    foreach (instants[i]) begin
+      realtime at = instants[i];
+      real     stamp = raw + steps_between(frame.t_sfd, at);
+      bit      known = 1'b0;
+      bit      before_rearm = 1'b0;
+      int      verdict;
+      int      allowed;
+      if (holding(at)) begin
+        j.allowed |= VerdictBitNone;
+        continue;
+      end
+      foreach (j.stamps[m]) if (j.stamps[m] == stamp) known = 1'b1;
+      if (!known) j.stamps.push_back(stamp);
+
+      // Judged before a re-arm in the frame's own band, against settings the
+      // model no longer keeps
+      foreach (rearm_sim[r])
+        if (at < rearm_sim[r] && rearm_sim[r] <= latest) before_rearm = 1'b1;
+      if (before_rearm) begin
+        j.allowed = VerdictBitsAny;
+        continue;
+      end
+      foreach (rearm_sim[r])
+        if (at >= rearm_sim[r] && at < rearm_sim[r] + ArmNsPerStream * rearm_streams[r])
+          j.allowed |= VerdictBitNone;
+      if (at < commit_hi_sim[s] + ArmNsPerStream) j.allowed |= VerdictBitNone;
+
+      allowed = stamp_allowed(j, stamp, verdict);
+      if (first) begin
+        j.stamp   = stamp;
+        j.verdict = verdict;
+        first     = 1'b0;
+      end
+      j.allowed |= allowed;
     end
+    if (j.allowed == VerdictBitNone) j.window = null;
+    frame.stamp = j.stamp;
 
-    // Lock and the engine's high-water mark
+    // Lock
     lock = clock_model.lock_state(frame.ingress, frame.t_sfd);
     if (lock == 0) j.allowed = VerdictBitNone;
     else if (lock == 1) j.allowed |= VerdictBitNone;
-    if (sure_none(frame.t_sfd, j.stamp)) j.allowed = VerdictBitNone;
-    else if (engine_allowed(frame.t_sfd, j.stamp) != 0) j.allowed |= VerdictBitNone;
 
     // A fast rate change starts an epoch every few cycles until the new rate
-    // is measured, and a stamp can fall behind the epoch history
-    if (clock_model.slope_changed_near(frame.t_sfd, 100.0, SlewSlack)) j.allowed |= VerdictBitNone;
+    // is measured, and a stamp taken up to SlewSlack after it, or judged
+    // after it, can fall behind the epoch history
+    if (clock_model.fast_change_near(frame.t_sfd, SlewSlack, JudgedByNs)) j.allowed |= VerdictBitNone;
 
     // Counts toward the window at once when surely on time
     if (j.window != null) begin
-      if (j.allowed == VerdictBitOnTime) j.window.good++;
-      else if (j.allowed & VerdictBitOnTime) j.window.unsure++;
+      if (j.failed) begin
+        if (j.allowed & VerdictBitOnTime) j.window.late_possible = 1'b1;
+        if (j.allowed != VerdictBitOnTime && (j.allowed & VerdictBitOnTime)) j.window.unsure++;
+      end else if (j.allowed == VerdictBitOnTime) begin
+        j.window.good++;
+      end else if (j.allowed & VerdictBitOnTime) begin
+        j.window.unsure++;
+      end
     end
     if (j.allowed & VerdictBitNone) no_verdict[s].hi++;
     if (j.allowed == VerdictBitNone) no_verdict[s].lo++;
-    judged[s].push_back(j);
-    return j;
+  endfunction
+
+  // Takes back what evaluate counted, before a step changes it
+  function void retract(sl_tb_wd_judgement j);
+    int s = j.stream;
+    if (j.window != null) begin
+      if (j.allowed == VerdictBitOnTime) begin
+        if (!j.failed) j.window.good--;
+      end else if (j.allowed & VerdictBitOnTime) begin
+        j.window.unsure--;
+      end
+    end
+    if (j.allowed & VerdictBitNone) no_verdict[s].hi--;
+    if (j.allowed == VerdictBitNone) no_verdict[s].lo--;
   endfunction
 
   // A judged frame ended with a frame error or overflow, or was cut
@@ -419,18 +550,32 @@ class sl_tb_watchdog;
   // Time steps
   // ===========================================================================
 
+  // Frames whose header may be judged after a new step are judged again
   function void sync_steps();
+    realtime earliest = -1.0;
     while (steps_seen < clock_model.step_at.size()) begin
       realtime at = clock_model.step_at[steps_seen];
       real     size = clock_model.step_size[steps_seen];
       real     prior = clock_model.step_before[steps_seen];
       steps_seen++;
-      if (size < 0.0) begin
+      if (earliest < 0.0) earliest = at;
+      if (size > rearm_thresh || -size > rearm_thresh) begin
+        rearm(prior, prior + size);
+        rearm_sim.push_back(at);
+        rearm_streams.push_back(enabled.size());
+      end else if (size < 0.0) begin
         back_sim.push_back(at);
         back_high.push_back(prior);
       end
-      if (size > rearm_thresh || -size > rearm_thresh) rearm(prior, prior + size);
     end
+    if (earliest < 0.0) return;
+    for (int s = 0; s < NumStreams; s++)
+      foreach (judged[s][i]) begin
+        sl_tb_wd_judgement j = judged[s][i];
+        if (j.matched || j.frame.t_sfd + JudgedByNs < earliest) continue;
+        retract(j);
+        evaluate(j);
+      end
   endfunction
 
   // Every enabled stream starts again from the new time. Windows open across
@@ -455,8 +600,6 @@ class sl_tb_watchdog;
       foreach (windows[s][j])
         if (windows[s][j].open < after && windows[s][j].close > after) windows[s][j].maybe = 1'b1;
     end
-    back_sim.delete();
-    back_high.delete();
   endfunction
 
   // First simulation instant after from at which time reached value
@@ -518,20 +661,25 @@ class sl_tb_watchdog;
   function void verdict_event(sl_wd_event_t ev, int s, real stamp);
     sl_tb_wd_judgement best;
     real    best_error = 1.0e9;
+    real    best_stamp;
     longint k;
     int     own_allowed;
     bit     edge_near;
     bit     midpoint;
     int     own;
 
+    sync_steps();
     foreach (judged[s][i]) begin
       sl_tb_wd_judgement j = judged[s][i];
-      real error = j.stamp - stamp;
-      if (error < 0) error = -error;
       if (j.matched || j.port != ev.port) continue;
-      if (error < best_error) begin
-        best       = j;
-        best_error = error;
+      foreach (j.stamps[c]) begin
+        real error = j.stamps[c] - stamp;
+        if (error < 0) error = -error;
+        if (error < best_error) begin
+          best       = j;
+          best_error = error;
+          best_stamp = j.stamps[c];
+        end
       end
     end
     if (best == null || best_error > 100.0) begin
@@ -545,8 +693,8 @@ class sl_tb_watchdog;
     stamps_checked++;
     if (best_error > worst_stamp_error) worst_stamp_error = best_error;
     if (best_error >= StampTolerance)
-      fail($sformatf("%s: stamp %0.4f differs by %0.4f ns from the model's %0.4f",
-                     best.frame.describe(), stamp, best_error, best.stamp));
+      fail($sformatf("%s: stamp %0.4f differs by %0.4f ns from the model's %0.4f (delimiter at %0.1f ns)",
+                     best.frame.describe(), stamp, best_error, best_stamp, best.frame.t_sfd));
     if (!ev.locked) fail($sformatf("%s: verdict event without the lock flag", best.frame.describe()));
 
     // Own stamp decides within the locked error of an edge
@@ -554,9 +702,9 @@ class sl_tb_watchdog;
     verdicts_checked++;
     if (best.edge_near) edge_verdicts++;
     if (!(best.allowed & (1 << ev.verdict)))
-      fail($sformatf("%s: verdict %s, model %s (stamp %0.4f, allowed %b)", best.frame.describe(),
-                     sl_tb_verdict_name(ev.verdict), sl_tb_verdict_name(best.verdict), best.stamp,
-                     best.allowed));
+      fail($sformatf("%s: verdict %s, model %s (stamp %0.4f, allowed %b, delimiter at %0.1f ns)",
+                     best.frame.describe(), sl_tb_verdict_name(ev.verdict),
+                     sl_tb_verdict_name(best.verdict), best_stamp, best.allowed, best.frame.t_sfd));
     else if (best.edge_near && !midpoint && own != ev.verdict && best.allowed != VerdictBitsAny)
       fail($sformatf("%s: verdict %s differs from %s of its own stamp %0.4f at an edge",
                      best.frame.describe(), sl_tb_verdict_name(ev.verdict),
@@ -749,8 +897,9 @@ class sl_tb_watchdog;
       foreach (judged[s][i]) begin
         sl_tb_wd_judgement j = judged[s][i];
         if (!j.matched && !(j.allowed & VerdictBitNone))
-          fail($sformatf("%s: no verdict event, model %s (stamp %0.4f)", j.frame.describe(),
-                         sl_tb_verdict_name(j.verdict), j.stamp));
+          fail($sformatf("%s: no verdict event, model %s (stamp %0.4f, allowed %b, delimiter at %0.1f ns)",
+                         j.frame.describe(), sl_tb_verdict_name(j.verdict), j.stamp, j.allowed,
+                         j.frame.t_sfd));
       end
     end
     if (alarm_expected && !alarm_seen)
