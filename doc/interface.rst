@@ -588,6 +588,8 @@ otherwise, and offsets carry the departure while a new rate takes effect.
 Each offset starts a new epoch, numbered modulo 256. Every stamp carries the
 epoch of its replica. The core keeps the offsets of the last four epochs, so
 the watchdog can move a stamp of an earlier epoch into the current time base.
+The corrected stamp is the stamp plus the offsets of every later epoch up to
+the newest one known to the watchdog when the frame is judged.
 A stamp older than four epochs gets no verdict. During a fast slew, which
 starts an epoch every few cycles until the new rate is measured, stamps can
 fall behind that history and then get no verdict. When ``ptp_time_valid_i``
@@ -644,8 +646,10 @@ opens at S + kP and closes at S + kP + W. A stream frame whose stamp t lies in
 half of the gap after a close is late for that window, and a frame in the
 second half is early for the next window. The midpoint is close + (P - W) / 2
 exactly, so for an odd gap it falls on a half nanosecond, and a stamp exactly
-on it is early. Every comparison uses the stamp after its epoch correction. A window that
-closes without a good or pending on-time frame is missing.
+on it is early. Every comparison uses the stamp after its epoch correction
+(section 8.1). A frame whose delimiter comes before a step and whose header is
+judged after it is therefore compared in the time base after the step. A
+window that closes without a good or pending on-time frame is missing.
 
 The first window that a stream considers after its configuration is committed
 is the first window whose close lies after the commit. Replicas are judged one
@@ -717,10 +721,11 @@ the close holds it until the record is judged, and the flag then rises up to
 --------------
 
 Engine time is the largest core time seen. After a small backward step engine
-time holds until core time passes it again, and a stamp below engine time gets
-no verdict. A step larger than ``REARM_THRESH`` in either direction re-arms
-every enabled stream at the first window whose close lies after the new time,
-and the windows that were open across the step get no verdict.
+time holds until core time passes it again, and a frame judged while it holds
+gets no verdict, because its corrected stamp lies below engine time. A step
+larger than ``REARM_THRESH`` in either direction re-arms every enabled stream
+at the first window whose close lies after the new time, and the windows that
+were open across the step get no verdict.
 
 9.5 Events and the log
 ----------------------
@@ -728,8 +733,10 @@ and the windows that were open across the step get no verdict.
 Every verdict (early, on time, late) and every missing window, late ones
 included, is an event on ``wd_event_o``. An event carries the stream, the
 verdict, the ingress port, the stamp (the window close for a missing window)
-and the lock flag. At most one event leaves in each core cycle. Events are
-queued when several arise together.
+and the lock flag. The stamp of a verdict is the corrected stamp that was
+judged, so the event port and the event log show a frame whose delimiter came
+before a step in the time base after the step. At most one event leaves in
+each core cycle. Events are queued when several arise together.
 
 The event log holds 512 entries. It takes early, late and missing events,
 and on-time events as well while ``WD_CTRL[0]`` is set. Software reads entries

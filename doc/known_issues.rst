@@ -35,12 +35,10 @@ top-level model.
 * Test ``top_wd_v2_large_s2112``: the flags after a short port reset are
   right but up to 88.5 ns after the close.
 * Test ``top_wd_v2_small_s2212``: the same late flags as the large build.
-* Test ``top_wd_time_step_large_s2108``: a frame whose delimiter comes just
-  before a servo step is logged in the time base after the step, 6 ns from
-  the model's stamp, and two frames get no verdict where the model expects
-  one. Whether such a stamp is corrected is not yet specified exactly.
-* Test ``top_wd_time_step_small_s2208``: the same stamp-base question as the
-  large build.
+* Test ``top_wd_time_step_large_s2108``: after a re-arming step of +5000 ns
+  stream 232 is not armed at the first window whose close lies after the new
+  time. A frame on time in that window 2 us after the step gets no verdict,
+  the window is not flagged missing, and the next window is.
 * Test ``top_resets_new_large_s2121``: around a core reset in mid-traffic a
   window is flagged about 1.5 us after its close, and later flags of the same
   stream come with no window closed.

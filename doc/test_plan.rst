@@ -358,7 +358,8 @@ lines that begin with ``MEASURED`` and the test name.
        together, close to flag against 80 ns
    * - ``top_wd_time_step``
      - Forward and backward steps, a 50 ppm rate change and a slew with
-       frames in flight
+       frames in flight, and steps just after a delimiter, whose frame is
+       logged in the time base after the step
    * - ``top_wd_replicas``, ``top_wd_drop``, ``top_wd_alarm``
      - Replicas in one cycle and a failing replica, drop on verdict under
        reason 4, alarm and injected stop
