@@ -83,18 +83,19 @@ The effect of each reset alone is listed in the table below.
    * - Reset
      - Effect
    * - Port p
-     - The port's MACs stop at once and its transmit output is idle. Frames
-       held in the port's receive crossings are discarded without a count.
-       A frame from port p that the core was storing when the port went down
-       is dropped and counted under reason 1 (frame error) for port p. Every
-       frame queued for port p is flushed and counted under reason 7 (port
-       down) once per queued copy, and frames still arriving for port p are
-       counted the same way until the port is up again. A frame that the
-       core was reading for port p is abandoned and counted under reason 7.
-       Cells already handed to the port's transmit crossing are lost with the
-       crossing's contents (at most eight cells per class, already counted in
-       ``TX_FRAMES``). The port takes no frame until it is up again, and then
-       only from the next frame start on the wire. Other ports are not
+     - The port's MACs stop at once and its transmit output is idle. A
+       frame from port p that the core was storing when the port went down
+       is dropped and counted under reason 1 (frame error) for port p.
+       Frames still held in the port's receive MAC or receive crossings are
+       discarded without a count (section 6.4). Every frame queued for port p
+       is flushed and counted under reason 7 (port down) once per queued
+       copy, and frames still arriving for port p are counted the same way
+       until the port is up again. A frame that the core was reading for
+       port p is abandoned and counted under reason 7. The frames held in the
+       port's transmit crossings (at most eight cells per class) and a frame
+       cut on its transmit line are lost and counted under reason 7 by the
+       rule of section 6.4. The port takes no frame until it is up again, and
+       then only from the next frame start on the wire. Other ports are not
        affected.
    * - Core
      - Every port discards received frames and sends idle. All queues,
@@ -340,9 +341,15 @@ listed below.
 A reassembled frame has one header record, sent from its start fragment, and
 is stored as one frame whose length is the sum of its fragments' stored
 bytes. Continuations produce no record. A continuation that the rules drop
-without a count reaches the core as nothing at all. A start fragment needs
-two free slots in the receive cell crossing at its first word, and a frame
-that finds no room is not taken.
+without a count reaches the core as nothing at all.
+
+An express frame or a counted orphan continuation needs one free slot in the
+receive cell crossing at its first word, and a start fragment needs two.
+A frame that finds no room is refused. It is counted in ``RX_FRAMES`` and
+under reason 2 (overflow) for its port, whatever other errors it has,
+because it is refused before its checks end. Its continuations are dropped
+with it and counted no further. A refused frame adds nothing to
+``RX_BYTES``.
 
 5.3 Timestamps
 --------------
@@ -403,8 +410,8 @@ because that queue is being flushed.
      - ingress port
      - ``DROP_FRAME_ERR``
    * - 2
-     - Overflow: receive crossing full, buffer exhausted mid-frame, header
-       record lost
+     - Overflow: no room in the receive crossing at the frame's first word
+       (section 5.2), buffer exhausted mid-frame, header record lost
      - ingress port
      - ``DROP_OVERFLOW``
    * - 3
@@ -425,7 +432,8 @@ because that queue is being flushed.
      - egress queue
      - ``DROP_QUEUE_FULL``
    * - 7
-     - Egress port down, at enqueue or flushed from a queue
+     - Egress port down: at enqueue, flushed from a queue, abandoned while
+       read, or lost in the transmit crossing or on the line (section 6.4)
      - egress port
      - ``DROP_PORT_DOWN``
 
@@ -437,13 +445,46 @@ flushed.
 6.4 Delivery invariant
 ----------------------
 
-For every frame received while its port was up, and for every destination in
-its mask after removing the ingress port, the frame either leaves that port
+For every frame counted in ``RX_FRAMES``, and for every destination in its
+mask after removing the ingress port, the frame either leaves that port
 exactly once or is counted under exactly one reason. Frames dropped under
 reasons 1 to 3 count once in total, not per destination. The counters that
 close the balance per ingress port are ``RX_FRAMES``, ``DROP_FRAME_ERR``,
 ``DROP_OVERFLOW`` and ``DROP_NO_DEST``, and per egress port ``TX_FRAMES``,
 ``DROP_QUEUE_FULL`` and ``DROP_PORT_DOWN``.
+
+A frame is counted in ``RX_FRAMES`` when its end reaches the core, or when
+the receive crossing refuses it (section 5.2). Every frame received while
+its port is up is counted so, except a frame that is still in the port's
+receive MAC or receive crossings when the port resets. The reset clears the
+MAC and the port's side of the crossings before the core has seen such a
+frame, and a frame can wait in the receive crossing while the core holds
+the crossing back, so no fixed time after its Terminate character is given.
+A frame cut on the receive line by a reset of its port, or ended shortly
+before it, is therefore counted at most once: under reason 1 when the core
+was storing it, under reason 2 when the receive crossing refused it, and
+otherwise not at all. A refused frame whose Terminate character arrives
+before its port's reset is always counted.
+
+A frame leaves an egress port when the Terminate character of its last
+fragment is on the port's transmit output. The egress MAC counts each frame
+then, the count crosses into the core, and ``TX_FRAMES`` and ``TX_BYTES``
+take the frame at most 20 ns after its Terminate character. A frame that has
+been read in full toward the port and has not been counted so when the core
+sees the port go down is counted under reason 7. Those are the frames held
+in the port's transmit crossings and a frame cut on the transmit line by
+the reset. For a reset of port p asserted at time R, the rule is as follows:
+
+* A frame whose Terminate character is on the transmit output at R - 10 ns or
+  earlier is counted in ``TX_FRAMES``.
+* A frame whose Terminate character is not on the transmit output before R
+  is counted under reason 7. It ends in Idle on the line or is not sent.
+* A frame whose Terminate character appears after R - 10 ns and before R is
+  counted either in ``TX_FRAMES`` or under reason 7, never in both.
+
+A frame that runs its transmit crossing empty (section 7.3) is counted in
+``TX_FRAMES`` once the rest of its cells have reached the port and been
+discarded there, or under reason 7 if the port resets before then.
 
 6.5 Ordering
 ------------
@@ -536,8 +577,9 @@ gap at 12 bytes, so a port carries line rate for every frame length, also when
 frames are sent as fragments.
 
 If the transmit crossing runs empty in mid-frame, the frame ends at once with
-the complement of the correct FCS, so that every receiver discards it. This
-never happens at line rate with no egress oversubscribed.
+the complement of the correct FCS, so that every receiver discards it. The
+rest of its cells are discarded as they arrive. This never happens at line
+rate with no egress oversubscribed.
 
 7.4 Preemption
 --------------
@@ -560,9 +602,10 @@ line. A frame is committed one port cycle before its Start character, and
 anything that becomes ready after that waits for it.
 
 A reset of the port truncates the fragment on the wire, which ends in Idle
-rather than Terminate, abandons the frame for good and restarts the frame
-count at 0. If the crossing runs empty inside a fragment, the fragment ends at
-once with the complemented FCS, which matches neither the mCRC nor the FCS.
+rather than Terminate, abandons the frame for good, counts it under reason 7
+and restarts the frame count at 0. If the crossing runs empty inside a
+fragment, the fragment ends at once with the complemented FCS, which matches
+neither the mCRC nor the FCS.
 
 8 Time and timestamps
 =====================
@@ -1176,7 +1219,9 @@ cleared by writing one to it.
    * - 5
      - A port went down
    * - 6
-     - A transmit crossing ran empty in mid-frame
+     - A transmit crossing ran empty in mid-frame. A port reset never sets
+       this bit, and an underrun less than 30 ns before its port's reset
+       may leave it clear.
 
 13.4 Port registers
 -------------------
@@ -1301,11 +1346,11 @@ Port p has the counters below at 0x50000 + p x 0x100.
      - Counts
    * - 0x00
      - ``RX_FRAMES``
-     - Frames received on port p that reached the core, whatever their
-       outcome
+     - Frames received on port p that reached the core or were refused by
+       the receive crossing, whatever their outcome (section 6.4)
    * - 0x04, 0x08
      - ``RX_BYTES_LO``, ``_HI``
-     - Stored length of those frames
+     - Stored length of the frames that reached the core
    * - 0x10
      - ``DROP_FRAME_ERR``
      - Reason 1, ingress port p
@@ -1317,7 +1362,8 @@ Port p has the counters below at 0x50000 + p x 0x100.
      - Reason 3, ingress port p
    * - 0x20
      - ``TX_FRAMES``
-     - Frames read in full toward egress port p
+     - Frames sent on egress port p up to their Terminate character
+       (section 6.4)
    * - 0x24, 0x28
      - ``TX_BYTES_LO``, ``_HI``
      - Stored length of those frames
