@@ -55,11 +55,6 @@ top-level model.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The delivery invariant has two gaps. A port reset discards the cells held
-  in its transmit crossings, at most eight cells per class, and those frames
-  were already counted in ``TX_FRAMES``. A frame that finds the receive cell
-  crossing without a free slot at its first word (two slots for a
-  preemptable start fragment) is not taken and is not counted.
 * The descriptor length RAMs of the queue manager still use 12 of 64 bits of
   each register-file word. The reference counts now pack 16 counts a word.
 * The watchdog missed the core clock by 42 ps alone at its last synthesis.
@@ -72,8 +67,9 @@ in this release.
 * Six mutants of the new units survive the tests tried for them and
   have not joined CI (``doc/mutants.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun
-  interrupt is checked only through its pulse in the transmit MAC's own
-  testbench.
+  interrupt is checked only up to the port's event into the core, in the
+  port testbench (``port_counts_s1``), and through its pulse in the transmit
+  MAC's own testbench.
 
 3. Limits and open issues
 =========================
@@ -101,6 +97,15 @@ in this release.
   all. The gate engine takes about 55,600 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
   an entry shorter than 40 ns.
+* A frame still in a port's receive MAC or receive crossings when the port
+  resets is lost without a count (section 6.4 of the specification). The
+  core would need a count of the frames that entered the crossing, taken
+  against the frames it has started, to count them under reason 1.
+* At a port reset a frame whose Terminate left less than 10 ns before it may
+  be counted as sent or as lost. In the port testbench (``port_counts_s1``,
+  ``port_counts_s2`` and ``port_counts_small_s3``) the outcome changes
+  between 3.0 and 4.5 ns before the reset, and the rest of the 10 ns is
+  margin for the synchronizers.
 * A reassembly has no timeout, so a frame abandoned by its transmitter keeps
   a crossing slot and its cells until the next start fragment or a reset. A
   continuation without its start has its bytes stored before it is dropped.

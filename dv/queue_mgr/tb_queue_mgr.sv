@@ -34,6 +34,10 @@ module tb_queue_mgr;
   logic                           free_ready;
   logic                           rd_done_valid;
   sl_rd_done_t                    rd_done_data;
+  logic           [  TxSentW-1:0] tx_frames       [NumPorts];
+  logic           [       LenW:0] tx_bytes        [NumPorts];
+  logic           [  TxLostW-1:0] tx_lost         [NumPorts];
+  logic           [ NumPorts-1:0] rx_refused;
   logic           [NumQueues-1:0] q_nonempty      [NumPorts];
   logic           [     LenW-1:0] q_head_len      [NumPorts] [NumQueues];
   logic           [ NumPorts-1:0] deq_valid;
@@ -69,6 +73,10 @@ module tb_queue_mgr;
       .free_ready_i     (free_ready),
       .rd_done_valid_i  (rd_done_valid),
       .rd_done_i        (rd_done_data),
+      .tx_frames_i      (tx_frames),
+      .tx_bytes_i       (tx_bytes),
+      .tx_lost_i        (tx_lost),
+      .rx_refused_i     (rx_refused),
       .q_nonempty_o     (q_nonempty),
       .q_head_len_o     (q_head_len),
       .deq_valid_i      (deq_valid),
@@ -183,6 +191,8 @@ module tb_queue_mgr;
   int                         n_wait;
   int                         n_refill_check;
   int                         n_abandoned;
+  int                         n_tx_lost;
+  int                         n_refused;
   int                         n_lane_block;
 
   // ===========================================================================
@@ -645,6 +655,26 @@ module tb_queue_mgr;
       end
     end
 
+    // The port reports a completed frame as sent, or now and then as lost in
+    // its transmit crossing, and refuses a received frame now and then
+    rx_refused = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      tx_frames[p] = '0;
+      tx_bytes[p]  = '0;
+      tx_lost[p]   = '0;
+      if (!rd_pause && $urandom_range(0, 99) == 0) begin
+        rx_refused[p] = 1'b1;
+      end
+    end
+    if (rd_done_valid && !rd_done_data.abandoned) begin
+      if ($urandom_range(0, 7) == 0) begin
+        tx_lost[rd_done_data.port] = TxLostW'(1);
+      end else begin
+        tx_frames[rd_done_data.port] = TxSentW'(1);
+        tx_bytes[rd_done_data.port]  = (LenW + 1)'(rd_done_data.len);
+      end
+    end
+
     free_ready = ($urandom_range(0, 99) < free_rate);
 
     // configuration bus, routed as the register block does
@@ -706,6 +736,9 @@ module tb_queue_mgr;
       if (rd_done_data.abandoned) begin
         c_drop_down[p]++;
         n_abandoned++;
+      end else if (tx_lost[p] != '0) begin
+        c_drop_down[p]++;
+        n_tx_lost++;
       end else begin
         c_tx_frames[p]++;
         c_tx_bytes[p] += longint'(rd_pend[i].len);
@@ -713,6 +746,15 @@ module tb_queue_mgr;
       add_fate(rd_pend[i].frame_id, p);
       rd_pend.delete(i);
       last_rd_done = now;
+    end
+
+    // frames refused at ingress
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_refused[p]) begin
+        c_rx_frames[p]++;
+        c_drop_ovf[p]++;
+        n_refused++;
+      end
     end
 
     // read starts
@@ -1670,6 +1712,12 @@ module tb_queue_mgr;
     free_ready = 1'b0;
     rd_done_valid = 1'b0;
     rd_done_data = '0;
+    rx_refused = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      tx_frames[p] = '0;
+      tx_bytes[p]  = '0;
+      tx_lost[p]   = '0;
+    end
     deq_valid = '0;
     deq_preemptable = '0;
     for (int p = 0; p < NumPorts; p++) deq_queue[p] = '0;
@@ -1715,6 +1763,7 @@ module tb_queue_mgr;
              next_id, n_multicast, n_full, n_down_enq, n_flushed);
     $display("abandoned %0d, stale results %0d, join waits %0d, lane refusals %0d, head checks %0d",
              n_abandoned, n_stale, n_wait, n_lane_block, n_refill_check);
+    $display("lost in a transmit crossing %0d, refused at ingress %0d", n_tx_lost, n_refused);
     $display("stream outcomes %0d, recovery discards %0d, generated numbers %0d", n_outcomes,
              n_recovery, n_numbered);
     if (exp_oc.size() != 0) fail($sformatf("%0d stream outcomes missing", exp_oc.size()));

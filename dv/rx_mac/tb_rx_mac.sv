@@ -35,6 +35,7 @@ module tb_rx_mac;
   logic                            estop_valid;
   sl_estop_word_t                  estop;
   logic                            estop_ready;
+  logic                            refused;
 
   sl_rx_mac u_dut (
       .clk_i        (clk),
@@ -55,7 +56,8 @@ module tb_rx_mac;
       .estop_valid_o(estop_valid),
       .estop_o      (estop),
       .estop_ready_i(estop_ready),
-      .rec_count_o  ()
+      .rec_count_o  (),
+      .refused_o    (refused)
   );
 
   // ===========================================================================
@@ -113,6 +115,13 @@ module tb_rx_mac;
   // ===========================================================================
 
   bit overflow_mode = 1'b0;
+
+  // Frames refused for want of room in the cell crossing
+  int refused_frames = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && refused) refused_frames++;
+  end
   int hdr_depth = 8;
   int hdr_drain = 100;
   int cell_depth = 16;
@@ -1326,6 +1335,9 @@ module tb_rx_mac;
     end
     if (test_name == "frag_overflow" && seen_err[1][RxErrOverflow] == 0)
       fail("no preemptable overflow seen");
+    if (overflow_mode && refused_frames == 0) fail("no frame refused by the cell crossing");
+    if (!overflow_mode && refused_frames != 0)
+      fail($sformatf("%0d frames refused with room in the cell crossing", refused_frames));
     if (test_name == "short_frag" && model.short_frags == 0) fail("no short fragment sent");
     if (test_name == "frag_oversize" && seen_err[1][RxErrOversize] == 0)
       fail("no oversize preemptable frame seen");
@@ -1357,6 +1369,7 @@ module tb_rx_mac;
              seen_err[1][RxErrCrc], seen_err[1][RxErrXgmii]);
     $display("fragment %0d overflow %0d, interleaved starts %0d", seen_err[1][RxErrFragment],
              seen_err[1][RxErrOverflow], interleaved);
+    $display("refused by the cell crossing %0d", refused_frames);
     $display("rules: delivered %0d counted %0d abandoned %0d orphans %0d silent %0d appended %0d",
              model.delivered, model.counted, model.closed, model.orphans, model.silent,
              model.appended);

@@ -91,6 +91,7 @@ module tb_tx_mac;
   logic           [XgmiiDataW-1:0] txd;
   logic           [ XgmiiCtlW-1:0] txc;
   logic                            underrun;
+  logic           [NumClasses-1:0] sent;
 
   assign cfg = '0;
 
@@ -110,7 +111,8 @@ module tb_tx_mac;
       .hold_i          (hold),
       .xgmii_txd_o     (txd),
       .xgmii_txc_o     (txc),
-      .underrun_o      (underrun)
+      .underrun_o      (underrun),
+      .sent_o          (sent)
   );
 
   // ===========================================================================
@@ -455,7 +457,80 @@ module tb_tx_mac;
   // XGMII decoder, receiver model and scoreboard
   // ===========================================================================
 
-`include "tb_tx_mac_rx.svh"
+  `include "tb_tx_mac_rx.svh"
+
+  // ===========================================================================
+  // Frame counts
+  // ===========================================================================
+
+  // Every frame whose last cell the MAC takes counts once as sent: a good
+  // frame in the cycle before its Terminate reaches the output, a frame that
+  // went wrong as its last cell is taken. A reset loses the frames between.
+  longint ended_count[NumClasses];
+  longint sent_count [NumClasses];
+  bit     term_due;
+
+  initial begin
+    for (int c = 0; c < NumClasses; c++) begin
+      ended_count[c] = 0;
+      sent_count[c]  = 0;
+    end
+    term_due = 1'b0;
+  end
+
+  function automatic bit has_terminate(logic [XgmiiDataW-1:0] data, logic [XgmiiCtlW-1:0] ctl);
+    for (int l = 0; l < XgmiiLanes; l++) begin
+      if (ctl[l] && data[8*l+:8] == XgmiiTerminate) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit due;
+    due = 1'b0;
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        ended_count[c] = 0;
+        sent_count[c]  = 0;
+      end
+    end else begin
+      if (term_due && !has_terminate(txd, txc)) begin
+        fail("a frame counted as sent has no Terminate in the next cycle");
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        bit last_taken;
+        last_taken = cell_ready[c] && cell_valid[c] && cell_head[c].last;
+        if (last_taken) ended_count[c]++;
+        if (sent[c]) begin
+          sent_count[c]++;
+          if (!last_taken) due = 1'b1;
+        end
+        if (sent_count[c] > ended_count[c]) begin
+          fail($sformatf(
+               "class %0d counts %0d frames sent but only %0d last cells taken",
+               c,
+               sent_count[c],
+               ended_count[c]
+               ));
+        end
+      end
+    end
+    term_due = due;
+  end
+
+  task automatic check_sent_counts(string what);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (sent_count[c] != ended_count[c]) begin
+        fail($sformatf(
+             "%s: class %0d counts %0d frames sent for %0d last cells taken",
+             what,
+             c,
+             sent_count[c],
+             ended_count[c]
+             ));
+      end
+    end
+  endtask
 
   // ===========================================================================
   // Sequencing helpers
@@ -479,6 +554,7 @@ module tb_tx_mac;
     end
     if (outstanding() != 0) fail($sformatf("frames still pending after %0d cycles", limit));
     repeat (20) @(posedge clk);
+    check_sent_counts("drained");
     for (int s = 0; s < NumSources; s++) begin
       for (int i = expect_q[s].size() - 1; i >= 0; i--) begin
         if (expect_q[s][i].optional) expect_q[s].delete(i);
@@ -493,17 +569,17 @@ module tb_tx_mac;
     if (gap_sum > total + 3 || gap_sum + 3 < total) begin
       fail($sformatf("%s: gap sum %0d over %0d gaps, mean not 12", what, gap_sum, gap_exact));
     end
-    $display("%s: %0d fragments and frames, gaps %0d..%0d, mean %0.4f bytes, lane 0/4 starts %0d/%0d",
-             what, mon_frames, gap_min, gap_max,
-             real'(gap_sum) / real'(gap_exact > 0 ? gap_exact : 1), mon_lane_count[0],
-             mon_lane_count[1]);
+    $display(
+        "%s: %0d fragments and frames, gaps %0d..%0d, mean %0.4f bytes, lane 0/4 starts %0d/%0d",
+        what, mon_frames, gap_min, gap_max, real'(gap_sum) / real'(gap_exact > 0 ? gap_exact : 1),
+        mon_lane_count[0], mon_lane_count[1]);
   endtask
 
   // ===========================================================================
   // Tests
   // ===========================================================================
 
-`include "tb_tx_mac_tests.svh"
+  `include "tb_tx_mac_tests.svh"
 
   // ===========================================================================
   // Main
@@ -538,6 +614,9 @@ module tb_tx_mac;
     if (test == "all" || test == "frag_random") test_frag_random();
 
     report_waits(test);
+    for (int c = 0; c < NumClasses; c++) begin
+      $display("class %0d: %0d frames counted as sent", c, sent_count[c]);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

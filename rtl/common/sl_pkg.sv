@@ -60,6 +60,12 @@ package sl_pkg;
   // the dequeue and crossing latency at line rate
   localparam int unsigned TxDeqMaxCells = 4;
 
+  // Frames sent on a port in one cycle, and frames lost when a port goes down
+  // with both transmit crossings full of one-cell frames and one more on the
+  // line in each class
+  localparam int unsigned TxSentW = $clog2(NumClasses + 1);
+  localparam int unsigned TxLostW = $clog2(NumClasses * (TxCellFifoDepth + 1) + 1);
+
   // ===========================================================================
   // Frame and cell sizes
   // ===========================================================================

@@ -2,4 +2,6 @@
 // port.f: files of the per-port wrapper
 // =============================================================================
 
+rtl/port/sl_port_count_sync.sv
+rtl/port/sl_port_tx_count.sv
 rtl/port/sl_port.sv

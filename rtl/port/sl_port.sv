@@ -32,6 +32,10 @@ module sl_port
     output logic                            time_locked_o,
     output logic           [ FrameNumW-1:0] rec_count_o,
     output logic                            underrun_o,
+    output logic           [   TxSentW-1:0] tx_sent_frames_o,
+    output logic           [        LenW:0] tx_sent_bytes_o,
+    output logic           [   TxLostW-1:0] tx_lost_o,
+    output logic                            rx_refused_o,
     // Port domain
     input  logic                            clk_port_i,
     input  logic                            rst_port_n_i,
@@ -54,6 +58,8 @@ module sl_port
   localparam int unsigned RxCellCntW = $clog2(RxCellFifoDepth) + 1;
   localparam int unsigned TxCntW = $clog2(TxCellFifoDepth) + 1;
   localparam int unsigned EstopCntW = $clog2(EstopFifoDepth) + 1;
+  localparam int unsigned EventCntW = 4;
+  localparam int unsigned UnderrunStages = 3;
 
   // ===========================================================================
   // Signals
@@ -108,6 +114,13 @@ module sl_port
   logic           [ FrameNumW-1:0] rec_gray_q;
   logic           [ FrameNumW-1:0] rec_gray_core;
   logic                            tx_underrun;
+
+  // Frame counts into the core
+  logic                            rx_refused;
+  logic           [ EventCntW-1:0] refused_count;
+  logic           [ EventCntW-1:0] refused_ref_q;
+  logic           [NumClasses-1:0] tx_sent;
+  logic           [ EventCntW-1:0] tx_sent_count         [NumClasses];
 
   // Port up
   logic                            crossings_up;
@@ -197,7 +210,8 @@ module sl_port
       .estop_valid_o(rx_estop_valid),
       .estop_o      (rx_estop),
       .estop_ready_i(rx_estop_ready),
-      .rec_count_o  (rx_rec_count)
+      .rec_count_o  (rx_rec_count),
+      .refused_o    (rx_refused)
   );
 
   // ===========================================================================
@@ -375,7 +389,8 @@ module sl_port
       .hold_i          (port_hold),
       .xgmii_txd_o     (xgmii_txd_o),
       .xgmii_txc_o     (xgmii_txc_o),
-      .underrun_o      (tx_underrun)
+      .underrun_o      (tx_underrun),
+      .sent_o          (tx_sent)
   );
 
   // ===========================================================================
@@ -398,8 +413,65 @@ module sl_port
   assign port_up_o = crossings_up & (up_count_q == PortUpCntW'(PortUpDelay));
 
   // ===========================================================================
-  // Unused
+  // Refused frames into the core
   // ===========================================================================
+
+  // The count steps at most once per frame. The core takes one step a cycle
+  // while the port is up, and follows the count while it is down, when the
+  // port's reset clears it.
+  sl_port_count_sync #(
+      .Width(EventCntW)
+  ) u_refused_sync (
+      .src_clk_i  (clk_port_i),
+      .src_rst_n_i(rst_port_n),
+      .inc_i      (rx_refused),
+      .dst_clk_i  (clk_core_i),
+      .dst_rst_n_i(rst_core_n_i),
+      .count_o    (refused_count)
+  );
+
+  assign rx_refused_o = port_up_o && (refused_count != refused_ref_q);
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      refused_ref_q <= '0;
+    end else if (!port_up_o) begin
+      refused_ref_q <= refused_count;
+    end else if (rx_refused_o) begin
+      refused_ref_q <= refused_ref_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Frames sent, counted in the core
+  // ===========================================================================
+
+  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_sent_sync
+    sl_port_count_sync #(
+        .Width(EventCntW)
+    ) u_sent_sync (
+        .src_clk_i  (clk_port_i),
+        .src_rst_n_i(rst_port_n),
+        .inc_i      (tx_sent[class_idx]),
+        .dst_clk_i  (clk_core_i),
+        .dst_rst_n_i(rst_core_n_i),
+        .count_o    (tx_sent_count[class_idx])
+    );
+  end
+
+  sl_port_tx_count #(
+      .SentW(EventCntW)
+  ) u_tx_count (
+      .clk_i        (clk_core_i),
+      .rst_n_i      (rst_core_n_i),
+      .port_up_i    (port_up_o),
+      .push_i       (eg_valid_i & eg_ready_o),
+      .cell_i       (eg_cell_i),
+      .sent_i       (tx_sent_count),
+      .sent_frames_o(tx_sent_frames_o),
+      .sent_bytes_o (tx_sent_bytes_o),
+      .lost_o       (tx_lost_o)
+  );
 
   // ===========================================================================
   // Underrun event into the core
@@ -407,10 +479,17 @@ module sl_port
 
   // Each underrun flips a level that the core watches for changes. Underruns
   // are at least one port cycle apart, longer than the synchronizer needs, so
-  // the core sees every one.
-  logic underrun_toggle_q;
-  logic underrun_core;
-  logic underrun_core_q;
+  // the core sees every one while the port stays up.
+  //
+  // A port reset clears the level, and the core can see that before it sees
+  // the port go down when a synchronizer resolves late. A change is therefore
+  // taken one cycle after it is seen, and only when the port has been up for
+  // the synchronizer's depth before and is still up then.
+  logic                      underrun_toggle_q;
+  logic                      underrun_core;
+  logic                      underrun_core_q;
+  logic                      underrun_seen_q;
+  logic [UnderrunStages-1:0] up_hist_q;
 
   always_ff @(posedge clk_port_i or negedge rst_port_n) begin
     if (!rst_port_n) begin
@@ -420,7 +499,9 @@ module sl_port
     end
   end
 
-  sl_sync u_underrun_sync (
+  sl_sync #(
+      .Stages(UnderrunStages)
+  ) u_underrun_sync (
       .clk_i  (clk_core_i),
       .rst_n_i(rst_core_n_i),
       .d_i    (underrun_toggle_q),
@@ -430,14 +511,16 @@ module sl_port
   always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
     if (!rst_core_n_i) begin
       underrun_core_q <= 1'b0;
+      underrun_seen_q <= 1'b0;
+      up_hist_q       <= '0;
     end else begin
       underrun_core_q <= underrun_core;
+      underrun_seen_q <= (underrun_core != underrun_core_q) && port_up_o && (&up_hist_q);
+      up_hist_q       <= {up_hist_q[UnderrunStages-2:0], port_up_o};
     end
   end
 
-  // A port reset clears the level, which is taken as an event only while the
-  // port is up
-  assign underrun_o = port_up_o && (underrun_core != underrun_core_q);
+  assign underrun_o = underrun_seen_q && port_up_o;
 
   // ===========================================================================
   // Assertions
@@ -447,5 +530,39 @@ module sl_port
   `SL_ASSERT(PortUpNeedsCrossings, port_up_o |-> crossings_up, clk_core_i, rst_core_n_i)
   `SL_ASSERT(LinkUpNeedsCrossings, rx_link_up |-> (hdr_wr_connected && cell_wr_connected),
              clk_port_i, rst_port_n)
+  `SL_ASSERT(RefusedWhileUp, rx_refused_o |-> port_up_o, clk_core_i, rst_core_n_i)
+
+  // An underrun event needs the port up through the synchronizer's depth and
+  // the cycle after
+  `SL_ASSERT(UnderrunOnlyWhileUp, underrun_o |-> port_up_o && $past(port_up_o, 1) && $past
+                                  (port_up_o, 2) && $past(port_up_o, 3) && $past(port_up_o, 4),
+             clk_core_i, rst_core_n_i)
+
+`ifndef SYNTHESIS
+  // Every underrun event in the core stands for an underrun in the port. The
+  // count of each side runs from the core reset, and the check reads the port
+  // domain's count directly, which only a simulation can do.
+  int unsigned sim_port_underruns_q;
+  int unsigned sim_core_underruns_q;
+
+  always_ff @(posedge clk_port_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      sim_port_underruns_q <= 0;
+    end else if (tx_underrun && rst_port_n) begin
+      sim_port_underruns_q <= sim_port_underruns_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      sim_core_underruns_q <= 0;
+    end else if (underrun_o) begin
+      sim_core_underruns_q <= sim_core_underruns_q + 1;
+    end
+  end
+
+  `SL_ASSERT(UnderrunNotFromReset, underrun_o |-> sim_core_underruns_q < sim_port_underruns_q,
+             clk_core_i, rst_core_n_i)
+`endif
 
 endmodule

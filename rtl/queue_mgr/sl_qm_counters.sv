@@ -24,6 +24,11 @@ module sl_qm_counters
     /* verilator lint_off UNUSEDSIGNAL */
     input  sl_rd_done_t                rd_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // frames sent and lost by the ports, and frames refused at ingress
+    input  logic        [ TxSentW-1:0] tx_frames_i    [NumPorts],
+    input  logic        [      LenW:0] tx_bytes_i     [NumPorts],
+    input  logic        [ TxLostW-1:0] tx_lost_i      [NumPorts],
+    input  logic        [NumPorts-1:0] rx_refused_i,
     // queue state
     input  logic        [DescCntW-1:0] ring_count_i   [NumPorts][NumQueues],
     input  logic        [CellCntW-1:0] occupancy_i    [NumPorts][NumQueues],
@@ -129,19 +134,24 @@ module sl_qm_counters
   // 64-bit counters add into the low word and carry into the high word one
   // cycle later, so the value is {high + carry, low} at every cycle.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic          rx_here;
-    logic          tx_here;
-    logic          abandon_here;
-    logic [CntW:0] rx_sum;
-    logic [CntW:0] tx_sum;
-    logic [   1:0] down_adds;
+    logic               rx_here;
+    logic               abandon_here;
+    logic [     CntW:0] rx_sum;
+    logic [     CntW:0] tx_sum;
+    logic [        1:0] rx_adds;
+    logic [        1:0] ovf_adds;
+    logic [TxLostW+1:0] down_adds;
 
+    // A frame refused at ingress counts as received and as an overflow. A
+    // frame counts as sent when its port reports it on the line.
     assign rx_here = ev_valid_q && (ev_ingress_q == PortW'(p));
-    assign tx_here = rd_done_valid_i && !rd_done_i.abandoned && (rd_done_i.port == PortW'(p));
     assign abandon_here = rd_done_valid_i && rd_done_i.abandoned && (rd_done_i.port == PortW'(p));
     assign rx_sum = (CntW + 1)'(rx_bytes_lo_q[p]) + (CntW + 1)'(rx_here ? ev_len_q : '0);
-    assign tx_sum = (CntW + 1)'(tx_bytes_lo_q[p]) + (CntW + 1)'(tx_here ? rd_done_i.len : '0);
-    assign down_adds = 2'(ev_down_q[p]) + 2'(flush_valid_i[p]) + 2'(abandon_here);
+    assign tx_sum = (CntW + 1)'(tx_bytes_lo_q[p]) + (CntW + 1)'(tx_bytes_i[p]);
+    assign rx_adds = 2'(rx_here) + 2'(rx_refused_i[p]);
+    assign ovf_adds = 2'(rx_here && (ev_reason_q == DropOverflow)) + 2'(rx_refused_i[p]);
+    assign down_adds = (TxLostW + 2)'(ev_down_q[p]) + (TxLostW + 2)'(flush_valid_i[p]) +
+        (TxLostW + 2)'(abandon_here) + (TxLostW + 2)'(tx_lost_i[p]);
 
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
@@ -158,14 +168,14 @@ module sl_qm_counters
         tx_bytes_carry_q[p] <= 1'b0;
         drop_down_q[p]      <= '0;
       end else begin
-        rx_frames_q[p]      <= rx_frames_q[p] + CntW'(rx_here);
+        rx_frames_q[p]      <= rx_frames_q[p] + CntW'(rx_adds);
         rx_bytes_lo_q[p]    <= rx_sum[CntW-1:0];
         rx_bytes_carry_q[p] <= rx_sum[CntW];
         rx_bytes_hi_q[p]    <= rx_bytes_hi_q[p] + CntW'(rx_bytes_carry_q[p]);
         drop_err_q[p]       <= drop_err_q[p] + CntW'(rx_here && (ev_reason_q == DropFrameErr));
-        drop_ovf_q[p]       <= drop_ovf_q[p] + CntW'(rx_here && (ev_reason_q == DropOverflow));
+        drop_ovf_q[p]       <= drop_ovf_q[p] + CntW'(ovf_adds);
         drop_nodest_q[p]    <= drop_nodest_q[p] + CntW'(rx_here && (ev_reason_q == DropNoDest));
-        tx_frames_q[p]      <= tx_frames_q[p] + CntW'(tx_here);
+        tx_frames_q[p]      <= tx_frames_q[p] + CntW'(tx_frames_i[p]);
         tx_bytes_lo_q[p]    <= tx_sum[CntW-1:0];
         tx_bytes_carry_q[p] <= tx_sum[CntW];
         tx_bytes_hi_q[p]    <= tx_bytes_hi_q[p] + CntW'(tx_bytes_carry_q[p]);

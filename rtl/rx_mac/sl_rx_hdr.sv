@@ -26,6 +26,7 @@ module sl_rx_hdr
     input  logic               cell_room_i,
     input  logic               cell_room_pair_i,
     output logic         [1:0] reserve_o,
+    output logic               refused_o,
     output logic               beat_valid_o,
     output sl_rx_beat_t        beat_o,
     output logic               hdr_valid_o,
@@ -85,6 +86,9 @@ module sl_rx_hdr
       reserve_o = (plan_i == PlanStart) ? 2'd2 : 2'd1;
     end
   end
+
+  // A new frame without room is refused here and counted as an overflow
+  assign refused_o = take && new_frame && !estop_hit && !room;
 
   // ===========================================================================
   // Header fields
@@ -266,5 +270,6 @@ module sl_rx_hdr
                       && (hdr_valid_o || !link_up_i), clk_i, rst_n_i)
   `SL_ASSERT(HdrNotWhileDown, hdr_valid_o |-> link_up_i, clk_i, rst_n_i)
   `SL_ASSERT(EstopNoCells, route_cur.estop |-> !route_cur.to_cell, clk_i, rst_n_i)
+  `SL_ASSERT(RefusedNoCells, refused_o |-> !route_cur.to_cell && !route_cur.estop, clk_i, rst_n_i)
 
 endmodule

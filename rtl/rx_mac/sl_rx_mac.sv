@@ -28,7 +28,8 @@ module sl_rx_mac
     output logic                            estop_valid_o,
     output sl_estop_word_t                  estop_o,
     input  logic                            estop_ready_i,
-    output logic           [ FrameNumW-1:0] rec_count_o
+    output logic           [ FrameNumW-1:0] rec_count_o,
+    output logic                            refused_o
 );
 
   import sl_rx_pkg::*;
@@ -157,6 +158,7 @@ module sl_rx_mac
       .cell_room_i     (cell_room),
       .cell_room_pair_i(cell_room_pair),
       .reserve_o       (reserve),
+      .refused_o       (refused_o),
       .beat_valid_o    (hdr_beat_valid),
       .beat_o          (hdr_beat),
       .hdr_valid_o     (hdr_valid_o),

@@ -70,6 +70,10 @@ module sl_tsn_switch
   logic            [ NumPorts-1:0] time_locked;
   logic            [FrameNumW-1:0] rec_count       [     NumPorts];
   logic            [ NumPorts-1:0] underrun;
+  logic            [  TxSentW-1:0] tx_sent_frames  [     NumPorts];
+  logic            [       LenW:0] tx_sent_bytes   [     NumPorts];
+  logic            [  TxLostW-1:0] tx_lost         [     NumPorts];
+  logic            [ NumPorts-1:0] rx_refused;
 
   logic            [ NumPorts-1:0] estop_out_valid;
   sl_estop_word_t                  estop_out       [     NumPorts];
@@ -190,6 +194,10 @@ module sl_tsn_switch
         .time_locked_o    (time_locked[p]),
         .rec_count_o      (rec_count[p]),
         .underrun_o       (underrun[p]),
+        .tx_sent_frames_o (tx_sent_frames[p]),
+        .tx_sent_bytes_o  (tx_sent_bytes[p]),
+        .tx_lost_o        (tx_lost[p]),
+        .rx_refused_o     (rx_refused[p]),
         .clk_port_i       (port_clk_i[p]),
         .rst_port_n_i     (port_rst_n_i[p]),
         .xgmii_rxd_i      (xgmii_rxd_i[p]),
@@ -331,6 +339,10 @@ module sl_tsn_switch
       .free_ready_i     (free_ready),
       .rd_done_valid_i  (rd_done_valid),
       .rd_done_i        (rd_done),
+      .tx_frames_i      (tx_sent_frames),
+      .tx_bytes_i       (tx_sent_bytes),
+      .tx_lost_i        (tx_lost),
+      .rx_refused_i     (rx_refused),
       .q_nonempty_o     (q_nonempty),
       .q_head_len_o     (q_head_len),
       .deq_valid_i      (deq_valid),

@@ -15,7 +15,8 @@ module sl_tx_frame
     output logic                         word_ready_o,
     output logic                         slot_o,
     output logic        [XgmiiDataW-1:0] xgmii_txd_o,
-    output logic        [ XgmiiCtlW-1:0] xgmii_txc_o
+    output logic        [ XgmiiCtlW-1:0] xgmii_txc_o,
+    output logic        [NumClasses-1:0] sent_o
 );
 
   // ===========================================================================
@@ -246,8 +247,55 @@ module sl_tx_frame
   end
 
   // ===========================================================================
+  // Frame ends
+  // ===========================================================================
+
+  // A frame counts as sent in the cycle before its Terminate reaches the
+  // output register, so that a count taken at the same edge never runs ahead
+  // of the line. Fragments ending with an mCRC, stops and frames that went
+  // wrong are not counted here.
+  logic                  end_word;
+  logic                  end_counted;
+  logic                  term_next;
+  logic                  sent_pend_q;
+  logic                  sent_pend_d;
+  logic                  sent_class_q;
+  logic                  sent_class;
+  logic [NumClasses-1:0] sent;
+
+  assign end_word    = (state_q == FrData) && word_i.eof;
+  assign end_counted = end_word && !word_i.mcrc && !word_i.bad && !word_i.stop;
+  assign sent_class  = end_word ? word_i.preemptable : sent_class_q;
+
+  always_comb begin
+    term_next = 1'b0;
+    for (int l = 0; l < XgmiiLanes; l++) begin
+      if (txc_d[l] && (txd_d[8*l+:8] == XgmiiTerminate)) begin
+        term_next = 1'b1;
+      end
+    end
+    sent = '0;
+    if (term_next && (end_word ? end_counted : sent_pend_q)) begin
+      sent[sent_class] = 1'b1;
+    end
+    sent_pend_d = term_next ? 1'b0 : (sent_pend_q || end_counted);
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sent_pend_q  <= 1'b0;
+      sent_class_q <= 1'b0;
+    end else begin
+      sent_pend_q <= sent_pend_d;
+      if (end_word) begin
+        sent_class_q <= word_i.preemptable;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -287,6 +335,7 @@ module sl_tx_frame
 
   assign xgmii_txd_o = txd_q;
   assign xgmii_txc_o = txc_q;
+  assign sent_o      = sent;
 
   // ===========================================================================
   // Assertions
@@ -301,6 +350,8 @@ module sl_tx_frame
   `SL_ASSERT(a_gap_bound, gap_q <= GapW'(4), clk_i, rst_n_i)
   `SL_ASSERT(a_start_at_once, word_valid_i && word_i.sof && state_q == FrIdle |-> start, clk_i,
              rst_n_i)
+  `SL_ASSERT(a_sent_one_end, end_word |-> !sent_pend_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_sent_before_start, start |-> !sent_pend_q, clk_i, rst_n_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -23,7 +23,8 @@ module sl_tx_mac
     input  logic                            hold_i,
     output logic           [XgmiiDataW-1:0] xgmii_txd_o,
     output logic           [ XgmiiCtlW-1:0] xgmii_txc_o,
-    output logic                            underrun_o
+    output logic                            underrun_o,
+    output logic           [NumClasses-1:0] sent_o
 );
 
   // The port settings belong to the receive side of the emergency-stop path
@@ -59,10 +60,14 @@ module sl_tx_mac
   // Source and framer
   // ===========================================================================
 
-  logic        word_valid;
-  sl_tx_word_t word;
-  logic        word_ready;
-  logic        slot;
+  logic                         word_valid;
+  sl_tx_word_t                  word;
+  logic                         word_ready;
+  logic                         slot;
+
+  // Frames counted at their Terminate, or as their last cell is discarded
+  logic        [NumClasses-1:0] frame_sent;
+  logic        [NumClasses-1:0] discard_end;
 
   sl_tx_src u_src (
       .clk_i           (clk_i),
@@ -81,7 +86,8 @@ module sl_tx_mac
       .word_valid_o    (word_valid),
       .word_o          (word),
       .word_ready_i    (word_ready),
-      .underrun_o      (underrun_o)
+      .underrun_o      (underrun_o),
+      .discard_end_o   (discard_end)
   );
 
   sl_tx_frame u_frame (
@@ -92,8 +98,13 @@ module sl_tx_mac
       .word_ready_o(word_ready),
       .slot_o      (slot),
       .xgmii_txd_o (xgmii_txd_o),
-      .xgmii_txc_o (xgmii_txc_o)
+      .xgmii_txc_o (xgmii_txc_o),
+      .sent_o      (frame_sent)
   );
+
+  // A frame cut short by an underrun or an abort has already ended on the
+  // line, and counts once its last cell has been discarded
+  assign sent_o = frame_sent | discard_end;
 
   // ===========================================================================
   // Assertions on the transmitted stream
@@ -182,6 +193,8 @@ module sl_tx_mac
   `SL_ASSERT_NEVER(a_data_outside_frame, bad_data, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_gap_min, short_gap, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_txc_known, xgmii_txc_o, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_sent_known, sent_o, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_sent_twice, (frame_sent & discard_end) != '0, clk_i, rst_n_i)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -15,13 +15,14 @@ package sl_tx_pkg;
   // Frame bytes on their way to the framer. A last word may carry no byte,
   // which ends the frame right after the previous word. The first word of a
   // fragment carries its counts, and its last word says whether it ends with
-  // the mCRC.
+  // the mCRC. Emergency stops are marked so that the frame count skips them.
   typedef struct packed {
     logic [XgmiiDataW-1:0] data;
     logic [WordByteW-1:0]  nbytes;
     logic                  sof;
     logic                  eof;
     logic                  bad;
+    logic                  stop;
     logic                  preemptable;
     logic                  cont;
     logic                  mcrc;

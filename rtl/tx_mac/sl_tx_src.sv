@@ -24,7 +24,8 @@ module sl_tx_src
     output logic                            word_valid_o,
     output sl_tx_word_t                     word_o,
     input  logic                            word_ready_i,
-    output logic                            underrun_o
+    output logic                            underrun_o,
+    output logic           [NumClasses-1:0] discard_end_o
 );
 
   // ===========================================================================
@@ -107,6 +108,7 @@ module sl_tx_src
   logic                         underrun_q;
   logic                         underrun_d;
   logic        [NumClasses-1:0] cell_ready;
+  logic        [NumClasses-1:0] discard_end;
   logic                         estop_ready;
 
   // The preemptable frame in progress: paused between fragments, its frame
@@ -274,6 +276,7 @@ module sl_tx_src
     out_d         = out_q;
     underrun_d    = 1'b0;
     cell_ready    = '0;
+    discard_end   = '0;
     estop_ready   = 1'b0;
     cx            = ctx_q[cls];
     data_w        = '0;
@@ -290,7 +293,8 @@ module sl_tx_src
     // Leftover cells of an ended frame
     for (int c = 0; c < NumClasses; c++) begin
       if (run_q && cell_stray[c]) begin
-        cell_ready[c] = 1'b1;
+        cell_ready[c]  = 1'b1;
+        discard_end[c] = cell_i[c].last;
       end
     end
     if (run_q && estop_stray) begin
@@ -330,6 +334,7 @@ module sl_tx_src
       out_valid_d       = 1'b1;
       out_d             = '0;
       out_d.sof         = starting;
+      out_d.stop        = (src == SrcEstop);
       out_d.preemptable = cls;
 
       // Counts of a new frame or a continuation
@@ -357,6 +362,7 @@ module sl_tx_src
             cx.phase   = PhIdle;
           end else if (aborted) begin
             cell_ready[cls] = 1'b1;
+            discard_end[cls] = head_cell.last;
             out_d.eof = 1'b1;
             out_d.bad = 1'b1;
             cx.phase = PhIdle;
@@ -513,6 +519,7 @@ module sl_tx_src
   assign word_valid_o  = out_valid_q;
   assign word_o        = out_q;
   assign underrun_o    = underrun_q;
+  assign discard_end_o = discard_end;
 
   // ===========================================================================
   // Assertions
@@ -594,6 +601,7 @@ module sl_tx_src
              pause_q |-> active_q != SrcPreempt && ctx_q[ClassPreempt].phase == PhData, clk_i,
              rst_n_i)
   `SL_ASSERT(a_hold_no_start, hold_i && starting |-> src != SrcPreempt, clk_i, rst_n_i)
+  `SL_ASSERT(a_discard_taken, (discard_end_o & ~cell_ready_o) == '0, clk_i, rst_n_i)
 
   `SL_ASSERT(a_estop_taken_valid, estop_ready_o |-> estop_valid_i, clk_i, rst_n_i)
   `SL_ASSERT(

@@ -1,0 +1,518 @@
+// =============================================================================
+// tb_port.sv: port wrapper testbench, frame counts into the core
+// =============================================================================
+
+module tb_port;
+
+  import sl_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam real CoreHalf = 1.25;
+  localparam real PortHalf = 3.2;
+  localparam longint MaxCoreCycles = 8_000_000;
+  localparam int unsigned StarveCycles = 160;
+  localparam int unsigned ResetRounds = 80;
+  localparam int unsigned StarveRounds = 40;
+  localparam int unsigned RxFrames = 40;
+
+  // A frame whose Terminate is on the line this long before the port's reset
+  // is counted as sent (specification, section 6.4)
+  localparam real SentWindowNs = 10.0;
+
+  // ===========================================================================
+  // Clocks, resets and design
+  // ===========================================================================
+
+  logic clk_core = 1'b0;
+  logic clk_port = 1'b0;
+  logic rst_core_n = 1'b0;
+  logic rst_port_n = 1'b0;
+
+  always #(CoreHalf) clk_core = ~clk_core;
+
+  initial begin
+    real phase;
+    phase = real'($urandom_range(0, 6399)) / 1000.0;
+    #(phase);
+    forever #(PortHalf) clk_port = ~clk_port;
+  end
+
+  sl_port_cfg_t                    cfg;
+  logic                            port_up;
+  logic                            hdr_valid;
+  sl_hdr_rec_t                     hdr;
+  logic                            hdr_ready;
+  logic                            cell_valid;
+  sl_rx_cell_t                     rx_cell;
+  logic                            cell_ready;
+  logic                            estop_in_valid;
+  sl_estop_word_t                  estop_in;
+  logic           [NumClasses-1:0] eg_valid;
+  sl_tx_cell_t                     eg_cell         [NumClasses];
+  logic           [NumClasses-1:0] eg_ready;
+  logic           [  FifoCntW-1:0] eg_free         [NumClasses];
+  logic                            estop_out_ready;
+  logic           [  FifoCntW-1:0] estop_out_free;
+  logic                            time_locked;
+  logic           [ FrameNumW-1:0] rec_count;
+  logic                            underrun;
+  logic           [   TxSentW-1:0] tx_sent_frames;
+  logic           [        LenW:0] tx_sent_bytes;
+  logic           [   TxLostW-1:0] tx_lost;
+  logic                            rx_refused;
+  logic           [XgmiiDataW-1:0] rxd;
+  logic           [ XgmiiCtlW-1:0] rxc;
+  logic           [XgmiiDataW-1:0] txd;
+  logic           [ XgmiiCtlW-1:0] txc;
+
+  assign cfg.max_frame_len = LenW'(MaxFrameDefault);
+  assign cfg.estop_da      = '0;
+  assign cfg.estop_enable  = 1'b0;
+  assign hdr_ready         = 1'b1;
+
+  sl_port dut (
+      .clk_core_i       (clk_core),
+      .rst_core_n_i     (rst_core_n),
+      .cfg_i            (cfg),
+      .port_up_o        (port_up),
+      .hdr_valid_o      (hdr_valid),
+      .hdr_o            (hdr),
+      .hdr_ready_i      (hdr_ready),
+      .cell_valid_o     (cell_valid),
+      .cell_o           (rx_cell),
+      .cell_ready_i     (cell_ready),
+      .estop_in_valid_o (estop_in_valid),
+      .estop_in_o       (estop_in),
+      .estop_in_ready_i (1'b1),
+      .eg_valid_i       (eg_valid),
+      .eg_cell_i        (eg_cell),
+      .eg_ready_o       (eg_ready),
+      .eg_free_o        (eg_free),
+      .estop_out_valid_i(1'b0),
+      .estop_out_i      ('0),
+      .estop_out_ready_o(estop_out_ready),
+      .estop_out_free_o (estop_out_free),
+      .hold_i           (1'b0),
+      .time_ctl_i       ('0),
+      .time_locked_o    (time_locked),
+      .rec_count_o      (rec_count),
+      .underrun_o       (underrun),
+      .tx_sent_frames_o (tx_sent_frames),
+      .tx_sent_bytes_o  (tx_sent_bytes),
+      .tx_lost_o        (tx_lost),
+      .rx_refused_o     (rx_refused),
+      .clk_port_i       (clk_port),
+      .rst_port_n_i     (rst_port_n),
+      .xgmii_rxd_i      (rxd),
+      .xgmii_rxc_i      (rxc),
+      .xgmii_txd_o      (txd),
+      .xgmii_txc_o      (txc)
+  );
+
+  // ===========================================================================
+  // Failures
+  // ===========================================================================
+
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void fail(string msg);
+    if (errors == 0) first_error = msg;
+    errors++;
+    $display("ERROR at %0t: %s", $realtime, msg);
+  endfunction
+
+  // ===========================================================================
+  // Egress driver, core side
+  // ===========================================================================
+
+  typedef struct {
+    int len;
+    int cells;
+    int cls;
+    bit starve;
+  } frame_t;
+
+  frame_t todo              [$];
+  frame_t handed            [$];
+  frame_t cur;
+  bit     cur_active = 1'b0;
+  int     cur_cell = 0;
+  int     pause = 0;
+  int     starved = 0;
+  longint core_cycles = 0;
+
+  function automatic sl_tx_cell_t make_cell(frame_t f, int idx);
+    sl_tx_cell_t c;
+    c         = '0;
+    c.data    = {(CellBits / 32) {$urandom()}};
+    c.first   = (idx == 0);
+    c.last    = (idx == f.cells - 1);
+    c.nbytes  = c.last ? CellByteW'(f.len - CellBytes * (f.cells - 1)) : CellByteW'(CellBytes);
+    c.aborted = 1'b0;
+    if (c.first) c.meta.len = LenW'(f.len);
+    return c;
+  endfunction
+
+  always @(posedge clk_core) begin
+    core_cycles++;
+    if (cur_active && eg_valid[cur.cls] && eg_ready[cur.cls]) begin
+      if (cur_cell == cur.cells - 1) begin
+        handed.push_back(cur);
+        cur_active = 1'b0;
+      end else begin
+        cur_cell++;
+        if (cur.starve && cur_cell == 2) begin
+          pause = StarveCycles;
+          starved++;
+        end
+      end
+    end
+    if (pause > 0) pause--;
+
+    // A frame cut by the port going down is abandoned, as the reader does
+    if (!port_up) cur_active = 1'b0;
+    if (!cur_active && port_up && todo.size() != 0) begin
+      cur        = todo.pop_front();
+      cur_active = 1'b1;
+      cur_cell   = 0;
+    end
+
+    eg_valid <= '0;
+    for (int c = 0; c < NumClasses; c++) eg_cell[c] <= '0;
+    if (cur_active && port_up && pause == 0) begin
+      eg_valid[cur.cls] <= 1'b1;
+      eg_cell[cur.cls]  <= make_cell(cur, cur_cell);
+    end
+  end
+
+  bit epoch_starve = 1'b0;
+
+  function automatic void add_frames(int n, int cls, bit starve);
+    if (starve) epoch_starve = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      frame_t f;
+      f.len    = starve ? $urandom_range(100, 600) : $urandom_range(60, 400);
+      f.cells  = (f.len + CellBytes - 1) / CellBytes;
+      f.cls    = cls;
+      f.starve = starve;
+      todo.push_back(f);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Counts taken in the core
+  // ===========================================================================
+
+  longint sent_acc = 0;
+  longint bytes_acc = 0;
+  longint lost_acc = 0;
+  longint underrun_acc = 0;
+  longint refused_acc = 0;
+  longint hdr_acc = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n) begin
+      sent_acc += longint'(tx_sent_frames);
+      bytes_acc += longint'(tx_sent_bytes);
+      lost_acc += longint'(tx_lost);
+      underrun_acc += longint'(underrun);
+      refused_acc += longint'(rx_refused);
+      hdr_acc += longint'(hdr_valid && hdr_ready);
+    end
+  end
+
+  // ===========================================================================
+  // Transmit line monitor
+  // ===========================================================================
+
+  realtime term_times[$];
+
+  function automatic bit has_terminate(logic [XgmiiDataW-1:0] data, logic [XgmiiCtlW-1:0] ctl);
+    for (int l = 0; l < XgmiiLanes; l++) begin
+      if (ctl[l] && data[8*l+:8] == XgmiiTerminate) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The output register takes its value at the edge, so the Terminate is on
+  // the line from the edge itself
+  always @(posedge clk_port) begin
+    realtime edge_time;
+    edge_time = $realtime;
+    #0.01;
+    if (has_terminate(txd, txc)) term_times.push_back(edge_time);
+  end
+
+  // ===========================================================================
+  // Receive line driver
+  // ===========================================================================
+
+  localparam logic [XgmiiDataW-1:0] IdleWord = {XgmiiLanes{XgmiiIdle}};
+  localparam logic [XgmiiDataW-1:0] StartWord = {SfdExpress, {6{PreambleByte}}, XgmiiStart};
+
+  initial begin
+    rxd = IdleWord;
+    rxc = '1;
+  end
+
+  // Frames of whole words with a made-up FCS, which the crossing counts like
+  // any other frame
+  task automatic send_rx_frame(int words);
+    @(posedge clk_port);
+    rxd <= StartWord;
+    rxc <= 8'h01;
+    for (int w = 0; w < words; w++) begin
+      @(posedge clk_port);
+      rxd <= {$urandom(), $urandom()};
+      rxc <= '0;
+    end
+    @(posedge clk_port);
+    rxd <= {{7{XgmiiIdle}}, XgmiiTerminate};
+    rxc <= '1;
+    repeat (2) begin
+      @(posedge clk_port);
+      rxd <= IdleWord;
+      rxc <= '1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+
+  int     window_frames = 0;
+  int     window_sent = 0;
+  real    min_lead_sent = 1.0e9;
+  real    max_lead_lost = -1.0;
+
+  longint sent_base = 0;
+  longint bytes_base = 0;
+  longint lost_base = 0;
+  longint underrun_base = 0;
+
+  task automatic wait_core(int n);
+    repeat (n) @(posedge clk_core);
+  endtask
+
+  task automatic wait_up();
+    int waited = 0;
+    while (!port_up && waited < 10_000) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    if (!port_up) fail("port does not come up");
+    wait_core(20);
+  endtask
+
+  task automatic wait_drain();
+    int waited = 0;
+    while ((todo.size() != 0 || cur_active) && waited < 200_000) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    wait_core(400);
+  endtask
+
+  // Checks one stretch of traffic and starts the next. With a reset at R,
+  // frames whose Terminate came at R - 10 ns or earlier must be counted as
+  // sent, frames without a Terminate before R as lost, and those between
+  // either way. Without a reset every frame handed over must be sent.
+  task automatic close_epoch(string what, bit was_reset, realtime reset_at, int max_underruns);
+    longint sent;
+    longint lost;
+    longint bytes;
+    longint early;
+    longint late;
+    longint want_bytes;
+    longint events;
+    sent   = sent_acc - sent_base;
+    lost   = lost_acc - lost_base;
+    bytes  = bytes_acc - bytes_base;
+    events = underrun_acc - underrun_base;
+    early  = 0;
+    late   = 0;
+    foreach (term_times[i]) begin
+      if (!was_reset || term_times[i] <= reset_at - SentWindowNs) early++;
+      else if (term_times[i] < reset_at) late++;
+    end
+
+    // Where the window was decided, for the report
+    if (!epoch_starve && late == 1) begin
+      real lead;
+      lead = reset_at - term_times[term_times.size()-1];
+      window_frames++;
+      if (sent == early + 1) begin
+        window_sent++;
+        if (lead < min_lead_sent) min_lead_sent = lead;
+      end else if (lead > max_lead_lost) begin
+        max_lead_lost = lead;
+      end
+    end
+    if (epoch_starve) begin
+      // A frame cut short counts when its last cell is discarded, which the
+      // line does not show, so only the balance is checked
+      if (sent + lost != handed.size())
+        fail($sformatf(
+             "%s: %0d sent and %0d lost for %0d frames handed over", what, sent, lost, handed.size()
+             ));
+    end else begin
+      if (sent < early || sent > early + late)
+        fail($sformatf(
+             "%s: %0d frames sent, %0d Terminates before the window and %0d in it",
+             what,
+             sent,
+             early,
+             late
+             ));
+      if (sent + lost != handed.size())
+        fail($sformatf(
+             "%s: %0d sent and %0d lost for %0d frames handed over", what, sent, lost, handed.size()
+             ));
+      want_bytes = 0;
+      for (int i = 0; i < sent && i < handed.size(); i++) want_bytes += handed[i].len;
+      if (bytes != want_bytes)
+        fail($sformatf("%s: %0d bytes sent, the frames counted hold %0d", what, bytes, want_bytes));
+    end
+    if (!was_reset && lost != 0) fail($sformatf("%s: %0d frames lost without a reset", what, lost));
+    if (events > max_underruns)
+      fail($sformatf(
+           "%s: %0d underrun events for at most %0d underruns", what, events, max_underruns));
+    sent_base     = sent_acc;
+    lost_base     = lost_acc;
+    bytes_base    = bytes_acc;
+    underrun_base = underrun_acc;
+    handed.delete();
+    term_times.delete();
+    epoch_starve = 1'b0;
+  endtask
+
+  task automatic port_reset(output realtime reset_at);
+    todo.delete();
+    reset_at   = $realtime;
+    rst_port_n = 1'b0;
+    #(real'($urandom_range(5, 200)));
+    rst_port_n = 1'b1;
+    wait_up();
+  endtask
+
+  // Express or preemptable traffic, one class at a time, so that no frame is
+  // split and every Terminate ends a frame
+  task automatic test_reset_rounds();
+    realtime reset_at;
+    int early_resets = 0;
+    for (int round = 0; round < ResetRounds; round++) begin
+      int cls;
+      cls = $urandom_range(0, NumClasses - 1);
+      add_frames($urandom_range(2, 12), cls, 1'b0);
+      if ($urandom_range(0, 3) == 0) begin
+        wait_core($urandom_range(0, 600));
+      end else begin
+        // Reset a few ns after a Terminate, across the counting window
+        int seen;
+        int waited = 0;
+        seen = term_times.size();
+        while (term_times.size() == seen && waited < 20_000) begin
+          #0.1;
+          waited++;
+        end
+        #(real'($urandom_range(0, 16_000)) / 1000.0);
+        early_resets++;
+      end
+      port_reset(reset_at);
+      close_epoch($sformatf("reset round %0d", round), 1'b1, reset_at, 0);
+    end
+    $display("reset rounds %0d, %0d of them just after a Terminate", ResetRounds, early_resets);
+    $display("window: %0d frames ended within %0.1f ns of a reset, %0d counted as sent",
+             window_frames, SentWindowNs, window_sent);
+    $display("window: shortest lead counted as sent %0.3f ns, longest counted as lost %0.3f ns",
+             min_lead_sent, max_lead_lost);
+    if (window_frames == 0) fail("no frame ended inside the window");
+  endtask
+
+  task automatic test_underruns();
+    realtime reset_at;
+    int starved_before;
+
+    // Every underrun is reported once while the port stays up
+    starved_before = starved;
+    add_frames(12, $urandom_range(0, NumClasses - 1), 1'b1);
+    wait_drain();
+    close_epoch("underruns", 1'b0, 0, starved - starved_before);
+    if (underrun_acc - underrun_base + (starved - starved_before) == 0) fail("no underrun made");
+
+    // A reset near an underrun never reports one of its own
+    for (int round = 0; round < StarveRounds; round++) begin
+      starved_before = starved;
+      add_frames(1, $urandom_range(0, NumClasses - 1), 1'b1);
+      wait_core($urandom_range(20, 400));
+      port_reset(reset_at);
+      close_epoch($sformatf("underrun reset %0d", round), 1'b1, reset_at, starved - starved_before);
+    end
+  endtask
+
+  // A frame that finds the cell crossing full is refused and counted once
+  task automatic test_refused();
+    longint hdr_before;
+    longint refused_before;
+    hdr_before     = hdr_acc;
+    refused_before = refused_acc;
+    cell_ready     = 1'b0;
+    for (int i = 0; i < RxFrames; i++) send_rx_frame($urandom_range(8, 16));
+    wait_core(400);
+    if ((hdr_acc - hdr_before) + (refused_acc - refused_before) != RxFrames)
+      fail($sformatf(
+           "%0d frames received, %0d taken and %0d refused",
+           RxFrames,
+           hdr_acc - hdr_before,
+           refused_acc - refused_before
+           ));
+    if (refused_acc == refused_before) fail("no frame refused");
+    $display("receive: %0d frames taken, %0d refused", hdr_acc - hdr_before,
+             refused_acc - refused_before);
+    cell_ready = 1'b1;
+    wait_core(400);
+  endtask
+
+  initial begin
+    cell_ready = 1'b1;
+    eg_valid   = '0;
+    for (int c = 0; c < NumClasses; c++) eg_cell[c] = '0;
+    #20;
+    rst_core_n = 1'b1;
+    #30;
+    rst_port_n = 1'b1;
+    wait_up();
+    wait_core(2000);
+
+    add_frames(40, 0, 1'b0);
+    add_frames(40, 1, 1'b0);
+    wait_drain();
+    close_epoch("steady", 1'b0, 0, 0);
+
+    test_reset_rounds();
+    test_underruns();
+    test_refused();
+
+    $display("frames sent %0d, lost %0d, underrun events %0d, refused %0d", sent_acc, lost_acc,
+             underrun_acc, refused_acc);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    wait (core_cycles >= MaxCoreCycles);
+    $display("TEST FAILED: watchdog after %0d core cycles", MaxCoreCycles);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
