@@ -33,6 +33,12 @@ the tests named in their rows and joined CI. Six survived every test tried
 so far (the tests are named in their rows) and have not joined CI until a
 test that kills them is written. M20 stays waived with its reason.
 
+Rows M54 to M58 were not drawn. They were chosen by hand for the frame
+counts that cross from the ports into the core, after the port testbench
+was written, and are killed by the tests in their rows. M57 survived its
+first run and was killed once the port testbench checked that no frame is
+refused while none is received.
+
 2 Table
 =======
 

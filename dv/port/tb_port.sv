@@ -378,6 +378,8 @@ module tb_port;
         fail($sformatf("%s: %0d bytes sent, the frames counted hold %0d", what, bytes, want_bytes));
     end
     if (!was_reset && lost != 0) fail($sformatf("%s: %0d frames lost without a reset", what, lost));
+    if (refused_acc != 0)
+      fail($sformatf("%s: %0d frames refused with no frame received", what, refused_acc));
     if (events > max_underruns)
       fail($sformatf(
            "%s: %0d underrun events for at most %0d underruns", what, events, max_underruns));
