@@ -21,6 +21,7 @@ module tb_port;
   // A frame whose Terminate is on the line this long before the port's reset
   // is counted as sent (specification, section 6.4)
   localparam real SentWindowNs = 10.0;
+  localparam real SentLatencyNs = 20.0;
 
   // ===========================================================================
   // Clocks, resets and design
@@ -207,12 +208,32 @@ module tb_port;
   // Counts taken in the core
   // ===========================================================================
 
-  longint sent_acc = 0;
-  longint bytes_acc = 0;
-  longint lost_acc = 0;
-  longint underrun_acc = 0;
-  longint refused_acc = 0;
-  longint hdr_acc = 0;
+  longint  sent_acc = 0;
+  longint  bytes_acc = 0;
+  longint  lost_acc = 0;
+  longint  underrun_acc = 0;
+  longint  refused_acc = 0;
+  longint  hdr_acc = 0;
+
+  // Time from a Terminate on the line to the core edge that counts the frame,
+  // measured while no frame is lost
+  bit      measure_latency = 1'b0;
+  realtime latency_terms          [$];
+  real     max_latency = 0.0;
+
+  always @(posedge clk_core) begin
+    if (measure_latency) begin
+      for (int i = 0; i < int'(tx_sent_frames); i++) begin
+        if (latency_terms.size() == 0) begin
+          fail("a frame counted as sent before its Terminate");
+        end else begin
+          realtime taken;
+          taken = latency_terms.pop_front();
+          if ($realtime - taken > max_latency) max_latency = $realtime - taken;
+        end
+      end
+    end
+  end
 
   always @(posedge clk_core) begin
     if (rst_core_n) begin
@@ -244,7 +265,10 @@ module tb_port;
     realtime edge_time;
     edge_time = $realtime;
     #0.01;
-    if (has_terminate(txd, txc)) term_times.push_back(edge_time);
+    if (has_terminate(txd, txc)) begin
+      term_times.push_back(edge_time);
+      if (measure_latency) latency_terms.push_back(edge_time);
+    end
   end
 
   // ===========================================================================
@@ -278,6 +302,25 @@ module tb_port;
       rxd <= IdleWord;
       rxc <= '1;
     end
+  endtask
+
+  // The same frame, returning a given time after its Terminate is on the line
+  task automatic send_rx_frame_cut(int words, real after_ns);
+    @(posedge clk_port);
+    rxd <= StartWord;
+    rxc <= 8'h01;
+    for (int w = 0; w < words; w++) begin
+      @(posedge clk_port);
+      rxd <= {$urandom(), $urandom()};
+      rxc <= '0;
+    end
+    @(posedge clk_port);
+    rxd <= {{7{XgmiiIdle}}, XgmiiTerminate};
+    rxc <= '1;
+    @(posedge clk_port);
+    rxd <= IdleWord;
+    rxc <= '1;
+    #(after_ns);
   endtask
 
   // ===========================================================================
@@ -477,6 +520,32 @@ module tb_port;
              refused_acc - refused_before);
     cell_ready = 1'b1;
     wait_core(400);
+
+    // A refused frame whose Terminate arrives before the port's reset is
+    // still counted. The crossing is filled first, so that the last frame is
+    // refused, and the port is reset just after that frame's Terminate.
+    cell_ready = 1'b0;
+    for (int round = 0; round < 12; round++) begin
+      realtime reset_at;
+      hdr_before     = hdr_acc;
+      refused_before = refused_acc;
+      for (int i = 0; i < 6; i++) send_rx_frame(16);
+      send_rx_frame_cut(8, real'($urandom_range(0, 6_000)) / 1000.0);
+      rst_port_n = 1'b0;
+      reset_at   = $realtime;
+      #(real'($urandom_range(5, 100)));
+      rst_port_n = 1'b1;
+      wait_up();
+      if ((hdr_acc - hdr_before) + (refused_acc - refused_before) != 7)
+        fail($sformatf(
+             "refused before reset %0d: 7 frames, %0d taken and %0d refused",
+             round,
+             hdr_acc - hdr_before,
+             refused_acc - refused_before
+             ));
+    end
+    cell_ready = 1'b1;
+    wait_core(400);
   endtask
 
   initial begin
@@ -490,10 +559,16 @@ module tb_port;
     wait_up();
     wait_core(2000);
 
+    measure_latency = 1'b1;
     add_frames(40, 0, 1'b0);
     add_frames(40, 1, 1'b0);
     wait_drain();
+    measure_latency = 1'b0;
     close_epoch("steady", 1'b0, 0, 0);
+    $display("MEASURED port_counts: longest time from Terminate to the count %0.3f ns",
+             max_latency);
+    if (max_latency > SentLatencyNs)
+      fail($sformatf("a frame counted %0.3f ns after its Terminate", max_latency));
 
     test_reset_rounds();
     test_underruns();
