@@ -534,8 +534,7 @@ module sl_port
 
   // An underrun event needs the port up through the synchronizer's depth and
   // the cycle after
-  `SL_ASSERT(UnderrunOnlyWhileUp, underrun_o |-> port_up_o && $past(port_up_o, 1) && $past
-                                  (port_up_o, 2) && $past(port_up_o, 3) && $past(port_up_o, 4),
+  `SL_ASSERT(UnderrunOnlyWhileUp, underrun_o |-> port_up_o && $past(port_up_o) && $past(&up_hist_q),
              clk_core_i, rst_core_n_i)
 
 `ifndef SYNTHESIS
