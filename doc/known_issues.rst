@@ -60,8 +60,6 @@ in this release.
   were already counted in ``TX_FRAMES``. A frame that finds the receive cell
   crossing without a free slot at its first word (two slots for a
   preemptable start fragment) is not taken and is not counted.
-* The descriptor length RAMs of the queue manager still use 12 of 64 bits of
-  each register-file word. The reference counts now pack 16 counts a word.
 * The watchdog missed the core clock by 42 ps alone at its last synthesis.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and

@@ -65,17 +65,21 @@ u_classifier.u_regs.u_key_lo                     1rw         256     32     fake
 u_classifier.u_regs.u_key_hi                     1rw         256     28     fakeram7_256x32     1 x 1             1
 u_classifier.u_regs.u_fwd_committed              1rw         256     22     fakeram7_256x32     1 x 1             1
 u_queue_mgr.g_port[0..7].u_rings.u_desc_ram      1r1w        512     63     fakeregfile_128x64  4 x 1             32
-u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        512     12     fakeregfile_128x64  4 x 1             32
+u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        128     48     fakeregfile_128x64  1 x 1             8
 ===============================================  ==========  ======  =====  ==================  ================  ======
 
-The switch holds 255 macros. The classifier's ``u_fwd_stage`` (256 x 8) and
-``u_install.u_slot`` (256 x 10) stay flop arrays. In the small build the data
+The instances of the table hold 231 macros. The classifier's ``u_fwd_stage``
+(256 x 8) and ``u_install.u_slot`` (256 x 10) stay flop arrays. In the small build the data
 banks, link RAMs, key RAMs, lookup tables (16 x 264, on ten fakeram7_64x28),
 the free list (512 x 64, four fakeregfile_128x64) and the descriptor RAMs
 (256 x 58, two fakeregfile_128x64) are macros, and the rest are flop arrays.
 
 The reference counts use 3 of the 64 bits of each register file word, so 64
-macros hold 24,576 bits. The length RAMs use 12 of 64 bits in the same way.
+macros hold 24,576 bits. The length RAMs of the queue manager hold four
+lengths of 12 bits in each word, so each port takes one macro. A length word
+is written whole with its last length, and the three before it wait in flops
+of their queue (288 flops a port). In the small build the length array
+(64 x 48) stays in flops, and these flops are added to it.
 
 The macros are simulated by models of their pins in ``syn/models``. A
 model reads X in a write cycle of a single-port macro, and on a read of the
@@ -160,7 +164,7 @@ sl_egress_sched     55,626   11,033.8       8  clk_core 57
 sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
 sl_time_core             -    1,541.0       0  clk_core 11
 sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
-sl_queue_mgr       100,234   35,863.0      74  clk_core 120
+sl_queue_mgr       110,907   30,798.5      50  clk_core 245
 sl_watchdog        245,000   50,443.0      56  clk_core -42
 =================  =======  =========  ======  ===============================
 
@@ -168,6 +172,11 @@ The queue manager includes the sequence unit. The watchdog misses the core
 clock by 42 ps in one verdict-lane path from its window RAM, before the last
 two changes to that path, which were not synthesized again. Cell counts of
 the time units were not recorded.
+
+The queue manager's row was measured by ``make synth-sl_queue_mgr`` after its
+length RAMs were packed four lengths to a word. Before, the same target gave
+100,234 cells, 35,863.0 um2, 74 macros and a slack of 120 ps. The worst path
+lies in the sequence unit in both runs.
 
 5. Reports
 ==========

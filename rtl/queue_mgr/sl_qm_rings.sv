@@ -42,6 +42,10 @@ module sl_qm_rings
   localparam int unsigned WordW = DescW + FrameCellW;
   localparam int unsigned RamDepth = NumQueues * DescPerQueue;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned LenLanes = 4;
+  localparam int unsigned LaneW = $clog2(LenLanes);
+  localparam int unsigned LenWordW = LenLanes * LenW;
+  localparam int unsigned LenDepth = RamDepth / LenLanes;
 
   // ===========================================================================
   // Ring state
@@ -72,6 +76,8 @@ module sl_qm_rings
   logic [ RamAddrW-1:0] next_addr;
   logic [ RamAddrW-1:0] wr_addr;
   logic [NumQueues-1:0] refill_fwd;
+  logic [NumQueues-1:0] refill_staged;
+  logic                 refill_ram;
   logic                 deq_refill;
   logic                 flush_refill;
   logic                 refill;
@@ -99,6 +105,15 @@ module sl_qm_rings
       refill_fwd[q] = wr_valid_i && (wr_queue_i == QueueW'(q)) && (count_q[q] == DescCntW'(1));
     end
 
+    // The entry behind the head still sits in the partial tail word when it
+    // shares that word and comes before the tail
+    for (int q = 0; q < NumQueues; q++) begin
+      logic [DescIdxW-1:0] behind;
+      behind = head_q[q] + DescIdxW'(1);
+      refill_staged[q] = (behind[DescIdxW-1:LaneW] == tail_q[q][DescIdxW-1:LaneW]) &&
+                         (behind[LaneW-1:0] < tail_q[q][LaneW-1:0]);
+    end
+
     // The ring keeps a head after the pop, either an older entry or the one
     // written in this cycle
     deq_refill   = deq_take && ((count_q[deq_queue_i] > DescCntW'(1)) ||
@@ -106,6 +121,9 @@ module sl_qm_rings
     flush_refill = (count_q[flush_pick_q] > DescCntW'(1)) ||
                    (wr_valid_i && (wr_queue_i == flush_pick_q));
     refill = flush_take ? flush_refill : deq_refill;
+    refill_ram = flush_take ?
+        (flush_refill && !refill_fwd[flush_pick_q] && !refill_staged[flush_pick_q]) :
+        (deq_refill && !refill_fwd[deq_queue_i] && !refill_staged[deq_queue_i]);
     pop_keeps = (count_q[pop_queue] > DescCntW'(1)) || (wr_valid_i && (wr_queue_i == pop_queue));
   end
 
@@ -145,9 +163,13 @@ module sl_qm_rings
   // Descriptor and length RAMs
   // ===========================================================================
 
-  logic [WordW-1:0] ram_wdata;
-  logic [WordW-1:0] ram_rdata;
-  logic [ LenW-1:0] len_rdata;
+  logic [   WordW-1:0] ram_wdata;
+  logic [   WordW-1:0] ram_rdata;
+  logic [    LenW-1:0] len_stage_q[NumQueues][LenLanes-1];
+  logic [   LaneW-1:0] wr_lane;
+  logic                len_we;
+  logic [LenWordW-1:0] len_wdata;
+  logic [LenWordW-1:0] len_rdata;
 
   assign ram_wdata = {wr_ncells_i, wr_desc_i};
 
@@ -164,18 +186,43 @@ module sl_qm_rings
       .rdata_o(ram_rdata)
   );
 
-  // Length copy of every descriptor, read at the entry behind a popped head to
+  // Partial tail words
+  // Four ring entries in a row share one length word. The word is written
+  // whole with its last length, and its earlier lengths wait here. By then
+  // the entries of the previous lap in that word have all been popped, while
+  // a partial write would overwrite those still queued in a full ring.
+  assign wr_lane = wr_addr[LaneW-1:0];
+  assign len_we  = wr_valid_i && (wr_lane == LaneW'(LenLanes - 1));
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int lane = 0; lane < LenLanes - 1; lane++) begin
+        if (wr_valid_i && (wr_queue_i == QueueW'(q)) && (wr_lane == LaneW'(lane))) begin
+          len_stage_q[q][lane] <= wr_desc_i.len;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LenLanes - 1; lane++) begin
+      len_wdata[lane*LenW+:LenW] = len_stage_q[wr_queue_i][lane];
+    end
+    len_wdata[(LenLanes-1)*LenW+:LenW] = wr_desc_i.len;
+  end
+
+  // Lengths of every whole word, read at the entry behind a popped head to
   // refresh the head length
   sl_ram_1r1w #(
-      .Width(LenW),
-      .Depth(RamDepth)
+      .Width(LenWordW),
+      .Depth(LenDepth)
   ) u_len_ram (
       .clk_i  (clk_i),
-      .we_i   (wr_valid_i),
-      .waddr_i(wr_addr),
-      .wdata_i(wr_desc_i.len),
-      .re_i   (refill),
-      .raddr_i(next_addr),
+      .we_i   (len_we),
+      .waddr_i(wr_addr[RamAddrW-1:LaneW]),
+      .wdata_i(len_wdata),
+      .re_i   (refill_ram),
+      .raddr_i(next_addr[RamAddrW-1:LaneW]),
       .rdata_o(len_rdata)
   );
 
@@ -190,6 +237,9 @@ module sl_qm_rings
   logic                          refill_q;
   logic                          refill_fwd_q;
   logic         [      LenW-1:0] refill_fwd_len_q;
+  logic                          refill_staged_q;
+  logic         [     LaneW-1:0] refill_lane_q;
+  logic         [      LenW-1:0] refill_len;
 
   logic                          start_valid_q;
   sl_rd_start_t                  start_q;
@@ -202,6 +252,23 @@ module sl_qm_rings
   logic         [FrameCellW-1:0] flush_ncells;
 
   assign ram_desc = ram_rdata[DescW-1:0];
+
+  // Head length source
+  // A staged length is read a cycle after the pop. Its queue writes the tail
+  // lane in the pop cycle, which lies past the lane read, so the value holds.
+  always_comb begin
+    refill_len = len_rdata[refill_lane_q*LenW+:LenW];
+    if (refill_staged_q) begin
+      for (int lane = 0; lane < LenLanes - 1; lane++) begin
+        if (refill_lane_q == LaneW'(lane)) begin
+          refill_len = len_stage_q[pop_queue_q][lane];
+        end
+      end
+    end
+    if (refill_fwd_q) begin
+      refill_len = refill_fwd_len_q;
+    end
+  end
   assign {flush_ncells, flush_desc} = flush_word_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -229,6 +296,8 @@ module sl_qm_rings
     // refill decision off their enables
     refill_fwd_q     <= flush_take ? refill_fwd[flush_pick_q] : refill_fwd[deq_queue_i];
     refill_fwd_len_q <= wr_desc_i.len;
+    refill_staged_q  <= flush_take ? refill_staged[flush_pick_q] : refill_staged[deq_queue_i];
+    refill_lane_q    <= next_addr[LaneW-1:0];
     if (deq_pending_q) begin
       start_q.desc        <= ram_desc;
       start_q.queue_id    <= pop_queue_q;
@@ -288,7 +357,7 @@ module sl_qm_rings
         if (wr_here && (count_q[q] == '0)) begin
           head_len_q[q] <= wr_desc_i.len;
         end else if (refill_q && (pop_queue_q == QueueW'(q))) begin
-          head_len_q[q] <= refill_fwd_q ? refill_fwd_len_q : len_rdata;
+          head_len_q[q] <= refill_len;
         end
       end
     end
@@ -315,10 +384,23 @@ module sl_qm_rings
   `SL_ASSERT(a_refill_fwd,
              refill |-> refill_fwd[pop_queue] == (wr_valid_i && (wr_addr == next_addr)), clk_i,
              rst_n_i)
+  `SL_ASSERT(a_refill_ram,
+             refill_ram |-> refill && !refill_fwd[pop_queue] && !refill_staged[pop_queue], clk_i,
+             rst_n_i)
+  `SL_ASSERT_NEVER(
+      a_len_read_write_same,
+      refill_ram && len_we && (wr_addr[RamAddrW-1:LaneW] == next_addr[RamAddrW-1:LaneW]), clk_i,
+      rst_n_i)
+  `SL_ASSERT(a_staged_lane, refill_staged_q |-> refill_lane_q < LaneW'(LenLanes - 1), clk_i,
+             rst_n_i)
   `SL_ASSERT(a_flush_any, flush_any_q == (nonempty_q != '0), clk_i, rst_n_i)
   `SL_ASSERT(a_flush_queue, flush_any_q |-> nonempty_q[flush_pick_q], clk_i, rst_n_i)
   `SL_ASSERT(a_flush_addr, flush_addr_q == {flush_pick_q, head_q[flush_pick_q]}, clk_i, rst_n_i)
   `SL_ASSERT(a_refill, refill == (pop_valid && pop_keeps), clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_o, clk_i, rst_n_i)
+
+  if (DescPerQueue % LenLanes != 0) begin : g_size_check
+    $error("a ring must fill whole length words");
+  end
 
 endmodule
