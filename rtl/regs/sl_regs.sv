@@ -371,6 +371,7 @@ module sl_regs
   logic                     cfg_done;
   logic                     cfg_err;
   logic [             31:0] cfg_rdata;
+  logic                     wait_expired;
   logic                     cfg_timeout;
   logic                     local_write;
   logic [             31:0] local_rdata;
@@ -393,8 +394,9 @@ module sl_regs
     end
   end
 
-  assign cfg_timeout = (state_q == StCfg) && !cfg_done &&
-                       (cfg_wait_q == WaitW'(CfgTimeoutCycles - 1));
+  // One wait counter serves both the access and the drain wait
+  assign wait_expired = cfg_wait_q == WaitW'(CfgTimeoutCycles - 1);
+  assign cfg_timeout  = (state_q == StCfg) && !cfg_done && wait_expired;
 
   // A request that times out stays with its unit until the unit answers, and
   // that late answer is dropped. Without this a late answer could complete
@@ -430,11 +432,10 @@ module sl_regs
     end
   end
 
-  assign drain_target = drain_q[cfg_target_q];
-  assign drain_timeout = (state_q == StDrainWait) && drain_target &&
-                         (cfg_wait_q == WaitW'(CfgTimeoutCycles - 1));
+  assign drain_target  = drain_q[cfg_target_q];
+  assign drain_timeout = (state_q == StDrainWait) && drain_target && wait_expired;
 
-  assign local_write = (state_q == StDecode) && (decode == DecLocal) && op_write_q;
+  assign local_write   = (state_q == StDecode) && (decode == DecLocal) && op_write_q;
 
   always_comb begin
     state_d = state_q;
