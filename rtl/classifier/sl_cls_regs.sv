@@ -82,24 +82,17 @@ module sl_cls_regs
   // ===========================================================================
 
   // The request is registered before it is decoded, so that no path runs from
-  // the bus into the stream tables. The bus holds a request until done, and
-  // the valid seen in the cycle after done is dropped, because the bus lowers
-  // it only then.
+  // the bus into the stream tables
   sl_cfg_req_t req_q;
   sl_cfg_rsp_t rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      req_q <= '0;
-    end else begin
-      req_q <= '{
-          valid: cfg_req_i.valid && !rsp_q.done,
-          write: cfg_req_i.write,
-          addr: cfg_req_i.addr,
-          wdata: cfg_req_i.wdata
-      };
-    end
-  end
+  sl_cfg_req u_req (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .cfg_req_i(cfg_req_i),
+      .done_i   (rsp_q.done),
+      .req_o    (req_q)
+  );
 
   // ===========================================================================
   // Decode
@@ -418,10 +411,7 @@ module sl_cls_regs
       (cfg_req_i.addr == req_q.addr) && (cfg_req_i.wdata == req_q.wdata);
 
   `SL_ASSERT(a_done_pulse, rsp_q.done |=> !rsp_q.done, clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_done_no_req, rsp_q.done && !cfg_req_i.valid, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_accept_held, accept && !req_held, clk_i, rst_n_i)
-  `SL_ASSERT(a_req_stable, cfg_req_i.valid && !rsp_q.done |=> cfg_req_i.valid && $stable(cfg_req_i),
-             clk_i, rst_n_i)
   `SL_ASSERT(a_answer_bound, $rose(cfg_req_i.valid) |-> ##[1:CfgTimeoutCycles] rsp_q.done, clk_i,
              rst_n_i)
   `SL_ASSERT_NEVER(a_cmd_busy, cmd_valid_o && engine_busy_i, clk_i, rst_n_i)

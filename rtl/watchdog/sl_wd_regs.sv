@@ -98,23 +98,16 @@ module sl_wd_regs
   // Request register and decode
   // ===========================================================================
 
-  // The bus holds a request until done and lowers it in the cycle after, so
-  // the valid seen in that cycle is dropped
   sl_cfg_req_t req_q;
   sl_cfg_rsp_t rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      req_q <= '0;
-    end else begin
-      req_q <= '{
-          valid: cfg_req_i.valid && !rsp_q.done,
-          write: cfg_req_i.write,
-          addr: cfg_req_i.addr,
-          wdata: cfg_req_i.wdata
-      };
-    end
-  end
+  sl_cfg_req u_req (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .cfg_req_i(cfg_req_i),
+      .done_i   (rsp_q.done),
+      .req_o    (req_q)
+  );
 
   logic    [StreamIndexW-1:0] stream_index;
   logic    [ CountIndexW-1:0] count_index;
