@@ -53,8 +53,6 @@ top-level model.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The descriptor length RAMs of the queue manager still use 12 of 64 bits of
-  each register-file word. The reference counts now pack 16 counts a word.
 * The watchdog missed the core clock by 42 ps alone at its last synthesis.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
