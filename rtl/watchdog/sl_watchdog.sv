@@ -270,13 +270,39 @@ module sl_watchdog
   // Deadline engine
   // ===========================================================================
 
+  // Record counts from the time each port came up. A core reset does not
+  // clear the count in the port domain, so the count while the port is down
+  // is taken as its base.
+  logic [FrameNumW-1:0] rec_base_q[NumPorts];
+  logic [FrameNumW-1:0] rec_since [NumPorts];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        rec_base_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (!port_up_i[p]) begin
+          rec_base_q[p] <= rec_count_i[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rec_since[p] = rec_count_i[p] - rec_base_q[p];
+    end
+  end
+
   sl_wd_due u_due (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
       .engine_lo_i    (engine_time[CloseLoW-1:0]),
       .gate_time_i    (gate_time),
       .port_up_i      (port_up_i),
-      .rec_count_i    (rec_count_i),
+      .rec_count_i    (rec_since),
       .session_o      (session),
       .taken_valid_i  (taken_valid),
       .taken_port_i   (taken_port),

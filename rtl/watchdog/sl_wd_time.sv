@@ -31,15 +31,15 @@ module sl_wd_time
 
   // Engine time is the largest core time seen, taken one cycle after the
   // input. A new time is compared with the engine time plus and less the
-  // threshold, and a step, registered, replaces in the next cycle whatever
-  // the engine time took meanwhile and clears the deadline engine before any
-  // close can retire on the stepped time. The bounds are formed in two
-  // halves from the engine time of two cycles before, which moves them by a
-  // few nanoseconds at most.
+  // threshold, and a step loads the new time into the engine in the same
+  // edge, so the step output and the stepped engine time appear together and
+  // the deadline engine is cleared before any close can retire on the stepped
+  // time. The bounds are formed in two halves from the engine time of two
+  // cycles before, which moves them by a few nanoseconds at most.
   logic               valid_q;
   logic [TimeNsW-1:0] time_q;
-  logic [TimeNsW-1:0] time_qq;
   logic [       31:0] thresh_q;
+  logic               loaded_q;
   logic               started_q;
   logic [TimeNsW-1:0] engine_q;
   logic [       32:0] upper_lo_q;
@@ -47,11 +47,15 @@ module sl_wd_time
   logic [       31:0] engine_hi_q;
   logic [TimeNsW-1:0] upper_q;
   logic [TimeNsW-1:0] lower_q;
+  logic               step_d;
   logic               step_q;
 
-  // The bounds follow a step three cycles later, so no step is taken in the
-  // three cycles after one
+  // The bounds follow the engine time three cycles later, so no step is
+  // taken in the three cycles after a step or after the first time is loaded
   logic [        1:0] settle_q;
+
+  assign step_d = valid_q && started_q && !step_q && (settle_q == '0) &&
+      (time_q > upper_q || time_q < lower_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -60,9 +64,8 @@ module sl_wd_time
       settle_q <= '0;
     end else begin
       valid_q <= ptp_time_valid_i;
-      step_q   <= valid_q && started_q && !step_q && (settle_q == '0) &&
-          (time_q > upper_q || time_q < lower_q);
-      if (step_q) begin
+      step_q  <= step_d;
+      if (step_q || (!loaded_q && valid_q)) begin
         settle_q <= 2'd3;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 2'd1;
@@ -73,7 +76,6 @@ module sl_wd_time
   // Bounds saturate at the ends of the time range
   always_ff @(posedge clk_i) begin
     time_q      <= ptp_time_i.ns;
-    time_qq     <= time_q;
     thresh_q    <= rearm_thresh_i;
     upper_lo_q  <= {1'b0, engine_q[31:0]} + {1'b0, thresh_q};
     lower_lo_q  <= {1'b0, engine_q[31:0]} - {1'b0, thresh_q};
@@ -94,7 +96,6 @@ module sl_wd_time
   // Engine time and steps
   // ===========================================================================
 
-  logic               step;
   logic               forward;
   logic               backward;
   logic               holding_q;
@@ -102,44 +103,49 @@ module sl_wd_time
   logic [TimeNsW-1:0] amb_lo_q;
   logic [TimeNsW-1:0] amb_hi_q;
 
-  assign step     = step_q;
   assign forward  = valid_q && time_q > engine_q;
   assign backward = valid_q && time_q < engine_q;
 
-  // While the time is held, a stamp between the new time and the engine time
-  // may belong to either pass over that interval and gets no verdict. The
-  // interval is kept for frames in flight until the next step.
+  // The first valid time is loaded a cycle before started rises, so a unit
+  // that takes engine time while the engine has not started holds the start
+  // time when it starts. While the time is held, a stamp between the new time
+  // and the engine time may belong to either pass over that interval and gets
+  // no verdict. The interval is kept for frames in flight until the next step.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      loaded_q    <= 1'b0;
       started_q   <= 1'b0;
       engine_q    <= '0;
       holding_q   <= 1'b0;
       amb_valid_q <= 1'b0;
       amb_lo_q    <= '0;
       amb_hi_q    <= '0;
-    end else if (!started_q) begin
-      if (valid_q) begin
-        started_q <= 1'b1;
+    end else begin
+      started_q <= loaded_q;
+      if (!loaded_q) begin
+        if (valid_q) begin
+          loaded_q <= 1'b1;
+          engine_q <= time_q;
+        end
+      end else if (step_d) begin
+        engine_q    <= time_q;
+        holding_q   <= 1'b0;
+        amb_valid_q <= 1'b0;
+      end else if (forward) begin
         engine_q  <= time_q;
+        holding_q <= 1'b0;
+      end else if (backward) begin
+        holding_q <= 1'b1;
+        if (!holding_q) begin
+          amb_valid_q <= 1'b1;
+          amb_lo_q    <= time_q;
+          amb_hi_q    <= engine_q;
+        end else if (time_q < amb_lo_q) begin
+          amb_lo_q <= time_q;
+        end
+      end else if (valid_q) begin
+        holding_q <= 1'b0;
       end
-    end else if (step) begin
-      engine_q    <= time_qq;
-      holding_q   <= 1'b0;
-      amb_valid_q <= 1'b0;
-    end else if (forward) begin
-      engine_q  <= time_q;
-      holding_q <= 1'b0;
-    end else if (backward) begin
-      holding_q <= 1'b1;
-      if (!holding_q) begin
-        amb_valid_q <= 1'b1;
-        amb_lo_q    <= time_q;
-        amb_hi_q    <= engine_q;
-      end else if (time_q < amb_lo_q) begin
-        amb_lo_q <= time_q;
-      end
-    end else if (valid_q) begin
-      holding_q <= 1'b0;
     end
   end
 
@@ -167,7 +173,7 @@ module sl_wd_time
   assign started_o   = started_q;
   assign engine_o    = engine_q;
   assign gate_o      = gate_q;
-  assign step_o      = step;
+  assign step_o      = step_q;
   assign amb_valid_o = amb_valid_q;
   assign amb_lo_o    = amb_lo_q;
   assign amb_hi_o    = amb_hi_q;
@@ -176,6 +182,8 @@ module sl_wd_time
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(a_engine_monotonic, started_q && !step |=> engine_q >= $past(engine_q), clk_i, rst_n_i)
+  `SL_ASSERT(a_engine_monotonic, loaded_q && !step_d |=> engine_q >= $past(engine_q), clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_started_loaded, started_q |-> loaded_q, clk_i, rst_n_i)
 
 endmodule

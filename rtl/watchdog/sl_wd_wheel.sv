@@ -52,8 +52,6 @@ module sl_wd_wheel
   logic                   walking_q;
   ptr_t                   cursor_q;
   logic                   look_valid_q;
-  logic                   started_q;
-  logic                   restart_q;
   logic  [   StreamW-1:0] look_stream_q;
 
   // ===========================================================================
@@ -74,12 +72,13 @@ module sl_wd_wheel
   logic                   look_cut;
   logic                   look_hold;
   logic                   direct_ins;
+  logic                   due_free;
 
   assign link_slot = link_close_i[TimeNsW-1:SlotShift];
   assign link_direct = link_slot <= walk_q;
   assign op_unlink_cfg = unlink_valid_i && linked_q[unlink_stream_i] && !restart_i;
   assign op_push = link_valid_i && !link_direct && !unlink_valid_i && !restart_i;
-  assign link_ready_o = !restart_i && (link_direct ? due_ready_i : !unlink_valid_i);
+  assign link_ready_o = !restart_i && (link_direct ? due_free : !unlink_valid_i);
   assign direct_ins = link_valid_i && link_direct && !restart_i;
 
   // The stream looked at has its close from the RAM. A due one leaves its
@@ -88,22 +87,50 @@ module sl_wd_wheel
   assign close_slot = close_rdata[TimeNsW-1:SlotShift];
   assign look_cut = op_unlink_cfg && (unlink_stream_i == look_stream_q);
   assign look_due = look_valid_q && !look_cut && (close_slot <= walk_q);
-  assign op_unlink_walk = look_due && !unlink_valid_i && !link_valid_i && due_ready_i && !restart_i;
+  assign op_unlink_walk = look_due && !unlink_valid_i && !link_valid_i && due_free && !restart_i;
   assign look_hold = look_due && !op_unlink_walk;
   assign unlink_id = op_unlink_cfg ? unlink_stream_i : look_stream_q;
 
-  always_comb begin
-    due_valid_o  = 1'b0;
-    due_stream_o = link_stream_i;
-    due_close_o  = link_close_i;
-    if (direct_ins) begin
-      due_valid_o = 1'b1;
-    end else if (op_unlink_walk) begin
-      due_valid_o  = 1'b1;
-      due_stream_o = look_stream_q;
-      due_close_o  = close_rdata;
+  // ===========================================================================
+  // Due port
+  // ===========================================================================
+
+  // A close for the due set is registered before it is offered, which keeps
+  // the links of this cycle off the due set's entry writes. A registered close
+  // of a stream that is configured again, or of a restarted wheel, is dropped.
+  logic               due_take;
+  logic               due_cancel;
+  logic               due_valid_q;
+  logic [StreamW-1:0] due_stream_q;
+  logic [TimeNsW-1:0] due_close_q;
+
+  assign due_free   = !due_valid_q || due_ready_i;
+  assign due_take   = direct_ins || op_unlink_walk;
+  assign due_cancel = restart_i || (unlink_valid_i && unlink_stream_i == due_stream_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      due_valid_q <= 1'b0;
+    end else if (due_take) begin
+      due_valid_q <= 1'b1;
+    end else if (due_ready_i || due_cancel) begin
+      due_valid_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (direct_ins) begin
+      due_stream_q <= link_stream_i;
+      due_close_q  <= link_close_i;
+    end else if (op_unlink_walk) begin
+      due_stream_q <= look_stream_q;
+      due_close_q  <= close_rdata;
+    end
+  end
+
+  assign due_valid_o  = due_valid_q && !due_cancel;
+  assign due_stream_o = due_stream_q;
+  assign due_close_o  = due_close_q;
 
   // ===========================================================================
   // List storage
@@ -208,7 +235,7 @@ module sl_wd_wheel
       walking_q    <= 1'b0;
       cursor_q     <= '0;
       look_valid_q <= 1'b0;
-    end else if (restart_i || restart_q || !started_q) begin
+    end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
@@ -234,18 +261,6 @@ module sl_wd_wheel
   always_ff @(posedge clk_i) begin
     if (walk_step) begin
       look_stream_q <= cursor_q.stream;
-    end
-  end
-
-  // Engine time is loaded in the cycle that the engine starts or steps, so the
-  // walker takes its slot from it a cycle later
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      started_q <= 1'b0;
-      restart_q <= 1'b0;
-    end else begin
-      started_q <= started_i;
-      restart_q <= restart_i;
     end
   end
 
