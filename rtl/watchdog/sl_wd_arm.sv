@@ -106,7 +106,10 @@ module sl_wd_arm
   logic         [TimeNsW-1:0] close_q;
   logic         [TimeNsW-1:0] open_q;
   logic                       abort;
-  logic         [       32:0] low_sum;
+  logic         [       32:0] end_lo;
+  logic         [       32:0] age_lo;
+  logic         [       32:0] close_lo;
+  logic         [       32:0] open_lo;
   logic         [       32:0] rem_shift;
   logic         [       33:0] rem_try;
 
@@ -115,15 +118,12 @@ module sl_wd_arm
   assign rem_shift = {rem_q[31:0], age_q[TimeNsW-1]};
   assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
 
-  always_comb begin
-    unique case (state_q)
-      ArmEndLow:   low_sum = {1'b0, sched_q.start[31:0]} + {1'b0, sched_q.width};
-      ArmAgeLow:   low_sum = {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
-      ArmCloseLow: low_sum = {1'b0, now_q[31:0]} + {1'b0, sched_q.period - rem_q[31:0]};
-      ArmOpenLow:  low_sum = {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
-      default:     low_sum = '0;
-    endcase
-  end
+  // Each low half has its own adder, so no state decode stands in front of
+  // the carry chains
+  assign end_lo    = {1'b0, sched_q.start[31:0]} + {1'b0, sched_q.width};
+  assign age_lo    = {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
+  assign close_lo  = {1'b0, now_q[31:0]} + {1'b0, sched_q.period - rem_q[31:0]};
+  assign open_lo   = {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -170,8 +170,8 @@ module sl_wd_arm
         sched_q <= sched_rdata;
       end
       ArmEndLow: begin
-        end_q[31:0] <= low_sum[31:0];
-        carry_q     <= low_sum[32];
+        end_q[31:0] <= end_lo[31:0];
+        carry_q     <= end_lo[32];
         late_q      <= (sched_q.period - sched_q.width) >> 1;
       end
       ArmEndHigh: begin
@@ -179,8 +179,8 @@ module sl_wd_arm
         width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
       end
       ArmAgeLow: begin
-        age_q[31:0] <= low_sum[31:0];
-        carry_q     <= low_sum[32];
+        age_q[31:0] <= age_lo[31:0];
+        carry_q     <= age_lo[32];
       end
       ArmAgeHigh: begin
         age_q[63:32] <= now_q[63:32] + ~end_q[63:32] + 32'(carry_q);
@@ -194,15 +194,15 @@ module sl_wd_arm
         age_q <= age_q << 1;
       end
       ArmCloseLow: begin
-        close_q[31:0] <= low_sum[31:0];
-        carry_q       <= low_sum[32];
+        close_q[31:0] <= close_lo[31:0];
+        carry_q       <= close_lo[32];
       end
       ArmCloseHigh: begin
         close_q[63:32] <= now_q[63:32] + 32'(carry_q);
       end
       ArmOpenLow: begin
-        open_q[31:0] <= low_sum[31:0];
-        carry_q      <= low_sum[32];
+        open_q[31:0] <= open_lo[31:0];
+        carry_q      <= open_lo[32];
       end
       ArmOpenHigh: begin
         open_q[63:32] <= close_q[63:32] + 32'hFFFF_FFFF + 32'(carry_q);
@@ -222,16 +222,17 @@ module sl_wd_arm
   assign quiet = step_arm_q && (open_q < now_q);
 
   always_comb begin
-    win_req_o                 = (state_q == ArmWrite) && !abort;
-    win_req_addr_o            = stream_q;
-    win_req_data_o.open       = open_q;
-    win_req_data_o.width      = sched_q.width;
-    win_req_data_o.period     = sched_q.period;
-    win_req_data_o.width_late = width_late_q;
-    win_req_data_o.tag        = tag_i[stream_q];
-    win_req_data_o.quiet      = quiet;
-    win_req_data_o.critical   = critical_i[stream_q];
-    win_req_data_o.thresh     = thresh_i[stream_q];
+    win_req_o                   = (state_q == ArmWrite) && !abort;
+    win_req_addr_o              = stream_q;
+    win_req_data_o.open         = open_q;
+    win_req_data_o.width        = sched_q.width;
+    win_req_data_o.period       = sched_q.period;
+    win_req_data_o.width_late   = width_late_q;
+    win_req_data_o.tag          = tag_i[stream_q];
+    win_req_data_o.quiet        = quiet;
+    win_req_data_o.quiet_before = 1'b0;
+    win_req_data_o.critical     = critical_i[stream_q];
+    win_req_data_o.thresh       = thresh_i[stream_q];
   end
 
   assign link_valid_o   = (state_q == ArmLink) && !abort;

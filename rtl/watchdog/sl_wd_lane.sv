@@ -159,6 +159,7 @@ module sl_wd_lane
   logic [    LoW+1:0] s2_diff_lo_q;
   logic [ WdWinW-1:0] s2_tag_q;
   logic               s2_quiet_q;
+  logic               s2_quiet_before_q;
   logic               s2_odd_q;
   logic [       31:0] s2_width_q;
   logic [       31:0] s2_period_q;
@@ -176,22 +177,23 @@ module sl_wd_lane
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_enabled_q  <= s1_enabled_q;
-      s2_armed_q    <= s1_armed_q;
+      s2_enabled_q <= s1_enabled_q;
+      s2_armed_q <= s1_armed_q;
       s2_epoch_ok_q <= s1_epoch_ok_q;
-      s2_stream_q   <= s1_stream_q;
-      s2_port_q     <= s1_port_q;
-      s2_session_q  <= s1_session_q;
-      s2_sum_hi_q   <= s1_stamp_q[TimeW-1:LoW] + s1_corr_q[TimeW-1:LoW];
-      s2_open_hi_q  <= open_full[TimeW-1:LoW];
+      s2_stream_q <= s1_stream_q;
+      s2_port_q <= s1_port_q;
+      s2_session_q <= s1_session_q;
+      s2_sum_hi_q <= s1_stamp_q[TimeW-1:LoW] + s1_corr_q[TimeW-1:LoW];
+      s2_open_hi_q <= open_full[TimeW-1:LoW];
       s2_stamp_lo_q <= stamp_lo;
-      s2_diff_lo_q  <= diff_lo;
-      s2_tag_q      <= win.tag;
-      s2_quiet_q    <= win.quiet;
-      s2_odd_q      <= win.period[0] ^ win.width[0];
-      s2_width_q    <= win.width;
-      s2_period_q   <= win.period;
-      s2_wl_q       <= win.width_late;
+      s2_diff_lo_q <= diff_lo;
+      s2_tag_q <= win.tag;
+      s2_quiet_q <= win.quiet;
+      s2_quiet_before_q <= win.quiet_before;
+      s2_odd_q <= win.period[0] ^ win.width[0];
+      s2_width_q <= win.width;
+      s2_period_q <= win.period;
+      s2_wl_q <= win.width_late;
     end
   end
 
@@ -207,18 +209,28 @@ module sl_wd_lane
   // all equal, from the sum without that carry and the carry into bit 10.
   localparam int unsigned KeepW = TimeFracW + DiffW + 1 - LoW;
 
-  logic [  HiW-1:0] stamp_hi;
-  logic [  HiW-1:0] open_base;
-  logic [      1:0] carry_in;
-  logic [KeepW-1:0] keep;
-  logic [KeepW-1:0] low_carry;
-  logic             fits;
-  logic [TimeW-1:0] stamp_now;
+  // The open is subtracted in two halves, the upper one formed for both
+  // carries and selected, which keeps a 40-bit carry chain out of this stage
+  localparam int unsigned BaseLoW = HiW / 2;
+
+  logic [        HiW-1:0] stamp_hi;
+  logic [        HiW-1:0] open_base;
+  logic [      BaseLoW:0] base_lo;
+  logic [HiW-BaseLoW-1:0] base_hi_0;
+  logic [HiW-BaseLoW-1:0] base_hi_1;
+  logic [            1:0] carry_in;
+  logic [      KeepW-1:0] keep;
+  logic [      KeepW-1:0] low_carry;
+  logic                   fits;
+  logic [      TimeW-1:0] stamp_now;
 
   always_comb begin
     stamp_hi = s2_sum_hi_q + HiW'(s2_stamp_lo_q[LoW]);
     stamp_now = {stamp_hi, s2_stamp_lo_q[LoW-1:0]};
-    open_base = s2_sum_hi_q + ~s2_open_hi_q;
+    base_lo = {1'b0, s2_sum_hi_q[BaseLoW-1:0]} + {1'b0, ~s2_open_hi_q[BaseLoW-1:0]};
+    base_hi_0 = s2_sum_hi_q[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW];
+    base_hi_1 = s2_sum_hi_q[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW] + (HiW - BaseLoW)'(1);
+    open_base = {base_lo[BaseLoW] ? base_hi_1 : base_hi_0, base_lo[BaseLoW-1:0]};
     carry_in = 2'(s2_diff_lo_q[LoW+1:LoW] + 2'd1);
     keep = open_base[KeepW-1:0] + KeepW'(carry_in);
     low_carry = {1'b0, open_base[KeepW-2:0]} + KeepW'(carry_in);
@@ -258,8 +270,9 @@ module sl_wd_lane
   logic                      s3_half_q;
   logic        [ WdWinW-1:0] s3_tag_q;
   logic                      s3_quiet_q;
+  logic                      s3_quiet_before_q;
   logic                      s3_odd_q;
-  logic signed [    DiffW:0] s3_thr_q      [8];
+  logic signed [    DiffW:0] s3_thr_q          [8];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -273,20 +286,21 @@ module sl_wd_lane
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_enabled_q  <= s2_enabled_q;
-      s3_armed_q    <= s2_armed_q;
-      s3_epoch_ok_q <= s2_epoch_ok_q;
-      s3_stream_q   <= s2_stream_q;
-      s3_port_q     <= s2_port_q;
-      s3_session_q  <= s2_session_q;
-      s3_stamp_q    <= stamp_now;
-      s3_off_q      <= {keep, s2_diff_lo_q[LoW-1:TimeFracW]};
-      s3_fits_q     <= fits;
-      s3_half_q     <= s2_diff_lo_q[TimeFracW-1];
-      s3_tag_q      <= s2_tag_q;
-      s3_quiet_q    <= s2_quiet_q;
-      s3_odd_q      <= s2_odd_q;
-      s3_thr_q      <= thr;
+      s3_enabled_q      <= s2_enabled_q;
+      s3_armed_q        <= s2_armed_q;
+      s3_epoch_ok_q     <= s2_epoch_ok_q;
+      s3_stream_q       <= s2_stream_q;
+      s3_port_q         <= s2_port_q;
+      s3_session_q      <= s2_session_q;
+      s3_stamp_q        <= stamp_now;
+      s3_off_q          <= {keep, s2_diff_lo_q[LoW-1:TimeFracW]};
+      s3_fits_q         <= fits;
+      s3_half_q         <= s2_diff_lo_q[TimeFracW-1];
+      s3_tag_q          <= s2_tag_q;
+      s3_quiet_q        <= s2_quiet_q;
+      s3_quiet_before_q <= s2_quiet_before_q;
+      s3_odd_q          <= s2_odd_q;
+      s3_thr_q          <= thr;
     end
   end
 
@@ -327,7 +341,7 @@ module sl_wd_lane
     if (below[0]) begin
       verdict = VerdictNone;
     end else if (below[1]) begin
-      verdict = s3_quiet_q ? VerdictNone : VerdictLate;
+      verdict = (s3_quiet_q || s3_quiet_before_q) ? VerdictNone : VerdictLate;
     end else if (off < 0) begin
       verdict = s3_quiet_q ? VerdictNone : VerdictEarly;
     end else if (below[2]) begin

@@ -53,7 +53,9 @@ package sl_wd_pkg;
 
   // Window state of one stream, one copy per verdict lane and one for the
   // service engine. The late span is half the gap rounded down, kept added to
-  // the width.
+  // the width. A window open across a step is quiet, and the window after it
+  // keeps that as quiet_before, so late stamps of the quiet window get no
+  // verdict after it has retired.
   typedef struct packed {
     logic [TimeNsW-1:0] open;
     logic [31:0]        width;
@@ -61,6 +63,7 @@ package sl_wd_pkg;
     logic [32:0]        width_late;
     logic [WdWinW-1:0]  tag;
     logic               quiet;
+    logic               quiet_before;
     logic               critical;
     logic [ThreshW-1:0] thresh;
   } sl_wd_win_t;

@@ -317,12 +317,13 @@ module sl_wd_service
   assign miss_rdata_o = miss_q[miss_raddr_i];
 
   always_comb begin
-    win_req_o            = do_step && need_link;
-    win_req_addr_o       = act_stream;
-    win_req_data_o       = act_win;
-    win_req_data_o.open  = open_next_q;
-    win_req_data_o.tag   = act_win.tag + WdWinW'(1);
-    win_req_data_o.quiet = 1'b0;
+    win_req_o                   = do_step && need_link;
+    win_req_addr_o              = act_stream;
+    win_req_data_o              = act_win;
+    win_req_data_o.open         = open_next_q;
+    win_req_data_o.tag          = act_win.tag + WdWinW'(1);
+    win_req_data_o.quiet        = 1'b0;
+    win_req_data_o.quiet_before = act_win.quiet;
   end
 
   assign link_req_o = act && need_link;
