@@ -108,18 +108,12 @@ module sl_wd_time
 
   // The first valid time is loaded a cycle before started rises, so a unit
   // that takes engine time while the engine has not started holds the start
-  // time when it starts. While the time is held, a stamp between the new time
-  // and the engine time may belong to either pass over that interval and gets
-  // no verdict. The interval is kept for frames in flight until the next step.
+  // time when it starts. A step and a forward move both load the time.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      loaded_q    <= 1'b0;
-      started_q   <= 1'b0;
-      engine_q    <= '0;
-      holding_q   <= 1'b0;
-      amb_valid_q <= 1'b0;
-      amb_lo_q    <= '0;
-      amb_hi_q    <= '0;
+      loaded_q  <= 1'b0;
+      started_q <= 1'b0;
+      engine_q  <= '0;
     end else begin
       started_q <= loaded_q;
       if (!loaded_q) begin
@@ -127,12 +121,28 @@ module sl_wd_time
           loaded_q <= 1'b1;
           engine_q <= time_q;
         end
-      end else if (step_d) begin
-        engine_q    <= time_q;
-        holding_q   <= 1'b0;
-        amb_valid_q <= 1'b0;
-      end else if (forward) begin
-        engine_q  <= time_q;
+      end else if (step_d || forward) begin
+        engine_q <= time_q;
+      end
+    end
+  end
+
+  // While the time is held, a stamp between the new time and the engine time
+  // may belong to either pass over that interval and gets no verdict. The
+  // interval is kept for frames in flight until the next step. The step clears
+  // it a cycle late to keep the step test off these registers, and the
+  // interval is hidden in that cycle.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      holding_q   <= 1'b0;
+      amb_valid_q <= 1'b0;
+      amb_lo_q    <= '0;
+      amb_hi_q    <= '0;
+    end else if (step_q) begin
+      holding_q   <= 1'b0;
+      amb_valid_q <= 1'b0;
+    end else if (loaded_q) begin
+      if (forward) begin
         holding_q <= 1'b0;
       end else if (backward) begin
         holding_q <= 1'b1;
@@ -174,7 +184,7 @@ module sl_wd_time
   assign engine_o    = engine_q;
   assign gate_o      = gate_q;
   assign step_o      = step_q;
-  assign amb_valid_o = amb_valid_q;
+  assign amb_valid_o = amb_valid_q && !step_q;
   assign amb_lo_o    = amb_lo_q;
   assign amb_hi_o    = amb_hi_q;
 
