@@ -81,7 +81,7 @@ The findings of the first review are listed below.
      - Steps are detected in the core and sent with a new epoch (see also
        case S6).
      - ``time_steps_large``, ``time_steps_rev_large``, ``wd_steps_large``,
-       ``top_wd_time_step_large_s2108``
+       ``wd_steps_carry_large``, ``top_wd_time_step_large_s2108``
    * - L3
      - A short-period stream re-armed into a wheel slot already walked waits
        a whole wheel turn.

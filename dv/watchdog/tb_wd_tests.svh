@@ -616,6 +616,42 @@ task automatic test_steps();
 endtask
 
 // ===========================================================================
+// Steps across 2^32 ns
+// ===========================================================================
+
+// The step bounds are formed in two 32-bit halves. A backward step is taken
+// while the low half of engine time lies below the threshold above 2^32 ns,
+// so the lower bound needs the borrow into the high half.
+task automatic test_steps_carry();
+  int     count = 4;
+  longint base = engine + 10_000;
+
+  for (int s = 0; s < count; s++) begin
+    configure(s, base + 2500 * s, 10_000, 3000);
+    drop_flag[s] = 1'b1;
+  end
+  run_cycles(300);
+  steady_traffic(count, 20_000);
+
+  $display("phase: forward step to 200 ns past 2^32 ns, new epoch");
+  time_step((longint'(1) << 32) + 200 - engine, 1'b1);
+  run_cycles(100);
+  if (engine < (longint'(1) << 32) || engine - (longint'(1) << 32) >= longint'(rearm_thresh))
+    fail($sformatf("engine time %0d ns is not inside the threshold above 2^32 ns", engine));
+
+  $display("phase: backward step of 50 us below 2^32 ns, new epoch");
+  time_step(-50_000, 1'b1);
+  steady_traffic(count, 30_000);
+
+  $display("phase: forward step past 2^33 ns and back by 40 us");
+  time_step((longint'(1) << 33) + 500 - engine, 1'b1);
+  run_cycles(60);
+  time_step(-40_000, 1'b1);
+  steady_traffic(count, 30_000);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Event log
 // ===========================================================================
 
@@ -881,6 +917,7 @@ task automatic run_test(string name);
     "count_ahead":    test_count_ahead();
     "port_reset":     test_port_reset();
     "steps":          test_steps();
+    "steps_carry":    test_steps_carry();
     "evlog":          test_evlog();
     "counter_race":   test_counter_race();
     "random":         test_random();
