@@ -1247,7 +1247,11 @@ task automatic check_log_overflow();
   bit [31:0]       data;
   int              total = 0;
   longint unsigned pulses = missing_pulses;
+  bit [31:0]       at_start[Count];
 
+  // Counters keep the misses of earlier checks, so only their growth counts
+  for (int i = 0; i < Count; i++)
+    rd_raw(stream_counter_address(first + i, CntWdMissing), at_start[i], "watchdog");
   rd_raw(EvlogWptr, pointer, "watchdog");
   wr(EvlogRptr, pointer[8:0]);
   wr(IrqStatus, IrqBits);
@@ -1264,7 +1268,7 @@ task automatic check_log_overflow();
   for (int i = 0; i < Count; i++) begin
     rd_raw(stream_counter_address(first + i, CntWdMissing), data, "watchdog");
     map.set(stream_counter_address(first + i, CntWdMissing), data);
-    total += data;
+    total += data - at_start[i];
   end
   check(total == LogEntries + lost, "watchdog", $sformatf(
         "%0d missing windows, expected the %0d logged plus the %0d lost", total, LogEntries,
