@@ -658,7 +658,9 @@ any of the following holds:
 * Its stamp was taken while the replica was unlocked, or in an epoch older
   than the offset history.
 * Its stamp lies below engine time (section 9.4).
-* Its stamp falls in a window that was open across a re-arming step.
+* Its stamp is early, on time or late for a window that was open across a
+  re-arming step, or late for the window before it, also after that window
+  has closed.
 * Its stamp lies before the close of the window ahead of the first armed
   window, or two periods or more past the open of the current window.
 * Its stream is still being armed after a commit or a step. Arming takes
@@ -700,7 +702,9 @@ it has sent to the core, and a close waits until the records counted by every
 port that is up have been judged. It takes the counts 64 ns after the close,
 which covers the 50.6 to 56.2 ns from a delimiter to its record counted in
 the core. A port is waited on only after it has been up for four core cycles.
-A port that is down or goes down never holds a close. Closes that come faster
+A port that is down or goes down never holds a close. Records are counted
+from the time the port last came up, so a record that a port counted before
+a reset of the port or of the core is never waited for. Closes that come faster
 than the due set's 64 entries over two slots of the wheel load late, and
 their flags are late but correct.
 
