@@ -41,13 +41,14 @@ top-level model.
   one. Whether such a stamp is corrected is not yet specified exactly.
 * Test ``top_wd_time_step_small_s2208``: the same stamp-base question as the
   large build.
-* Test ``top_resets_new_large_s2121``: around a core reset in mid-traffic a
-  window is flagged about 1.5 us after its close, and later flags of the same
-  stream come with no window closed.
-* Test ``top_resets_new_small_s2221``: a flag with no window closed after the
-  resets, and one more recovery pass than the model counts.
-* Test ``regs_top_random_init_small_s4``: from a random start state the
-  watchdog counts two more missing windows than the test's model expects.
+* Test ``top_resets_new_large_s2121``: the watchdog's flags and verdicts
+  agree with the model, but the recovery stream, which only port 0 sends,
+  counts one ``SEQ_PASSED`` more than the model and no ``SEQ_LOST`` or
+  ``SEQ_OUT_OF_ORDER``, where the model expects one of each. The model
+  takes one frame of that stream as dropped around the port resets, and the
+  design passes it. Which of the two is right has not been traced yet.
+* Test ``top_resets_new_small_s2221``: the same recovery counts as the large
+  build.
 
 2. Features not finished
 ========================
@@ -62,14 +63,21 @@ in this release.
   preemptable start fragment) is not taken and is not counted.
 * The descriptor length RAMs of the queue manager still use 12 of 64 bits of
   each register-file word. The reference counts now pack 16 counts a word.
-* The watchdog missed the core clock by 42 ps alone at its last synthesis.
+* The watchdog misses the core clock by 89 ps alone (``make
+  synth-sl_watchdog``, ``doc/synthesis.rst``). After two rounds of fixes the
+  failing paths are the verdict lane's first-stage additions (89 ps for the
+  high halves of stamp and correction, 53 ps for the low-half offset from
+  the open), the arm unit's low-half sums (67 ps), which synthesis shares
+  behind one operand multiplexer, and a link from the service engine into
+  the wheel walker's cursor (22 ps). A lane register stage, and sums formed
+  a cycle ahead of the arm state that uses them, are the next steps.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence
   check have not been run.
 * Coverage, formal proofs and the remaining mutants do not run in CI yet.
   ``make coverage`` runs outside CI with the coverage tool's own summary.
-* Six mutants of the new units survive the tests tried for them and
+* Five mutants of the new units survive the tests tried for them and
   have not joined CI (``doc/mutants.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun
   interrupt is checked only through its pulse in the transmit MAC's own

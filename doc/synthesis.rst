@@ -161,13 +161,24 @@ sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
 sl_time_core             -    1,541.0       0  clk_core 11
 sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
 sl_queue_mgr       100,234   35,863.0      74  clk_core 120
-sl_watchdog        245,000   50,443.0      56  clk_core -42
+sl_watchdog        245,702   50,181.3      56  clk_core -89
 =================  =======  =========  ======  ===============================
 
-The queue manager includes the sequence unit. The watchdog misses the core
-clock by 42 ps in one verdict-lane path from its window RAM, before the last
-two changes to that path, which were not synthesized again. Cell counts of
-the time units were not recorded.
+The queue manager includes the sequence unit. Cell counts of the time units
+were not recorded.
+
+The watchdog's row is from ``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``
+on its present design, and it misses the core clock by 89 ps. Its earlier
+worst paths (a close written into the due set, 91 ps, and the lane's window
+fit, 38 ps) now pass. The failing paths are the lane's 40-bit addition of the
+high halves of stamp and correction (89 ps) and its low-half offset from the
+open (53 ps), the arm unit's low-half sums (67 ps), whose four adders
+synthesis shares again behind one operand multiplexer on the state, and a
+link from the service engine into the wheel walker's cursor (22 ps). The
+lane's first stage did not change in the last two runs, yet its slack moved
+from -38 ps to -89 ps. Synthesis reports that its own estimate of the layout
+meets the clock in every run, and it trades the time left on a path for
+area, so paths near the clock move by tens of picoseconds from run to run.
 
 5. Reports
 ==========
