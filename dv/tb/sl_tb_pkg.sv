@@ -25,6 +25,7 @@ package sl_tb_pkg;
   `include "sl_tb_scoreboard.svh"
   `include "sl_tb_env.svh"
   `include "sl_tb_tests.svh"
+  `include "sl_tb_tests_balance.svh"
   `include "sl_tb_tests_tsn.svh"
 endpackage
 /* verilator lint_on SYMRSVDWORD */

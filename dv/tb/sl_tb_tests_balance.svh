@@ -1,0 +1,507 @@
+// =============================================================================
+// sl_tb_tests_balance.svh: exact counter balance around resets and overflow
+// =============================================================================
+
+// =============================================================================
+// Balance base: round ledger, reset points and counter checks
+// =============================================================================
+
+virtual class sl_tb_test_balance extends sl_tb_test;
+  typedef enum int {
+    PointExpressMid,
+    PointPreemptMid,
+    PointBeforeEnd,
+    PointAfterEnd,
+    PointBacklog
+  } point_e;
+
+  // Counters of one port
+  typedef struct {
+    longint rx_frames;
+    longint frame_err;
+    longint overflow;
+    longint no_dest;
+    longint tx_frames;
+    longint port_down;
+    longint queue_full;
+  } counts_t;
+
+  // A frame on the wire that ended this close to a reset of its egress port
+  // may be counted under reason 7 instead of TX_FRAMES. The specification
+  // gives no such window, so none is allowed.
+  realtime           race_window_ns = 0.0;
+
+  bit [NumPorts-1:0] route[NumPorts];
+  sl_tb_frame        ledger[$];
+  bit [NumPorts-1:0] ledger_mask[$];
+  int unsigned       round_first;
+  string             round_name;
+  int unsigned       rounds;
+  int unsigned       rounds_failed;
+  realtime           egress_resets[NumPorts][$];
+
+  counts_t           start_counts[NumPorts];
+  int unsigned       start_delivered[NumPorts];
+
+  function new(sl_tb_env env, string name, int default_frames);
+    super.new(env, name, default_frames);
+  endfunction
+
+  // ===========================================================================
+  // Routes and frames
+  // ===========================================================================
+
+  task set_route(int port, bit [NumPorts-1:0] mask);
+    route[port] = mask;
+    env.set_default_mask(port, mask);
+  endtask
+
+  // Frame with a VLAN tag whose PCP picks the queue
+  function sl_tb_frame queued_frame(int len, int queue);
+    sl_tb_frame frame = make(len, unicast_da());
+    vlan(frame, queue, 100 + queue);
+    return frame;
+  endfunction
+
+  function void send_counted(int port, sl_tb_frame frame);
+    bit [NumPorts-1:0] mask = route[port];
+    mask[port] = 1'b0;
+    ledger.push_back(frame);
+    ledger_mask.push_back(mask);
+    send(port, frame);
+  endfunction
+
+  // ===========================================================================
+  // Reset points on a transmit line
+  // ===========================================================================
+
+  // Length on the wire of the express frame the monitor is receiving, or 0
+  function int frame_on_wire_len(int port);
+    sl_tb_xgmii_monitor monitor = env.monitors[port];
+    int unsigned        id;
+    if (!monitor.in_frame() || monitor.packet == null || monitor.packet.kind != PacketExpress)
+      return 0;
+    id = sl_tb_frame_id(monitor.buffer);
+    if (id == 0 || !env.sb.frames.exists(id)) return 0;
+    return env.sb.frames[id].len;
+  endfunction
+
+  // Until the transmit line of port reaches the point, or 0 after timeout_ns
+  task automatic wait_point(int port, point_e point, int arg, output bit reached,
+                            input realtime timeout_ns = 200000.0);
+    sl_tb_xgmii_monitor monitor = env.monitors[port];
+    realtime            from = $realtime;
+    int unsigned        frames_at = monitor.frames;
+    reached = 1'b0;
+    forever begin
+      @(posedge env.port_vif[port].clk);
+      if ($realtime - from > timeout_ns) return;
+      case (point)
+        PointExpressMid: begin
+          if (frame_on_wire_len(port) > arg + 64 && monitor.bytes_in_frame() >= arg) break;
+        end
+        PointPreemptMid: begin
+          if (monitor.sending_preemptable() && monitor.frame_bytes_sent() > arg) break;
+        end
+        PointBeforeEnd: begin
+          int len = frame_on_wire_len(port);
+          if (len > 0 && monitor.bytes_in_frame() >= len - arg) break;
+        end
+        PointAfterEnd: begin
+          if (monitor.frames != frames_at) begin
+            repeat (arg) @(posedge env.port_vif[port].clk);
+            break;
+          end
+        end
+        default: begin
+          if (monitor.frames >= frames_at + arg) break;
+        end
+      endcase
+    end
+    reached = 1'b1;
+  endtask
+
+  function string point_name(point_e point, int arg);
+    case (point)
+      PointExpressMid: return $sformatf("%0d bytes into an express frame", arg);
+      PointPreemptMid: return $sformatf("%0d bytes into a preemptable frame", arg);
+      PointBeforeEnd:  return $sformatf("%0d bytes before the end of an express frame", arg);
+      PointAfterEnd:   return $sformatf("%0d port cycles after the Terminate of a frame", arg);
+      default:         return $sformatf("after %0d frames of a backlog", arg);
+    endcase
+  endfunction
+
+  // Reset of an egress port, with the instant kept for the race window
+  task reset_egress(int port, int cycles);
+    reset_port(port, cycles, 1'b1, null);
+    egress_resets[port].push_back(env.drivers[port].reset_start);
+    settle_port(port);
+  endtask
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  task automatic read_counts(int port, output counts_t counts);
+    bit [31:0] value;
+    env.read_into(reg_counter(port, CntRxFrames), value);
+    counts.rx_frames = value;
+    env.read_into(reg_counter(port, CntFrameErr), value);
+    counts.frame_err = value;
+    env.read_into(reg_counter(port, CntOverflow), value);
+    counts.overflow = value;
+    env.read_into(reg_counter(port, CntNoDest), value);
+    counts.no_dest = value;
+    env.read_into(reg_counter(port, CntTxFrames), value);
+    counts.tx_frames = value;
+    env.read_into(reg_counter(port, CntPortDown), value);
+    counts.port_down = value;
+    counts.queue_full = 0;
+    for (int q = 0; q < NumQueues; q++) begin
+      env.read_into(reg_queue_full(port, q), value);
+      counts.queue_full += value;
+    end
+  endtask
+
+  task begin_round(string name);
+    round_name  = name;
+    round_first = ledger.size();
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counts(p, start_counts[p]);
+      start_delivered[p] = env.sb.delivered[p];
+    end
+  endtask
+
+  // Frames of the round delivered on the transmit line of port that ended
+  // within the race window of one of its resets
+  function int unsigned race_frames(int port, realtime since);
+    int unsigned count = 0;
+    if (race_window_ns <= 0.0) return 0;
+    foreach (egress_resets[port][r]) begin
+      realtime t = egress_resets[port][r];
+      if (t < since) continue;
+      foreach (env.monitors[port].packets[i]) begin
+        sl_tb_packet packet = env.monitors[port].packets[i];
+        if (packet.last && !packet.is_stop && packet.t_end <= t && packet.t_end > t - race_window_ns)
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Overflow drops that the round allows on an ingress port
+  virtual function bit overflow_allowed(int port);
+    return 1'b0;
+  endfunction
+
+  // Exact balance of the round. Per ingress port every frame that reached the
+  // core is counted in RX_FRAMES, and per egress port every destination has
+  // left once or is counted under exactly one reason.
+  task end_round(realtime since);
+    counts_t           delta[NumPorts];
+    counts_t           now;
+    int unsigned       sent[NumPorts];
+    int unsigned       owed[NumPorts];
+    bit [NumPorts-1:0] sources[NumPorts];
+    longint            forwarded[NumPorts];
+    longint            forwarded_total = 0;
+    longint            settled_total = 0;
+    int unsigned       errors_before = sl_tb_log::errors;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counts(p, now);
+      delta[p].rx_frames  = now.rx_frames - start_counts[p].rx_frames;
+      delta[p].frame_err  = now.frame_err - start_counts[p].frame_err;
+      delta[p].overflow   = now.overflow - start_counts[p].overflow;
+      delta[p].no_dest    = now.no_dest - start_counts[p].no_dest;
+      delta[p].tx_frames  = now.tx_frames - start_counts[p].tx_frames;
+      delta[p].port_down  = now.port_down - start_counts[p].port_down;
+      delta[p].queue_full = now.queue_full - start_counts[p].queue_full;
+      sent[p]    = 0;
+      owed[p]    = 0;
+      sources[p] = '0;
+    end
+
+    // Ledger of the round
+    for (int i = round_first; i < ledger.size(); i++) begin
+      sl_tb_frame frame = ledger[i];
+      if (!frame.started || !frame.ended || frame.cut) begin
+        sl_tb_log::error($sformatf("%s: %s never ended on its receive line", round_name,
+                                   frame.describe()));
+        continue;
+      end
+      sent[frame.ingress]++;
+      for (int e = 0; e < NumPorts; e++)
+        if (ledger_mask[i][e]) begin
+          owed[e]++;
+          sources[e][frame.ingress] = 1'b1;
+        end
+    end
+
+    // Ingress ports
+    for (int p = 0; p < NumPorts; p++) begin
+      if (delta[p].rx_frames != sent[p])
+        sl_tb_log::error($sformatf("%s: RX_FRAMES of port %0d rose by %0d for %0d frames received",
+                                   round_name, p, delta[p].rx_frames, sent[p]));
+      if (delta[p].frame_err != 0 || delta[p].no_dest != 0)
+        sl_tb_log::error($sformatf("%s: port %0d counted %0d frame errors and %0d without destination, expected none",
+                                   round_name, p, delta[p].frame_err, delta[p].no_dest));
+      if (delta[p].overflow != 0 && !overflow_allowed(p))
+        sl_tb_log::error($sformatf("%s: DROP_OVERFLOW of port %0d rose by %0d, expected no overflow",
+                                   round_name, p, delta[p].overflow));
+      forwarded[p] = delta[p].rx_frames - delta[p].frame_err - delta[p].overflow - delta[p].no_dest;
+      if (forwarded[p] < 0)
+        sl_tb_log::error($sformatf("%s: port %0d counted %0d drops under reasons 1 to 3 for %0d frames received",
+                                   round_name, p, delta[p].rx_frames - forwarded[p],
+                                   delta[p].rx_frames));
+    end
+
+    // Egress ports
+    for (int e = 0; e < NumPorts; e++) begin
+      longint      delivered = env.sb.delivered[e] - start_delivered[e];
+      longint      counted = delta[e].tx_frames + delta[e].port_down + delta[e].queue_full;
+      longint      expected = owed[e];
+      int unsigned race = race_frames(e, since);
+      bit          exact = 1'b1;
+
+      // Destinations that reasons 1 to 3 may have removed
+      for (int p = 0; p < NumPorts; p++)
+        if (sources[e][p] && delta[p].rx_frames - forwarded[p] != 0) exact = 1'b0;
+      if (!exact && $countones(sources[e]) == 1) begin
+        for (int p = 0; p < NumPorts; p++) if (sources[e][p]) expected = forwarded[p];
+        exact = 1'b1;
+      end
+      settled_total += delivered + delta[e].port_down + delta[e].queue_full;
+
+      if (!exact) continue;
+      if (counted != expected)
+        sl_tb_log::error($sformatf("%s: egress port %0d owed %0d frames, counted %0d (TX_FRAMES %0d, DROP_PORT_DOWN %0d, DROP_QUEUE_FULL %0d)",
+                                   round_name, e, expected, counted, delta[e].tx_frames,
+                                   delta[e].port_down, delta[e].queue_full));
+      if (delivered + delta[e].port_down + delta[e].queue_full < expected ||
+          delivered + delta[e].port_down + delta[e].queue_full > expected + race)
+        sl_tb_log::error($sformatf("%s: egress port %0d owed %0d frames, %0d left on the wire and %0d were dropped (%0d under reason 7, %0d under reason 6)%s",
+                                   round_name, e, expected, delivered,
+                                   delta[e].port_down + delta[e].queue_full, delta[e].port_down,
+                                   delta[e].queue_full,
+                                   race > 0 ? $sformatf(", %0d frames in the race window", race) : ""));
+      if (delta[e].tx_frames > delivered || delta[e].tx_frames < delivered - race)
+        sl_tb_log::error($sformatf("%s: TX_FRAMES of egress port %0d rose by %0d, %0d frames left on the wire%s",
+                                   round_name, e, delta[e].tx_frames, delivered,
+                                   race > 0 ? $sformatf(" (%0d in the race window)", race) : ""));
+    end
+
+    // Every frame forwarded once to one destination
+    for (int p = 0; p < NumPorts; p++) forwarded_total += forwarded[p];
+    if (forwarded_total != settled_total)
+      sl_tb_log::error($sformatf("%s: %0d frames passed reasons 1 to 3, but %0d left or were dropped at an egress port",
+                                 round_name, forwarded_total, settled_total));
+
+    rounds++;
+    if (sl_tb_log::errors != errors_before) rounds_failed++;
+    if ($test$plusargs("VERBOSE") || sl_tb_log::errors != errors_before)
+      for (int p = 0; p < NumPorts; p++)
+        sl_tb_log::info($sformatf("%s: port %0d sent %0d owed %0d left %0d, RX %0d ERR %0d OVF %0d NODEST %0d TX %0d DOWN %0d FULL %0d",
+                                  round_name, p, sent[p], owed[p],
+                                  env.sb.delivered[p] - start_delivered[p], delta[p].rx_frames,
+                                  delta[p].frame_err, delta[p].overflow, delta[p].no_dest,
+                                  delta[p].tx_frames, delta[p].port_down, delta[p].queue_full));
+  endtask
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  // irq_o with only the underrun source enabled stays low
+  bit      watch_underrun;
+  int      underrun_cycles;
+  realtime underrun_first;
+
+  task watch_irq_underrun();
+    env.write(RegIrqEnable, 32'h1 << IrqUnderrun);
+    watch_underrun = 1'b1;
+    fork
+      while (watch_underrun) begin
+        @(posedge env.core_vif.clk);
+        if (env.core_vif.irq === 1'b1) begin
+          if (underrun_cycles++ == 0) begin
+            underrun_first = $realtime;
+            sl_tb_log::error("irq_o raised with only the transmit-underrun source enabled");
+          end
+        end
+      end
+    join_none
+  endtask
+
+  task stop_irq_watch();
+    watch_underrun = 1'b0;
+    env.axi.cycles(2);
+    env.write(RegIrqEnable, 32'h0);
+  endtask
+
+  // IRQ_STATUS after a reset: port down set, underrun clear, then cleared
+  task check_reset_irq(string what);
+    bit [31:0] status;
+    env.read_into(RegIrqStatus, status);
+    if (!status[IrqPortDown])
+      sl_tb_log::error($sformatf("IRQ_STATUS reads %08h after %s, port-down bit %0d clear", status,
+                                 what, IrqPortDown));
+    if (status[IrqUnderrun])
+      sl_tb_log::error($sformatf("IRQ_STATUS reads %08h after %s, transmit-underrun bit %0d set",
+                                 status, what, IrqUnderrun));
+    env.write(RegIrqStatus, status & ((32'h1 << IrqPortDown) | (32'h1 << IrqUnderrun)));
+    env.read_into(RegIrqStatus, status);
+    if (status[IrqPortDown] || status[IrqUnderrun])
+      sl_tb_log::error($sformatf("IRQ_STATUS reads %08h after the port-down and underrun bits were cleared",
+                                 status));
+  endtask
+endclass
+
+// =============================================================================
+// top_reset_tx_balance: egress reset with a full transmit crossing
+// =============================================================================
+
+// Two ports send to one port at twice its rate, express and preemptable
+// queues, so frames are queued and both classes hold cells in the transmit
+// crossing when the port is reset at each point.
+class sl_tb_test_reset_tx_balance extends sl_tb_test_balance;
+  localparam int Target = 1;
+  localparam int SourceA = 0;
+  localparam int SourceB = 2;
+
+  function new(sl_tb_env env);
+    super.new(env, "top_reset_tx_balance", 10);
+  endfunction
+
+  task burst(int count);
+    for (int i = 0; i < count; i++) begin
+      int queue = $urandom_range(NumQueues - 1, 0);
+      int len = queue < 4 ? $urandom_range(1518, 300) : $urandom_range(1518, MinFrameBytes);
+      if (i % 5 == 1) len = MinFrameBytes;
+      if (i % 5 == 3) len = 1518;
+      send_counted(i % 2 == 0 ? SourceA : SourceB, queued_frame(len, queue));
+      send_counted(i % 2 == 0 ? SourceB : SourceA, queued_frame(len, NumQueues - 1 - queue));
+    end
+  endtask
+
+  task round(point_e point, int arg);
+    bit    reached;
+    string name = point_name(point, arg);
+    begin_round(name);
+    burst(frames_per_port);
+    wait_point(Target, PointBacklog, 3, reached);
+    if (reached) wait_point(Target, point, arg, reached);
+    if (!reached) sl_tb_log::error($sformatf("egress port %0d never reached the reset point: %s",
+                                             Target, name));
+    reset_egress(Target, $urandom_range(12, 2));
+    check_reset_irq($sformatf("a reset of port %0d %s", Target, name));
+    env.drain();
+    end_round(env.drivers[Target].reset_start - 1.0);
+  endtask
+
+  virtual task body();
+    realtime from;
+    set_route(SourceA, NumPorts'(1) << Target);
+    set_route(SourceB, NumPorts'(1) << Target);
+    set_route(Target, NumPorts'(1) << SourceA);
+    env.write(reg_port(Target, PortQueuePreempt), 32'h0F);
+    env.model.queue_preempt[Target] = 8'h0F;
+
+    round(PointExpressMid, 100);
+    round(PointPreemptMid, 200);
+    for (int bytes = 7; bytes <= 31; bytes += 8) round(PointBeforeEnd, bytes);
+    round(PointBeforeEnd, 3);
+    for (int cycles = 0; cycles <= 2; cycles++) round(PointAfterEnd, cycles);
+    round(PointAfterEnd, 5);
+    round(PointBacklog, 6);
+
+    // Traffic through the port afterwards
+    begin_round("traffic after the resets");
+    from = $realtime;
+    burst(4);
+    env.drain();
+    end_round(from);
+    $display("%s: %0d rounds, %0d with a balance error", name, rounds, rounds_failed);
+  endtask
+endclass
+
+// =============================================================================
+// top_reset_no_underrun: port resets never raise the underrun interrupt
+// =============================================================================
+
+// Every port sends to another at about 70 % load with express and
+// preemptable queues, and each port is reset at several points on its
+// transmit line. irq_o is watched with only the underrun source enabled.
+class sl_tb_test_reset_no_underrun extends sl_tb_test_balance;
+  int map[NumPorts];
+
+  function new(sl_tb_env env);
+    super.new(env, "top_reset_no_underrun", 6);
+  endfunction
+
+  task traffic(int count);
+    for (int p = 0; p < NumPorts; p++)
+      for (int i = 0; i < count; i++) begin
+        int         queue = $urandom_range(NumQueues - 1, 0);
+        sl_tb_frame frame = queued_frame(i % 3 == 0 ? 1518 : mixed_len(), queue);
+        frame.gap = gap_for_load(frame.len, 0.7);
+        send(p, frame);
+      end
+  endtask
+
+  virtual task body();
+    point_e points[5] = '{PointExpressMid, PointPreemptMid, PointBeforeEnd, PointAfterEnd,
+                          PointBacklog};
+    int     args[5] = '{120, 150, 8, 0, 2};
+    int     order[NumPorts];
+
+    derangement(map);
+    unicast_masks(map);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.write(reg_port(p, PortQueuePreempt), 32'h0F);
+      env.model.queue_preempt[p] = 8'h0F;
+    end
+    watch_irq_underrun();
+
+    foreach (order[p]) order[p] = p;
+    order.shuffle();
+    foreach (order[i]) begin
+      int port = order[i];
+      foreach (points[k]) begin
+        bit    reached;
+        string what = $sformatf("a reset of port %0d %s", port, point_name(points[k], args[k]));
+        traffic(frames_per_port);
+        wait_point(port, points[k], args[k], reached, 60000.0);
+        if (!reached) sl_tb_log::info($sformatf("reset point not reached, port reset anyway: %s",
+                                                what));
+        reset_port(port, $urandom_range(20, 2), $urandom_range(1, 0), null);
+        settle_port(port);
+        check_reset_irq(what);
+      end
+    end
+    env.drain();
+    stop_irq_watch();
+    $display("%s: %0d port resets, irq_o high for %0d core cycles with only the underrun source enabled",
+             name, NumPorts * 5, underrun_cycles);
+  endtask
+endclass
+
+// =============================================================================
+// Test by name
+// =============================================================================
+
+function automatic sl_tb_test sl_tb_make_balance_test(string name, sl_tb_env env);
+  sl_tb_test_reset_tx_balance  reset_tx_balance;
+  sl_tb_test_reset_no_underrun reset_no_underrun;
+  case (name)
+    "top_reset_tx_balance": begin
+      reset_tx_balance = new(env);
+      return reset_tx_balance;
+    end
+    "top_reset_no_underrun": begin
+      reset_no_underrun = new(env);
+      return reset_no_underrun;
+    end
+    default: return null;
+  endcase
+endfunction
