@@ -376,7 +376,29 @@ lines that begin with ``MEASURED`` and the test name.
    * - ``top_resets_new``
      - A reset of each domain in mid-traffic with every feature on, and an
        access in the first cycle after each reset
+   * - ``top_reset_tx_balance``
+     - Resets of a port fed at twice its rate in express and preemptable
+       queues, in mid-frame, up to 31 bytes before and 5 cycles after a
+       Terminate and in a backlog, each with the exact balance of every port
+   * - ``top_rx_overflow``
+     - Line-rate bursts into a congested core and an exhausted buffer, with
+       the exact balance of every port and refusals read from the shortfall
+       of ``RX_BYTES``
+   * - ``top_reset_no_underrun``
+     - Resets of every port at five points under traffic in both classes,
+       with ``irq_o`` watched while only the underrun source is enabled
    * - ``regs_top_*``
      - Every register of the map through the AXI port: reset values, access
        types, refusals, back-to-back and simultaneous accesses, counters read
        as they count (``dv/regs_top``)
+
+The balance tests read the counters of every port before and after each
+reset or burst, once traffic has drained. Per ingress port, ``RX_FRAMES``
+must rise by the frames sent, and the frames that pass reasons 1 to 3 must
+equal, once per destination, the rise of ``TX_FRAMES``, ``DROP_QUEUE_FULL``
+and ``DROP_PORT_DOWN`` at the egress ports. Per egress port, ``TX_FRAMES``
+must equal the frames that left whole on the transmit line, and the frames
+that left plus those dropped must equal the frames owed. A frame whose
+Terminate was on the output less than 10 ns before the reset may be counted
+under reason 7 instead, and then only one of the two. ``TX_BYTES`` is
+compared where no frame fell in that window.

@@ -22,6 +22,7 @@ virtual class sl_tb_test_balance extends sl_tb_test;
     longint overflow;
     longint no_dest;
     longint tx_frames;
+    longint tx_bytes;
     longint port_down;
     longint queue_full;
   } counts_t;
@@ -42,6 +43,7 @@ virtual class sl_tb_test_balance extends sl_tb_test;
 
   counts_t           start_counts[NumPorts];
   int unsigned       start_delivered[NumPorts];
+  longint            start_delivered_bytes[NumPorts];
 
   function new(sl_tb_env env, string name, int default_frames);
     super.new(env, name, default_frames);
@@ -154,6 +156,7 @@ virtual class sl_tb_test_balance extends sl_tb_test;
     counts.no_dest = value;
     env.read_into(reg_counter(port, CntTxFrames), value);
     counts.tx_frames = value;
+    env.read_64(reg_counter(port, CntTxBytesLo), counts.tx_bytes);
     env.read_into(reg_counter(port, CntPortDown), value);
     counts.port_down = value;
     counts.queue_full = 0;
@@ -169,6 +172,7 @@ virtual class sl_tb_test_balance extends sl_tb_test;
     for (int p = 0; p < NumPorts; p++) begin
       read_counts(p, start_counts[p]);
       start_delivered[p] = env.sb.delivered[p];
+      start_delivered_bytes[p] = env.sb.delivered_bytes[p];
     end
   endtask
 
@@ -218,6 +222,7 @@ virtual class sl_tb_test_balance extends sl_tb_test;
       delta[p].overflow   = now.overflow - start_counts[p].overflow;
       delta[p].no_dest    = now.no_dest - start_counts[p].no_dest;
       delta[p].tx_frames  = now.tx_frames - start_counts[p].tx_frames;
+      delta[p].tx_bytes   = now.tx_bytes - start_counts[p].tx_bytes;
       delta[p].port_down  = now.port_down - start_counts[p].port_down;
       delta[p].queue_full = now.queue_full - start_counts[p].queue_full;
       sent[p]    = 0;
@@ -288,6 +293,10 @@ virtual class sl_tb_test_balance extends sl_tb_test;
                                    delta[e].port_down + delta[e].queue_full, delta[e].port_down,
                                    delta[e].queue_full,
                                    race > 0 ? $sformatf(", %0d frames in the race window", race) : ""));
+      if (race == 0 && delta[e].tx_bytes != env.sb.delivered_bytes[e] - start_delivered_bytes[e])
+        sl_tb_log::error($sformatf("%s: TX_BYTES of egress port %0d rose by %0d, the frames that left hold %0d bytes",
+                                   round_name, e, delta[e].tx_bytes,
+                                   env.sb.delivered_bytes[e] - start_delivered_bytes[e]));
       if (delta[e].tx_frames > delivered || delta[e].tx_frames < delivered - race)
         sl_tb_log::error($sformatf("%s: TX_FRAMES of egress port %0d rose by %0d, %0d frames left on the wire%s",
                                    round_name, e, delta[e].tx_frames, delivered,
@@ -536,6 +545,14 @@ class sl_tb_test_rx_overflow extends sl_tb_test_balance;
           send_counted(0, frame);
         end
       end
+      // Long and minimum frames from every port to every port, so the
+      // buffer runs out while every port receives at line rate
+      4: begin
+        for (int p = 0; p < NumPorts; p++) set_route(p, '1);
+        for (int i = 0; i < 2 * frames_per_port; i++)
+          for (int p = 0; p < NumPorts; p++)
+            send_counted(p, queued_frame(i % 2 == 0 ? 1518 : MinFrameBytes, i % NumQueues));
+      end
       // A burst of minimum frames on port 0 toward an idle port while the
       // others fill the buffer toward port 1
       default: begin
@@ -559,6 +576,7 @@ class sl_tb_test_rx_overflow extends sl_tb_test_balance;
     round("every port into port 0 in every queue", 1);
     round("a burst of minimum frames on port 0 while the buffer runs out", 2);
     round("preemptable frames on port 0 while the buffer runs out", 3);
+    round("long and minimum frames from every port to every port", 4);
     $display("%s: %0d rounds, %0d with a balance error, %0d frames counted under reason 2, RX_BYTES %0d bytes short",
              name, rounds, rounds_failed, overflow_seen, refused_bytes);
     if (overflow_seen == 0)
