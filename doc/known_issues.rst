@@ -49,18 +49,13 @@ top-level model.
 * Test ``regs_top_random_init_small_s4``: from a random start state the
   watchdog counts two more missing windows than the test's model expects.
 
-The failures below are the two gaps of the delivery invariant (section 2).
+The overflow test below does not reach its case at the top level.
 
-* Test ``top_reset_tx_balance_large_s2301``: after several resets of the egress
-  port one or two frames are counted in ``TX_FRAMES`` that never left the
-  transmit line and are not counted under reason 7, so the port's balance is
-  short by those frames.
-* Test ``top_reset_tx_balance_small_s2401``: the same frames lost in the
-  transmit crossing as the large build.
 * Test ``top_rx_overflow_large_s2302``: no stimulus of the test makes a
   receive crossing refuse a frame, because the specification gives neither
-  the crossing's depth nor when the core holds it back. Buffer exhaustion
-  drops frames under reason 2 and the balance closes.
+  the crossing's depth nor when the core holds it back, so the case is not
+  reached. Buffer exhaustion drops frames under reason 2 and the balance of
+  every port closes.
 * Test ``top_rx_overflow_small_s2402``: the same unreached case as the large
   build.
 

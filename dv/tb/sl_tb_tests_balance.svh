@@ -39,6 +39,8 @@ virtual class sl_tb_test_balance extends sl_tb_test;
   string             round_name;
   int unsigned       rounds;
   int unsigned       rounds_failed;
+  int unsigned       race_total;
+  int unsigned       race_as_down;
   realtime           egress_resets[NumPorts][$];
 
   counts_t           start_counts[NumPorts];
@@ -281,7 +283,10 @@ virtual class sl_tb_test_balance extends sl_tb_test;
       end
       settled_total += counted;
 
+      race_total += race;
       if (!exact) continue;
+      if (race > 0 && delivered + delta[e].port_down + delta[e].queue_full > expected)
+        race_as_down += delivered + delta[e].port_down + delta[e].queue_full - expected;
       if (counted != expected)
         sl_tb_log::error($sformatf("%s: egress port %0d owed %0d frames, counted %0d (TX_FRAMES %0d, DROP_PORT_DOWN %0d, DROP_QUEUE_FULL %0d)",
                                    round_name, e, expected, counted, delta[e].tx_frames,
@@ -437,7 +442,8 @@ class sl_tb_test_reset_tx_balance extends sl_tb_test_balance;
     burst(4);
     env.drain();
     end_round(from);
-    $display("%s: %0d rounds, %0d with a balance error", name, rounds, rounds_failed);
+    $display("%s: %0d rounds, %0d with a balance error, %0d frames in the race window, %0d of them counted under reason 7",
+             name, rounds, rounds_failed, race_total, race_as_down);
   endtask
 endclass
 
