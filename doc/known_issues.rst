@@ -48,6 +48,16 @@ top-level model.
 * Test ``top_resets_new_small_s2221``: the same recovery counts as the large
   build.
 
+The overflow test below does not reach its case at the top level.
+
+* Test ``top_rx_overflow_large_s2302``: no stimulus of the test makes a
+  receive crossing refuse a frame, because the specification gives neither
+  the crossing's depth nor when the core holds it back, so the case is not
+  reached. Buffer exhaustion drops frames under reason 2 and the balance of
+  every port closes.
+* Test ``top_rx_overflow_small_s2402``: the same unreached case as the large
+  build.
+
 2. Features not finished
 ========================
 
