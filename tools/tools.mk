@@ -12,9 +12,11 @@ VERILATOR        ?= verilator
 SLANG            ?= slang
 LCOV             ?= lcov
 GENHTML          ?= genhtml
+SBY              ?= sby
+YOSYS            ?= yosys
 
 # Every program a target of the Makefile runs
-REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG)
+REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG) $(SBY) $(YOSYS)
 
 # -----------------------------------------------------------------------------
 # Simulation
