@@ -224,6 +224,25 @@ module tb_rx_mac;
     end
   end
 
+  // A close abandons the open preemptable frame, so the word that carries the
+  // close and that frame's remaining bytes is preemptable, also when it goes
+  // to no cell
+  int close_words = 0;
+  int close_alone = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_join.beat_valid_o && u_dut.u_join.beat_o.frag.close) begin
+      close_words++;
+      if (!u_dut.u_join.beat_o.route.to_cell) close_alone++;
+      if (!u_dut.u_join.beat_o.route.preemptable) begin
+        fail($sformatf(
+             "close of the open preemptable frame on an express word, %0d bytes left",
+             u_dut.u_join.rest_o.nbytes
+             ));
+      end
+    end
+  end
+
   always @(posedge clk) begin
     bit push;
     bit pop;
@@ -1000,14 +1019,14 @@ module tb_rx_mac;
     end
   endtask
 
-  task automatic test_wrong_count(int rounds);
+  task automatic test_wrong_count(int rounds, bit frag_count_only = 1'b0);
     for (int r = 0; r < rounds; r++) begin
       tb_pframe pf;
       int bad;
       bit other_frame;
       pf = pframe_at_least(2);
       bad = $urandom_range(pf.frags.size() - 1, 1);
-      other_frame = pct(50);
+      other_frame = !frag_count_only && pct(50);
       void'(apply_fault(pf.frags[bad], other_frame ? FaultFrameCount : FaultFragCount));
       send_frags(pf, 0, -1, 1'b0);
       // A continuation with another frame count is counted, and so is the
@@ -1228,6 +1247,11 @@ module tb_rx_mac;
         k_len_max = 300;
         test_wrong_count(150);
       end
+      "drop_close": begin
+        k_between = 30;
+        k_len_max = 300;
+        test_wrong_count(100, 1'b1);
+      end
       "frag_reset": begin
         k_between = 30;
         k_len_max = 300;
@@ -1299,7 +1323,7 @@ module tb_rx_mac;
   function automatic bit frag_test();
     return test_name.substr(0, 0) == "p" || test_name.substr(0, 3) == "frag" ||
         test_name == "bad_mcrc" || test_name == "express_mid" || test_name == "start_open" ||
-        test_name == "wrong_count" || test_name == "short_frag";
+        test_name == "wrong_count" || test_name == "drop_close" || test_name == "short_frag";
   endfunction
 
   function automatic void check_coverage();
@@ -1327,6 +1351,7 @@ module tb_rx_mac;
     if (test_name == "frag_overflow" && seen_err[1][RxErrOverflow] == 0)
       fail("no preemptable overflow seen");
     if (test_name == "short_frag" && model.short_frags == 0) fail("no short fragment sent");
+    if (test_name == "drop_close" && close_alone == 0) fail("no close on a word of its own");
     if (test_name == "frag_oversize" && seen_err[1][RxErrOversize] == 0)
       fail("no oversize preemptable frame seen");
     if (frag_test() && checked_pre == 0) fail("no preemptable frame checked");
@@ -1360,6 +1385,7 @@ module tb_rx_mac;
     $display("rules: delivered %0d counted %0d abandoned %0d orphans %0d silent %0d appended %0d",
              model.delivered, model.counted, model.closed, model.orphans, model.silent,
              model.appended);
+    $display("closes %0d, of them %0d on a word of their own", close_words, close_alone);
     $display("checked %0d cell frames (%0d preemptable), %0d headers, %0d emergency stops",
              checked_cells, checked_pre, checked_hdrs, checked_estops);
     if (checked_cells == 0) fail("no frame was checked");
