@@ -47,6 +47,7 @@ help:
 	@echo "make elab   structural checks of synthesis, builds: $(BUILDS)"
 	@echo "make test   every test of dv/*/tests.list (TESTS=pattern to filter)"
 	@echo "make mutants  the mutants of units that have joined, each against its test"
+	@echo "make formal  the formal property sets of formal/*.sby and the equivalent mutant"
 	@echo "make synth  synthesis and timing of the units and the switch (outside CI)"
 	@echo "make model  the Murphi protocol models (outside CI)"
 	@echo "make clean  remove $(BUILD_DIR)/"
@@ -120,6 +121,72 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+
+# Each formal/*.sby is a property set. Its copy under $(FORMAL_DIR) has the
+# folders filled in, and the free list reads a package cut down to 8 cells.
+# A set passes only when every task ends in PASS; a failure, an error, an
+# undecided proof or a time-out fails the target.
+FORMAL_DIR     ?= $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_SETS    ?= res_fifo cdc_fifo free_list cls_arb cls_arb_large
+
+.PHONY: formal formal-equiv $(addprefix formal-,$(FORMAL_SETS))
+
+formal: $(addprefix formal-,$(FORMAL_SETS)) formal-equiv
+	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_SETS) equiv_m39))
+	@echo "formal: passed"
+
+$(FORMAL_DIR)/src/sl_pkg.sv: rtl/common/sl_pkg.sv
+	@mkdir -p $(dir $@)
+	sed -e '/ifdef SL_BUILD_SMALL/,/else/ s/NumCells = [0-9]*;/NumCells = 8;/' \
+	  -e '/ifdef SL_BUILD_SMALL/,/else/ s/NumBanks = [0-9]*;/NumBanks = 2;/' $< > $@
+	@grep -q 'NumCells = 8;' $@ && grep -q 'NumBanks = 2;' $@ \
+	  || { echo "error: the cell count of $< could not be cut down" >&2; rm -f $@; exit 1; }
+
+$(addprefix formal-,$(FORMAL_SETS)): formal-%: $(FORMAL_DIR)/src/sl_pkg.sv
+	$(call require,$(SBY))
+	$(call require,$(YOSYS))
+	@test -f formal/$*.sby || { echo "error: missing formal/$*.sby" >&2; exit 1; }
+	@rm -rf $(FORMAL_DIR)/$* && mkdir -p $(FORMAL_DIR)/$*
+	sed -e 's#@ROOT@#$(CURDIR)#g' -e 's#@SRC@#$(abspath $(FORMAL_DIR))/src#g' \
+	  formal/$*.sby > $(FORMAL_DIR)/$*/$*.sby
+	@echo "formal $*"
+	@status=0; cd $(FORMAL_DIR)/$* && \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f $*.sby > $*.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	  echo "error: formal $* did not finish within $(FORMAL_TIMEOUT) s" >&2; exit 1; \
+	fi; \
+	done=$$(grep -c 'DONE (' $*.log || true); \
+	passed=$$(grep -c 'DONE (PASS, rc=0)' $*.log || true); \
+	if [ $$status -ne 0 ] || [ "$$done" -eq 0 ] || [ "$$done" -ne "$$passed" ]; then \
+	  grep -E 'summary|DONE' $*.log | tail -20 >&2; \
+	  echo "error: formal $* did not pass, see $(FORMAL_DIR)/$*/$*.log" >&2; exit 1; \
+	fi; \
+	grep -E 'summary: (engine_[0-9]+ .*returned|successful proof)' $*.log \
+	  | sed -e 's/^SBY [0-9:]* //' > ../$*.result
+
+# Mutant M39 widens a carry before an add that is already wider, so it is
+# shown equivalent to the design rather than killed
+formal-equiv:
+	$(call require,$(YOSYS))
+	@rm -rf $(FORMAL_DIR)/equiv_m39 && mkdir -p $(FORMAL_DIR)/equiv_m39
+	$(PYTHON) scripts/mutants.py apply M39 --out $(FORMAL_DIR)/equiv_m39/sl_time_core.sv
+	@! cmp -s rtl/time/sl_time_core.sv $(FORMAL_DIR)/equiv_m39/sl_time_core.sv \
+	  || { echo "error: mutant M39 changed nothing" >&2; exit 1; }
+	sed -e 's#@ROOT@#$(CURDIR)#g' -e 's#@GATE@#$(abspath $(FORMAL_DIR))/equiv_m39/sl_time_core.sv#g' \
+	  formal/equiv_m39.ys > $(FORMAL_DIR)/equiv_m39/equiv.ys
+	@echo "formal equiv_m39"
+	@timeout $(FORMAL_TIMEOUT) $(YOSYS) -q -l $(FORMAL_DIR)/equiv_m39/equiv.log \
+	  -s $(FORMAL_DIR)/equiv_m39/equiv.ys > /dev/null 2>&1 \
+	  || { tail -5 $(FORMAL_DIR)/equiv_m39/equiv.log >&2; \
+	       echo "error: mutant M39 is not shown equivalent, see $(FORMAL_DIR)/equiv_m39/equiv.log" >&2; exit 1; }
+	@grep -q 'Equivalence successfully proven' $(FORMAL_DIR)/equiv_m39/equiv.log \
+	  || { echo "error: no equivalence summary in $(FORMAL_DIR)/equiv_m39/equiv.log" >&2; exit 1; }
+	@echo "equiv_m39: passed, mutant M39 equivalent to the design" > $(FORMAL_DIR)/equiv_m39.result
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -67,10 +67,13 @@ in this release.
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence
   check have not been run.
-* Coverage, formal proofs and the remaining mutants do not run in CI yet.
-  ``make coverage`` runs outside CI with the coverage tool's own summary.
-* Six mutants of the new units survive the tests tried for them and
-  have not joined CI (``doc/mutants.rst``).
+* Coverage and the remaining mutants do not run in CI yet. ``make
+  coverage`` runs outside CI with the coverage tool's own summary.
+* Three mutants survive and have not joined CI: M32 and M34 of the watchdog,
+  and M38 of the replica loop, whose fault stays inside the specification's
+  locked error (``doc/mutants.rst``).
+* The two-clock FIFO and the free list are checked formally only to a bound,
+  33 global clock steps and 14 cycles (``doc/formal.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun
   interrupt is checked only through its pulse in the transmit MAC's own
   testbench.

@@ -29,9 +29,35 @@ receive packer whose stop handling moved to its own module). A later draw
 added 22 rows for the time replicas, the watchdog, the emergency-stop path
 and the sequence unit (four each) and for the new logic of the gate engine,
 the receive MAC and the transmit MAC (two each). Of these, 16 were killed by
-the tests named in their rows and joined CI. Six survived every test tried
-so far (the tests are named in their rows) and have not joined CI until a
-test that kills them is written. M20 stays waived with its reason.
+the tests named in their rows and joined CI, and six survived the tests
+first tried.
+
+Two of the six were killed later and joined CI. M46 keeps a sequence
+stream's recovery state known when a ``SEQ_CTRL`` write to that stream is one
+stage ahead of its frame, and ``seq_ctrl_meet_large``, which places the write
+in every slot among the frames, catches it. M51 marks the word that carries
+the close of an abandoned preemptable frame as express when that word goes
+to no cell. The receive packer ignores the class of such a word, so the
+fault does not reach the MAC's outputs. The receive MAC testbench therefore
+checks at the join's output that every close is of the preemptable class,
+and ``rx_mac_drop_close_s1`` sends continuations with a wrong fragment
+count, each of which closes the open frame on a word of its own.
+
+M39 is equivalent to the design. It narrows the cast of a 2-bit carry to
+QuarterW - 2 bits, which still holds the carry in full, before an add of
+QuarterW + 2 bits. ``make formal`` proves the mutated core time logic
+equivalent to the design (``doc/formal.rst``), and M39 is the second waiver
+besides M20.
+
+M38 survives. It drops the sample-error term from the catch-up of a rate
+change in the replica loop, which moves the replica by the error times the
+rate step. The core changes the rate by at most 2^-6 ns per core cycle at one
+strobe, which is 0.04 ns per port period, and the error term is at most half
+a port period, so the fault moves a stamp by at most 0.02 ns until the phase
+loop removes it. That stays inside the specification's locked error of
+0.25 ns (``time_slew_large`` gives 0.190 ns worst with the mutant and
+0.188 ns without), so no test with expected values from the specification
+can catch it. M32 and M34 of the watchdog also survive.
 
 2 Table
 =======

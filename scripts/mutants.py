@@ -240,6 +240,29 @@ def run_one(root, row, work, timeout):
     return row, "killed", log_path
 
 
+def apply(root, ident, out):
+    """Writes the file of one mutant, with the mutant applied, to out."""
+    rows = [r for r in read_table(root) if r["id"] == ident]
+    if not rows:
+        print(f"error: no mutant {ident}", file=sys.stderr)
+        return 1
+    row = rows[0]
+    with open(os.path.join(root, row["file"]), encoding="utf-8") as handle:
+        lines = handle.readlines()
+    recorded = int(row["line"])
+    places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
+        print(f"error: the line of {ident} is gone", file=sys.stderr)
+        return 1
+    number = min(places, key=lambda place: abs(place - recorded))
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    os.makedirs(os.path.dirname(os.path.abspath(out)), exist_ok=True)
+    with open(out, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return 0
+
+
 def run(root, ids, jobs, timeout, joined_only):
     rows = read_table(root)
     selected = [r for r in rows if r["status"] == "active"
@@ -284,12 +307,17 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--all", action="store_true",
                             help="also mutants of units that have not joined")
+    apply_parser = sub.add_parser("apply", help="write one mutated file")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("--out", required=True)
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     if args.command == "draw":
         tests = dict(item.split("=", 1) for item in args.test)
         draw(root, args.count, args.units, tests, args.exclude)
         return 0
+    if args.command == "apply":
+        return apply(root, args.id, args.out)
     return run(root, args.ids, args.jobs, args.timeout, not args.all)
 
 

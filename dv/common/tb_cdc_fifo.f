@@ -8,4 +8,6 @@ rtl/common/sl_sync.sv
 rtl/common/sl_reset_sync.sv
 rtl/common/sl_cdc_link.sv
 rtl/common/sl_cdc_fifo.sv
+dv/common/tb_fifo_track.sv
+dv/common/tb_cdc_fifo_bind.sv
 dv/common/tb_cdc_fifo.sv
