@@ -15,8 +15,12 @@ GENHTML          ?= genhtml
 SBY              ?= sby
 YOSYS            ?= yosys
 
+# Solvers that the formal engines call: abc pdr and bmc3, smtbmc with yices
+FORMAL_SOLVERS   ?= yosys-abc yices-smt2
+
 # Every program a target of the Makefile runs
-REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG) $(SBY) $(YOSYS)
+REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG) $(SBY) $(YOSYS) \
+                    $(FORMAL_SOLVERS)
 
 # -----------------------------------------------------------------------------
 # Simulation
