@@ -150,6 +150,10 @@ $(FORMAL_DIR)/src/sl_pkg.sv: rtl/common/sl_pkg.sv
 $(addprefix formal-,$(FORMAL_SETS)): formal-%: $(FORMAL_DIR)/src/sl_pkg.sv
 	$(call require,$(SBY))
 	$(call require,$(YOSYS))
+	@for tool in $(FORMAL_SOLVERS); do \
+	  command -v $$tool >/dev/null 2>&1 \
+	    || { echo "error: '$$tool' not found on PATH" >&2; exit 1; }; \
+	done
 	@test -f formal/$*.sby || { echo "error: missing formal/$*.sby" >&2; exit 1; }
 	@rm -rf $(FORMAL_DIR)/$* && mkdir -p $(FORMAL_DIR)/$*
 	sed -e 's#@ROOT@#$(CURDIR)#g' -e 's#@SRC@#$(abspath $(FORMAL_DIR))/src#g' \
