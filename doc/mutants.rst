@@ -28,10 +28,11 @@ the release walker that never changed a choice) and M03 and M24 (lines of the
 receive packer whose stop handling moved to its own module). A later draw
 added 22 rows for the time replicas, the watchdog, the emergency-stop path
 and the sequence unit (four each) and for the new logic of the gate engine,
-the receive MAC and the transmit MAC (two each). Of these, 16 were killed by
-the tests named in their rows and joined CI. Six survived every test tried
-so far (the tests are named in their rows) and have not joined CI until a
-test that kills them is written. M20 stays waived with its reason.
+the receive MAC and the transmit MAC (two each). Of these, 17 were killed by
+the tests named in their rows and joined CI, M34 only after a test of closes
+loaded after their close was written. Five survived every test tried so far
+(the tests are named in their rows) and have not joined CI until a test that
+kills them is written. M20 stays waived with its reason.
 
 2 Table
 =======

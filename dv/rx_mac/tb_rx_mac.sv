@@ -55,7 +55,7 @@ module tb_rx_mac;
       .estop_valid_o(estop_valid),
       .estop_o      (estop),
       .estop_ready_i(estop_ready),
-      .rec_count_o  ()
+      .sfd_gray_o   ()
   );
 
   // ===========================================================================

@@ -444,9 +444,10 @@ class sl_tb_env;
       if (wd.events[i].verdict != VerdictOnTime || wd.log_on_time) logged.push_back(wd.events[i]);
     if (logged.size() == 0 && wd.events.size() == 0) return;
     // Nothing is read out during a test, so the log fills from entry 0 and
-    // events past 512 are lost
+    // events past 512 are lost without moving the write pointer
     read_into(RegEvlogWptr, value);
-    if (value[8:0] != logged.size() % EventLogEntries || value[16] != (logged.size() >= EventLogEntries))
+    if (value[8:0] != (logged.size() >= EventLogEntries ? 0 : logged.size()) ||
+        value[16] != (logged.size() >= EventLogEntries))
       sl_tb_log::error($sformatf("EVLOG_WPTR reads %08h after %0d logged events", value,
                                  logged.size()));
     read_into(RegEvlogOverflow, value);

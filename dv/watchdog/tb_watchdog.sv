@@ -9,7 +9,9 @@ module tb_watchdog;
 
   localparam int unsigned MaxReports = 20;
   localparam int Latency = WdJudgeLatency;
-  localparam longint CloseDelay = 64;
+  // Close delay of the specification: a delimiter is counted in the core
+  // within this time of its stamp
+  localparam longint CloseDelay = 32;
   localparam longint PendBound = 2000;
 
   // ===========================================================================
@@ -23,7 +25,7 @@ module tb_watchdog;
   sl_time_epochs_t                  epochs;
   logic            [          31:0] rearm_thresh;
   logic            [  NumPorts-1:0] port_up;
-  logic            [ FrameNumW-1:0] rec_count    [NumPorts];
+  logic            [ FrameNumW-1:0] sfd_count    [NumPorts];
   logic            [           1:0] jq_valid;
   sl_wd_judge_t                     jq           [       2];
   sl_wd_verdict_t                   jv           [       2];
@@ -55,7 +57,7 @@ module tb_watchdog;
       .epochs_i        (epochs),
       .rearm_thresh_i  (rearm_thresh),
       .port_up_i       (port_up),
-      .rec_count_i     (rec_count),
+      .sfd_count_i     (sfd_count),
       .jq_valid_i      (jq_valid),
       .jq_i            (jq),
       .jv_o            (jv),
@@ -99,20 +101,25 @@ module tb_watchdog;
 
   // Ports and frames
   int            session             [  NumPorts];
-  int            records             [  NumPorts];
+  int            delimiters          [  NumPorts];
   longint        last_judge          [  NumPorts];
   wd_frame       waiting             [         $];
   wd_frame       lane_queue          [         2] [$];
   wd_frame       in_flight           [         2] [$];
   wd_frame       oc_queue            [         $];
   longint        oc_at               [         $];
-  int            count_lag_min = 20;
-  int            count_lag_max = 56;
+  // Delimiters are counted within the close delay of their stamps
+  int            count_lag_min = 16;
+  int            count_lag_max = 31;
   int            cls_lag_min = 4;
   int            cls_lag_max = 16;
   int            oc_lag_min = 20;
   int            oc_lag_max = 300;
   int            inj_ready_pct = 100;
+  // First judge request of eight records that arrive together, from their
+  // delimiters: the header reaches the core within 40 ns and the lookup takes
+  // 10 ns. The eight then leave over the two lanes in four cycles.
+  int            record_lag = 50;
 
   // Time held after a small backward step
   bit            amb_valid;
@@ -147,6 +154,7 @@ module tb_watchdog;
   longint        same_cycle_hits;
   longint        upd_cycle           [NumStreams] [$];
   longint        loaded_before;
+  int            late_loads          [NumStreams];
 
   function automatic void fail(string text);
     errors++;
@@ -286,15 +294,16 @@ module tb_watchdog;
       ptp_time <= to_time(now);
       if ((now >>> 16) > engine) engine = now >>> 16;
 
-      // Records reach the header crossing, then a lane
+      // Delimiters are counted in the core, then their records reach a lane
       while (waiting.size() > 0 && waiting[0].count_cycle <= cyc) begin
         automatic wd_frame f = waiting.pop_front();
         if (!port_up[f.port]) continue;
-        records[f.port]++;
-        f.session     = session[f.port];
-        f.lane        = $urandom_range(1);
+        delimiters[f.port]++;
+        f.session = session[f.port];
+        if (f.lane < 0) f.lane = $urandom_range(1);
         // A port's records are judged in the order they were counted
-        f.judge_cycle = cyc + longint'($urandom_range(cls_lag_max, cls_lag_min));
+        if (f.judge_at > 0) f.judge_cycle = f.judge_at;
+        else f.judge_cycle = cyc + longint'($urandom_range(cls_lag_max, cls_lag_min));
         if (f.judge_cycle <= last_judge[f.port]) f.judge_cycle = last_judge[f.port] + 1;
         last_judge[f.port] = f.judge_cycle;
         queue_judge(f);
@@ -371,6 +380,10 @@ module tb_watchdog;
         if (u_dut.u_streams.retire_i[s]) retire_cycle[s].push_back(cyc);
       end
       if (u_dut.u_counters.b_read_q && u_dut.u_counters.b_fwd_q) same_cycle_hits++;
+      if (u_dut.u_due.ins_valid_i && u_dut.u_due.ins_ready_o &&
+          longint'(u_dut.u_due.ins_close_i) <= (now >>> 16)) begin
+        late_loads[u_dut.u_due.ins_stream_i]++;
+      end
       // On-time frames of windows whose due entry was loaded ahead of them
       for (int l = 0; l < 2; l++) begin
         if (u_dut.upd_valid[l]) begin
@@ -391,7 +404,7 @@ module tb_watchdog;
         events_got.push_back(event_out);
         if (event_out.verdict == VerdictMissing) missing_events[event_out.stream]++;
       end
-      for (int p = 0; p < NumPorts; p++) rec_count[p] <= FrameNumW'(records[p]);
+      for (int p = 0; p < NumPorts; p++) sfd_count[p] <= FrameNumW'(delimiters[p]);
       if (inj_valid && inj_ready) inj_got.push_back(inj);
       inj_ready <= ($urandom_range(99) < inj_ready_pct);
     end
@@ -415,18 +428,25 @@ module tb_watchdog;
     f.outcome   = OcGood;
     f.drop_flag = drop_flag[stream];
     f.oc_delay  = -1;
+    f.judge_at  = -1;
+    f.lane      = -1;
     return f;
   endfunction
 
-  // A frame whose start delimiter was at stamp: its record is counted within
-  // the close delay of the stamp, then judged a few cycles later
-  function automatic void send(wd_frame f, int count_lag = -1);
+  // A frame whose start delimiter was at stamp: the delimiter is counted in
+  // the core within the close delay of the stamp, and its record is judged a
+  // few cycles later, or judge_lag ns after the stamp when that is given
+  function automatic void send(wd_frame f, int count_lag = -1, int judge_lag = -1);
     longint lag_units;
     int     lag;
     lag           = (count_lag >= 0) ? count_lag : $urandom_range(count_lag_max, count_lag_min);
     lag_units     = ns(lag);
     f.count_cycle = cyc + (f.stamp + lag_units - now + CycleUnits - 1) / CycleUnits;
     if (f.count_cycle <= cyc) f.count_cycle = cyc + 1;
+    if (judge_lag >= 0) begin
+      f.judge_at = cyc + (f.stamp + ns(judge_lag) - now + CycleUnits - 1) / CycleUnits;
+      if (f.judge_at <= f.count_cycle) f.judge_at = f.count_cycle + 1;
+    end
     frames_sent++;
     for (int i = 0; i <= waiting.size(); i++) begin
       if (i == waiting.size() || waiting[i].count_cycle > f.count_cycle) begin
@@ -730,7 +750,7 @@ module tb_watchdog;
     f.judge_cycle = cyc + delay;
     if (f.judge_cycle <= last_judge[port]) f.judge_cycle = last_judge[port] + 1;
     last_judge[port] = f.judge_cycle;
-    records[port]++;
+    delimiters[port]++;
     queue_judge(f);
     frames_sent++;
   endfunction
@@ -741,7 +761,7 @@ module tb_watchdog;
     port_up[port] <= 1'b0;
     session[port]++;
     run_cycles(3);
-    records[port] = 0;
+    delimiters[port] = 0;
     run_cycles(cycles);
     port_up[port] <= 1'b1;
   endtask
@@ -810,7 +830,7 @@ module tb_watchdog;
     oc           = '0;
     inj_ready    = 1'b1;
     cfg_req      = '0;
-    for (int p = 0; p < NumPorts; p++) rec_count[p] = '0;
+    for (int p = 0; p < NumPorts; p++) sfd_count[p] = '0;
     for (int l = 0; l < 2; l++) jq[l] = '0;
     now    = ns(64'd1_000_000);
     engine = 1_000_000;

@@ -192,6 +192,7 @@ package tb_wd_pkg;
     bit                drop_flag;
     // Filled on the way
     longint            count_cycle;
+    longint            judge_at;
     int                session;
     longint            judge_cycle;
     int                lane;

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_wd_rx_delay.sv: start-delimiter to record count delay of a port
+// tb_wd_rx_delay.sv: start-delimiter to delimiter count delay of a port
 // =============================================================================
 
 module tb_wd_rx_delay;
@@ -10,9 +10,12 @@ module tb_wd_rx_delay;
   localparam realtime PortPeriod = 6.4ns;
   localparam int unsigned Frames = 400;
 
-  // Delay the watchdog allows from a start delimiter to its record count in
-  // the core, before it samples the counts
-  localparam realtime CloseDelay = 64ns;
+  // Delay the watchdog allows from a start delimiter to its count in the
+  // core, before it samples the counts. The simulated synchronizer never
+  // takes the extra core cycle of a metastable first stage, and the
+  // watchdog's engine time trails core time by at least that cycle, so the
+  // measured delay must stay within the close delay.
+  localparam realtime CloseDelay = 32ns;
 
   // ===========================================================================
   // Clocks and the port
@@ -31,7 +34,7 @@ module tb_wd_rx_delay;
   sl_rx_cell_t                     rx_cell;
   logic                            estop_in_valid;
   sl_estop_word_t                  estop_in;
-  logic           [ FrameNumW-1:0] rec_count;
+  logic           [ FrameNumW-1:0] sfd_count;
   sl_port_cfg_t                    cfg;
   sl_tx_cell_t                     eg_cell         [NumClasses];
 
@@ -76,7 +79,7 @@ module tb_wd_rx_delay;
       .hold_i           (1'b0),
       .time_ctl_i       ('0),
       .time_locked_o    (),
-      .rec_count_o      (rec_count),
+      .sfd_count_o      (sfd_count),
       .clk_port_i       (clk_port),
       .rst_port_n_i     (rst_port_n),
       .xgmii_rxd_i      (rxd),
@@ -92,9 +95,12 @@ module tb_wd_rx_delay;
 
   // Each frame's start delimiter time is the port edge that takes its word,
   // plus 0.8 ns a lane, as the receive MAC stamps it
-  realtime sfd_time[$];
+  realtime sfd_time  [$];
+  realtime hdr_time  [$];
   realtime worst;
   realtime best;
+  realtime hdr_worst;
+  realtime hdr_best;
   int      errors;
 
   task automatic idle(int words);
@@ -112,6 +118,7 @@ module tb_wd_rx_delay;
       rxc <= 8'h01;
       // The word is taken at the next edge
       sfd_time.push_back($realtime + PortPeriod + 7 * 0.8ns);
+      hdr_time.push_back($realtime + PortPeriod + 7 * 0.8ns);
     end else begin
       rxd <= {{3{PreambleByte}}, XgmiiStart, {4{XgmiiIdle}}};
       rxc <= 8'h1F;
@@ -119,6 +126,7 @@ module tb_wd_rx_delay;
       rxd <= {32'h0100_5E00, SfdExpress, {3{PreambleByte}}};
       rxc <= 8'h00;
       sfd_time.push_back($realtime + PortPeriod + 3 * 0.8ns);
+      hdr_time.push_back($realtime + PortPeriod + 3 * 0.8ns);
     end
     repeat (words) begin
       @(posedge clk_port);
@@ -135,10 +143,10 @@ module tb_wd_rx_delay;
 
   always @(posedge clk_core) begin
     if (rst_core_n === 1'b1) begin
-      if (rec_count != seen_q) begin
+      if (sfd_count != seen_q) begin
         realtime delay;
         if (sfd_time.size() == 0) begin
-          $error("record count moved with no frame");
+          $error("delimiter count moved with no frame");
           errors++;
         end else begin
           delay = $realtime - sfd_time.pop_front();
@@ -146,7 +154,22 @@ module tb_wd_rx_delay;
           if (best == 0 || delay < best) best = delay;
         end
       end
-      seen_q <= rec_count;
+      seen_q <= sfd_count;
+    end
+  end
+
+  // Header records as the core's arbiter sees them
+  always @(posedge clk_core) begin
+    if (rst_core_n === 1'b1 && hdr_valid === 1'b1) begin
+      realtime delay;
+      if (hdr_time.size() == 0) begin
+        $error("header record with no frame");
+        errors++;
+      end else begin
+        delay = $realtime - hdr_time.pop_front();
+        if (delay > hdr_worst) hdr_worst = delay;
+        if (hdr_best == 0 || delay < hdr_best) hdr_best = delay;
+      end
     end
   end
 
@@ -168,11 +191,17 @@ module tb_wd_rx_delay;
     end
     idle(40);
     if (sfd_time.size() != 0) begin
-      $error("%0d frames gave no record", sfd_time.size());
+      $error("%0d frames were not counted", sfd_time.size());
       errors++;
     end
-    $display("start delimiter to record count in the core: %0.1f ns to %0.1f ns over %0d frames",
+    $display("start delimiter to its count in the core: %0.1f ns to %0.1f ns over %0d frames",
              best / 1ns, worst / 1ns, Frames);
+    $display("start delimiter to its header record in the core: %0.1f ns to %0.1f ns",
+             hdr_best / 1ns, hdr_worst / 1ns);
+    if (hdr_time.size() != 0) begin
+      $error("%0d frames gave no header record", hdr_time.size());
+      errors++;
+    end
     if (worst > CloseDelay) begin
       $error("the delay exceeds the close delay of %0.1f ns", CloseDelay / 1ns);
       errors++;

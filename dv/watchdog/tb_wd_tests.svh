@@ -156,8 +156,9 @@ endtask
 // ===========================================================================
 
 // Closes of many streams at one instant or spread over one microsecond. Even
-// windows close with nothing in flight; before each odd close every port
-// pushes a record, so the closes wait for those eight records.
+// windows close with nothing in flight. Just before each odd close every port
+// sees a delimiter, counted as late as the close delay allows and judged from
+// record_lag ns after its stamp, so the closes wait for those eight records.
 task automatic test_burst(int count, bit spread);
   longint base = engine + 20_000;
   longint period = 10_000;
@@ -169,21 +170,37 @@ task automatic test_burst(int count, bit spread);
     configure(s, base + (spread ? (1000 * s) / count : 0), period, width);
   end
   run_cycles(200);
-  for (int k = 1; k <= windows; k++) begin
+  for (int k = 1; k <= windows; k += 2) begin
     longint close = sched[0].close_of(k);
+    bit     busy                         [NumPorts];
+    int     sent = 0;
     // A few streams are satisfied by a frame in the last nanosecond, only
-    // where records are in flight anyway
+    // where records are in flight anyway. A port carries one delimiter near
+    // the close, and the records of one instant alternate between the lanes.
     for (int s = 0; s < count; s += 7) begin
-      if (k % 2 == 1 && (k + s) % 3 != 0) begin
-        wd_frame f = make_frame(s, s % NumPorts, ns(sched[s].close_of(k)) - 1);
-        send(f, 50);
+      if ((k + s) % 3 != 0) begin
+        longint near = sched[s].close_of(k) - close;
+        int     port = s % NumPorts;
+        for (int i = 0; i < NumPorts && busy[port] && near < 100; i++) port = (port + 1) % NumPorts;
+        if (near < 100 && busy[port]) continue;
+        begin
+          wd_frame f = make_frame(s, port, ns(sched[s].close_of(k)) - 1);
+          if (near < 100) begin
+            busy[port] = 1'b1;
+            f.lane     = sent % 2;
+            sent++;
+          end
+          send(f, CloseDelay - 1, record_lag);
+        end
       end
     end
-    if (k % 2 == 1) begin
-      for (int p = 0; p < NumPorts; p++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!busy[p]) begin
         wd_frame f = make_frame(0, p, ns(close) - ns(4));
         f.is_stream = 1'b0;
-        send(f, 52);
+        f.lane      = sent % 2;
+        sent++;
+        send(f, CloseDelay - 1, record_lag);
       end
     end
   end
@@ -212,7 +229,48 @@ function automatic void report_latency(int count, bit spread, longint period, lo
       "latency %0d closes %s: worst %0d ns (%0d cycles) with nothing in flight, %0d ns (%0d cycles) with eight records in flight",
       count, spread ? "within 1 us" : "at one instant", worst[0], cycles[0], worst[1], cycles[1]);
   if (worst[0] > 80) fail($sformatf("flag latency %0d ns with nothing in flight", worst[0]));
+  if (worst[1] > 80) fail($sformatf("flag latency %0d ns with records in flight", worst[1]));
 endfunction
+
+// ===========================================================================
+// Closes loaded after their close
+// ===========================================================================
+
+// Sixty-four closes at one instant, 24 ns before the end of a wheel slot,
+// fill the due set, so the closes of eight more streams 30 ns later, in the
+// next slot, are loaded only once the first retire, after their own close.
+// Each of the eight has an on-time frame in its last nanosecond whose
+// delimiter is counted as late as the close delay allows, so its close must
+// still wait for that record.
+task automatic test_late_load();
+  int     count = sl_wd_pkg::DueEntries;
+  int     late = NumPorts;
+  longint slot = 1024;
+  longint width = 2_000;
+  longint period = 10 * slot;
+  longint base = ((engine + 20_000) / slot) * slot + slot - 24 - width;
+  int     windows = 8;
+  int     loaded = 0;
+
+  if (count + late > NumStreams) begin
+    fail("the test needs more streams than the due set has entries");
+    return;
+  end
+  for (int s = 0; s < count; s++) configure(s, base, period, width);
+  for (int s = count; s < count + late; s++) configure(s, base + 30, period, width);
+  run_cycles(300);
+  for (int k = 1; k <= windows; k++) begin
+    for (int s = count; s < count + late; s++) begin
+      wd_frame f = make_frame(s, s - count, ns(sched[s].close_of(k)) - 1);
+      send(f, CloseDelay - 1);
+    end
+  end
+  run_until(sched[0].close_of(windows) + PendBound + 3000);
+  finish_test();
+  for (int s = count; s < count + late; s++) loaded += late_loads[s];
+  $display("closes with a frame in flight loaded after their close: %0d", loaded);
+  if (loaded < windows * late) fail("the closes with a frame were loaded ahead of their close");
+endtask
 
 // ===========================================================================
 // Shortest period with closes at slot ends
@@ -285,7 +343,7 @@ task automatic test_rearm_load();
       int s = $urandom_range(count - 1);
       wd_frame f = make_frame(s, p, now - ns($urandom_range(10)));
       f.outcome = ($urandom_range(9) < 8) ? OcGood : OcFail;
-      send(f, 40);
+      send(f, CloseDelay - 1);
     end
     run_cycles(27);
   end
@@ -431,8 +489,8 @@ task automatic test_replicas();
           b.oc_delay = 700;
         end
       endcase
-      send(a, 40);
-      send(b, 40);
+      send(a, CloseDelay - 1);
+      send(b, CloseDelay - 1);
     end
   end
   run_until(sched[1].close_of(4 * cases) + PendBound + 3000);
@@ -875,6 +933,7 @@ task automatic run_test(string name);
     "burst32_spread": test_burst(32, 1'b1);
     "burst64_spread": test_burst(64, 1'b1);
     "short_period":   test_short_period();
+    "late_load":      test_late_load();
     "rearm_load":     test_rearm_load();
     "alarm":          test_alarm();
     "replicas":       test_replicas();

@@ -30,7 +30,7 @@ module sl_port
     input  logic                            hold_i,
     input  sl_time_ctl_t                    time_ctl_i,
     output logic                            time_locked_o,
-    output logic           [ FrameNumW-1:0] rec_count_o,
+    output logic           [ FrameNumW-1:0] sfd_count_o,
     output logic                            underrun_o,
     // Port domain
     input  logic                            clk_port_i,
@@ -103,10 +103,9 @@ module sl_port
   logic           [ EstopCntW-1:0] tx_estop_count;
   logic           [ EstopCntW-1:0] estop_out_free;
 
-  // Header record count
-  logic           [ FrameNumW-1:0] rx_rec_count;
-  logic           [ FrameNumW-1:0] rec_gray_q;
-  logic           [ FrameNumW-1:0] rec_gray_core;
+  // Delimiter count
+  logic           [ FrameNumW-1:0] rx_sfd_gray;
+  logic           [ FrameNumW-1:0] sfd_gray_core;
   logic                            tx_underrun;
 
   // Port up
@@ -197,38 +196,31 @@ module sl_port
       .estop_valid_o(rx_estop_valid),
       .estop_o      (rx_estop),
       .estop_ready_i(rx_estop_ready),
-      .rec_count_o  (rx_rec_count)
+      .sfd_gray_o   (rx_sfd_gray)
   );
 
   // ===========================================================================
-  // Header record count into the core
+  // Delimiter count into the core
   // ===========================================================================
 
-  // The count steps by one at most once per frame, so its Gray code changes
-  // one bit at a time and each bit is synchronized alone. A port reset clears
-  // it in one step, which the core never uses because the port is down then
-  // for longer than the synchronizers take to settle.
-  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
-    if (!rst_port_n) begin
-      rec_gray_q <= '0;
-    end else begin
-      rec_gray_q <= rx_rec_count ^ (rx_rec_count >> 1);
-    end
-  end
-
-  for (genvar b = 0; b < FrameNumW; b++) begin : g_rec_sync
-    sl_sync u_rec_sync (
+  // The count leaves the MAC as a Gray-coded register that steps by one at
+  // most once per frame, so each bit is synchronized alone. It returns to 0
+  // in one step while the link is down, and the core never uses it then
+  // because the port is down for longer than the synchronizers take to
+  // settle.
+  for (genvar b = 0; b < FrameNumW; b++) begin : g_sfd_sync
+    sl_sync u_sfd_sync (
         .clk_i  (clk_core_i),
         .rst_n_i(rst_core_n_i),
-        .d_i    (rec_gray_q[b]),
-        .q_o    (rec_gray_core[b])
+        .d_i    (rx_sfd_gray[b]),
+        .q_o    (sfd_gray_core[b])
     );
   end
 
   always_comb begin
-    rec_count_o[FrameNumW-1] = rec_gray_core[FrameNumW-1];
+    sfd_count_o[FrameNumW-1] = sfd_gray_core[FrameNumW-1];
     for (int gray_bit = FrameNumW - 2; gray_bit >= 0; gray_bit--) begin
-      rec_count_o[gray_bit] = rec_count_o[gray_bit+1] ^ rec_gray_core[gray_bit];
+      sfd_count_o[gray_bit] = sfd_count_o[gray_bit+1] ^ sfd_gray_core[gray_bit];
     end
   end
 

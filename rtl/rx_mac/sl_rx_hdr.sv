@@ -18,6 +18,14 @@ module sl_rx_hdr
     input  sl_rx_word_t        word_i,
     input  sl_rx_start_t       start_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The two words that follow word_i, one and two cycles ahead of it. Only
+    // their data, ends and byte counts are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               ahead1_valid_i,
+    input  sl_rx_word_t        ahead1_i,
+    input  logic               ahead2_valid_i,
+    input  sl_rx_word_t        ahead2_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sl_rx_plan_e        plan_i,
     input  logic               close_i,
     input  logic               more_i,
@@ -30,14 +38,11 @@ module sl_rx_hdr
     output sl_rx_beat_t        beat_o,
     output logic               hdr_valid_o,
     output sl_hdr_rec_t        hdr_o,
-    input  logic               hdr_ready_i
+    input  logic               hdr_ready_i,
+    output logic               hdr_push_o
 );
 
   localparam int unsigned DaBytes = 6;
-  localparam logic [1:0] IdxWord0 = 2'd0;
-  localparam logic [1:0] IdxWord1 = 2'd1;
-  localparam logic [1:0] IdxHeader = 2'd2;
-  localparam logic [1:0] IdxPast = 2'd3;
   localparam logic [WordByteW-1:0] HeaderTailBytes = WordByteW'(HeaderBytes - 2 * WordBytes);
 
   // ===========================================================================
@@ -87,56 +92,58 @@ module sl_rx_hdr
   end
 
   // ===========================================================================
-  // Header fields
+  // Header record at the first word
   // ===========================================================================
 
-  logic        [           1:0] idx_q;
-  logic        [XgmiiDataW-1:0] word0_q;
-  logic        [XgmiiDataW-1:0] word1_q;
+  // The record of a new frame is formed and pushed at its first word, from
+  // that word and the two words behind it in the decode and check stages, so
+  // the core can count the frame from here on. A frame that ends before the
+  // header is complete, and an orphan continuation, get a void record. A
+  // record that finds the output register full is lost, and the frame is
+  // then dropped at its end.
   logic        [XgmiiDataW-1:0] bytes0;
   logic        [XgmiiDataW-1:0] bytes1;
-  logic                         hdr_done_q;
-  logic                         hdr_lost_q;
+  logic        [XgmiiDataW-1:0] bytes2;
+  logic                         header_bytes;
+  logic                         hdr_want;
   logic                         hdr_full;
   logic                         hdr_void;
   logic                         hdr_room;
   logic                         hdr_push;
   logic                         hdr_lost_now;
   logic                         hdr_lost_frame;
+  logic                         hdr_lost_q;
   logic                         is_vlan;
   logic                         rtag_at12;
   logic                         rtag_at16;
   sl_hdr_rec_t                  rec;
-  logic        [           1:0] idx_cur;
-  logic                         done_cur;
 
-  // Continuations carry no header. An orphan continuation gets a void record.
-  logic                         header_bytes;
+  assign bytes0 = word_i.data;
+  assign bytes1 = ahead1_i.data;
+  assign bytes2 = ahead2_i.data;
 
+  // Continuations carry no header
   assign header_bytes = (plan_i == PlanExpress) || (plan_i == PlanStart);
-  assign idx_cur = word_i.first ? '0 : idx_q;
-  assign done_cur = word_i.first ? !new_frame : hdr_done_q;
-  assign bytes0 = (idx_cur == IdxWord0) ? word_i.data : word0_q;
-  assign bytes1 = (idx_cur == IdxWord1) ? word_i.data : word1_q;
 
-  assign hdr_full = word_valid_i && route_cur.to_cell && !done_cur && header_bytes &&
-      (idx_cur == IdxHeader) && (word_i.nbytes >= HeaderTailBytes);
-  assign hdr_void = word_valid_i && route_cur.to_cell && !done_cur && word_i.last && !hdr_full;
+  assign hdr_want = take && new_frame && route_cur.to_cell;
+  assign hdr_full = header_bytes && !word_i.last && !ahead1_i.last &&
+      (!ahead2_i.last || (ahead2_i.nbytes >= HeaderTailBytes));
+  assign hdr_void = !hdr_full;
   assign hdr_room = !hdr_valid_o || hdr_ready_i;
-  assign hdr_push = (hdr_full || hdr_void) && hdr_room;
-  assign hdr_lost_now = (hdr_full || hdr_void) && !hdr_room;
+  assign hdr_push = hdr_want && hdr_room;
+  assign hdr_lost_now = hdr_want && !hdr_room;
 
   always_comb begin
     if (word_i.first) begin
       hdr_lost_frame = (plan_i == PlanAppend) ? open_hdr_lost_q : hdr_lost_now;
     end else begin
-      hdr_lost_frame = hdr_lost_q || hdr_lost_now;
+      hdr_lost_frame = hdr_lost_q;
     end
   end
 
   assign is_vlan   = (field16(bytes1, 4) == EtherTypeVlan);
   assign rtag_at12 = (field16(bytes1, 4) == EtherTypeRtag);
-  assign rtag_at16 = is_vlan && (field16(word_i.data, 0) == EtherTypeRtag);
+  assign rtag_at16 = is_vlan && (field16(bytes2, 0) == EtherTypeRtag);
 
   always_comb begin
     rec             = '0;
@@ -153,12 +160,12 @@ module sl_rx_hdr
       rec.vlan_tci   = is_vlan ? field16(bytes1, 6) : '0;
       if (rtag_at16) begin
         rec.rtag_valid  = 1'b1;
-        rec.rtag_handle = field16(word_i.data, 2);
-        rec.rtag_seq    = field16(word_i.data, 4);
+        rec.rtag_handle = field16(bytes2, 2);
+        rec.rtag_seq    = field16(bytes2, 4);
       end else if (rtag_at12) begin
         rec.rtag_valid  = 1'b1;
         rec.rtag_handle = field16(bytes1, 6);
-        rec.rtag_seq    = field16(word_i.data, 0);
+        rec.rtag_seq    = field16(bytes2, 0);
       end
     end
   end
@@ -191,8 +198,6 @@ module sl_rx_hdr
       open_route_q    <= '0;
       open_hdr_lost_q <= 1'b0;
       frame_num_q     <= '0;
-      idx_q           <= '0;
-      hdr_done_q      <= 1'b0;
       hdr_lost_q      <= 1'b0;
       beat_valid_q    <= 1'b0;
       hdr_valid_q     <= 1'b0;
@@ -200,8 +205,6 @@ module sl_rx_hdr
       beat_valid_q <= word_valid_i;
       if (word_valid_i) begin
         route_q    <= route_cur;
-        idx_q      <= (idx_cur == IdxPast) ? IdxPast : idx_cur + 2'd1;
-        hdr_done_q <= done_cur || hdr_full || hdr_void;
         hdr_lost_q <= hdr_lost_frame;
       end else begin
         route_q <= route_gate(route_q, link_up_i);
@@ -227,12 +230,6 @@ module sl_rx_hdr
 
   always_ff @(posedge clk_i) begin
     if (word_valid_i) begin
-      if (idx_cur == IdxWord0) begin
-        word0_q <= word_i.data;
-      end
-      if (idx_cur == IdxWord1) begin
-        word1_q <= word_i.data;
-      end
       beat_q.first    <= word_i.first;
       beat_q.last     <= word_i.last;
       beat_q.nbytes   <= word_i.nbytes;
@@ -251,17 +248,19 @@ module sl_rx_hdr
   assign beat_o       = beat_q;
   assign hdr_valid_o  = hdr_valid_q && link_up_i;
   assign hdr_o        = hdr_q;
+  assign hdr_push_o   = hdr_push;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `SL_ASSERT(HdrPushWithRoom, hdr_push |-> hdr_room, clk_i, rst_n_i)
-  `SL_ASSERT(HdrOncePerFrame, (hdr_full || hdr_void) |-> !done_cur, clk_i, rst_n_i)
-  `SL_ASSERT(
-      HdrBeforeEnd,
-      word_valid_i && word_i.last && route_cur.to_cell |-> (done_cur || hdr_full || hdr_void),
-      clk_i, rst_n_i)
+  `SL_ASSERT(HdrPushAtFirst, hdr_push |-> word_valid_i && word_i.first, clk_i, rst_n_i)
+  `SL_ASSERT(Ahead1Follows, take && !word_i.last |-> ahead1_valid_i && !ahead1_i.first, clk_i,
+             rst_n_i)
+  `SL_ASSERT(Ahead2Follows,
+             take && !word_i.last && !ahead1_i.last |-> ahead2_valid_i && !ahead2_i.first, clk_i,
+             rst_n_i)
   `SL_ASSERT(HdrHold, hdr_valid_o && !hdr_ready_i && link_up_i |=> $stable(hdr_q)
                       && (hdr_valid_o || !link_up_i), clk_i, rst_n_i)
   `SL_ASSERT(HdrNotWhileDown, hdr_valid_o |-> link_up_i, clk_i, rst_n_i)

@@ -28,7 +28,7 @@ module sl_rx_mac
     output logic                            estop_valid_o,
     output sl_estop_word_t                  estop_o,
     input  logic                            estop_ready_i,
-    output logic           [ FrameNumW-1:0] rec_count_o
+    output logic           [ FrameNumW-1:0] sfd_gray_o
 );
 
   import sl_rx_pkg::*;
@@ -141,6 +141,7 @@ module sl_rx_mac
   logic        [1:0] reserve;
   logic              hdr_beat_valid;
   sl_rx_beat_t       hdr_beat;
+  logic              hdr_push;
 
   sl_rx_hdr u_hdr (
       .clk_i           (clk_i),
@@ -149,6 +150,10 @@ module sl_rx_mac
       .word_valid_i    (chk_valid),
       .word_i          (chk_word),
       .start_i         (chk_start),
+      .ahead1_valid_i  (dec_valid),
+      .ahead1_i        (dec_word),
+      .ahead2_valid_i  (dec_next_valid),
+      .ahead2_i        (dec_next),
       .plan_i          (plan),
       .close_i         (close),
       .more_i          (more),
@@ -161,7 +166,8 @@ module sl_rx_mac
       .beat_o          (hdr_beat),
       .hdr_valid_o     (hdr_valid_o),
       .hdr_o           (hdr_o),
-      .hdr_ready_i     (hdr_ready_i)
+      .hdr_ready_i     (hdr_ready_i),
+      .hdr_push_o      (hdr_push)
   );
 
   // ===========================================================================
@@ -234,22 +240,33 @@ module sl_rx_mac
   );
 
   // ===========================================================================
-  // Header record count
+  // Delimiter count
   // ===========================================================================
 
-  // Counts records pushed into the header crossing. The core compares it with
-  // the records it has judged before a watchdog window may retire.
-  logic [FrameNumW-1:0] rec_count_q;
+  // Counts the delimiters that produce a header record, at the first word
+  // where that is certain, and publishes the count in Gray code for the core.
+  // The count restarts while the link is down, which covers a reset of
+  // either side.
+  logic [FrameNumW-1:0] sfd_count_q;
+  logic [FrameNumW-1:0] sfd_count_d;
+  logic [FrameNumW-1:0] sfd_gray_q;
+
+  assign sfd_count_d = sfd_count_q + FrameNumW'(hdr_push);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      rec_count_q <= '0;
-    end else if (hdr_valid_o && hdr_ready_i) begin
-      rec_count_q <= rec_count_q + 1'b1;
+      sfd_count_q <= '0;
+      sfd_gray_q  <= '0;
+    end else if (!link_up_i) begin
+      sfd_count_q <= '0;
+      sfd_gray_q  <= '0;
+    end else begin
+      sfd_count_q <= sfd_count_d;
+      sfd_gray_q  <= sfd_count_d ^ (sfd_count_d >> 1);
     end
   end
 
-  assign rec_count_o = rec_count_q;
+  assign sfd_gray_o = sfd_gray_q;
 
   // ===========================================================================
   // Assertions
@@ -263,5 +280,6 @@ module sl_rx_mac
   `SL_ASSERT_KNOWN(CellValidKnown, cell_valid_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(EstopValidKnown, estop_valid_o, clk_i, rst_n_i)
+  `SL_ASSERT(SfdGrayStep, link_up_i |=> $onehot0(sfd_gray_q ^ $past(sfd_gray_q)), clk_i, rst_n_i)
 
 endmodule

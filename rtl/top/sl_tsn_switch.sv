@@ -68,7 +68,7 @@ module sl_tsn_switch
   sl_time_ctl_t                    time_ctl;
   sl_time_epochs_t                 time_epochs;
   logic            [ NumPorts-1:0] time_locked;
-  logic            [FrameNumW-1:0] rec_count       [     NumPorts];
+  logic            [FrameNumW-1:0] sfd_count       [     NumPorts];
   logic            [ NumPorts-1:0] underrun;
 
   logic            [ NumPorts-1:0] estop_out_valid;
@@ -188,7 +188,7 @@ module sl_tsn_switch
         .hold_i           (hold[p]),
         .time_ctl_i       (time_ctl),
         .time_locked_o    (time_locked[p]),
-        .rec_count_o      (rec_count[p]),
+        .sfd_count_o      (sfd_count[p]),
         .underrun_o       (underrun[p]),
         .clk_port_i       (port_clk_i[p]),
         .rst_port_n_i     (port_rst_n_i[p]),
@@ -233,7 +233,7 @@ module sl_tsn_switch
       .epochs_i        (time_epochs),
       .rearm_thresh_i  (rearm_thresh),
       .port_up_i       (port_up),
-      .rec_count_i     (rec_count),
+      .sfd_count_i     (sfd_count),
       .jq_valid_i      (jq_valid),
       .jq_i            (jq),
       .jv_o            (jv),

@@ -15,7 +15,7 @@ module sl_watchdog
     input  sl_time_epochs_t                  epochs_i,
     input  logic            [          31:0] rearm_thresh_i,
     input  logic            [  NumPorts-1:0] port_up_i,
-    input  logic            [ FrameNumW-1:0] rec_count_i     [NumPorts],
+    input  logic            [ FrameNumW-1:0] sfd_count_i     [NumPorts],
     // Judge requests of the two classifier lanes and their verdicts
     input  logic            [           1:0] jq_valid_i,
     input  sl_wd_judge_t                     jq_i            [       2],
@@ -276,7 +276,7 @@ module sl_watchdog
       .engine_lo_i    (engine_time[CloseLoW-1:0]),
       .gate_time_i    (gate_time),
       .port_up_i      (port_up_i),
-      .rec_count_i    (rec_count_i),
+      .sfd_count_i    (sfd_count_i),
       .session_o      (session),
       .taken_valid_i  (taken_valid),
       .taken_port_i   (taken_port),

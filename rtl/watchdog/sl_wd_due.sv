@@ -15,7 +15,7 @@ module sl_wd_due
     input  logic [   TimeNsW-1:0] gate_time_i,
     // Ports
     input  logic [  NumPorts-1:0] port_up_i,
-    input  logic [ FrameNumW-1:0] rec_count_i    [NumPorts],
+    input  logic [ FrameNumW-1:0] sfd_count_i    [NumPorts],
     output logic [  NumPorts-1:0] session_o,
     // Judge requests taken, from the two verdict lanes
     input  logic [           1:0] taken_valid_i,
@@ -38,7 +38,7 @@ module sl_wd_due
   // Ports: counts taken, sessions and settling
   // ===========================================================================
 
-  logic [FrameNumW-1:0] rec_q      [NumPorts];
+  logic [FrameNumW-1:0] sfd_q      [NumPorts];
   logic [FrameNumW-1:0] taken_q    [NumPorts];
   logic [ NumPorts-1:0] session_q;
   logic [ NumPorts-1:0] port_up_q;
@@ -52,7 +52,7 @@ module sl_wd_due
       session_q <= '0;
       port_up_q <= '0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        rec_q[p]    <= '0;
+        sfd_q[p]    <= '0;
         taken_q[p]  <= '0;
         up_age_q[p] <= '0;
       end
@@ -67,7 +67,7 @@ module sl_wd_due
             steps = steps + 2'd1;
           end
         end
-        rec_q[p] <= rec_count_i[p];
+        sfd_q[p] <= sfd_count_i[p];
         if (!port_up_i[p]) begin
           taken_q[p]  <= '0;
           up_age_q[p] <= '0;
@@ -202,13 +202,13 @@ module sl_wd_due
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < DueEntries; e++) begin
       if (passed_now[e]) begin
-        count_q[e] <= rec_q;
+        count_q[e] <= sfd_q;
       end
     end
     if (ins_valid_i && ins_ready_o) begin
       stream_q[free_idx] <= ins_stream_i;
       close_q[free_idx]  <= ins_close_i[CloseLoW-1:0];
-      count_q[free_idx]  <= rec_q;
+      count_q[free_idx]  <= sfd_q;
     end
   end
 

@@ -17,10 +17,13 @@ package sl_wd_pkg;
   localparam int unsigned DueEntries = 64;
   localparam int unsigned DueIdxW = $clog2(DueEntries);
 
-  // Time from a window close until its due entry records the port counts. It
-  // covers the receive MAC from the start delimiter to the header record push,
-  // the count crossing and the margin for the replica's offset.
-  localparam int unsigned CloseDelayNs = 64;
+  // Time from a window close until its due entry records the port delimiter
+  // counts. A delimiter reaches the count register at most 23.2 ns after its
+  // stamp (first word after a lane-4 start), and the synchronizer and the
+  // count register of the due set add up to 10 ns with a late metastable
+  // stage. Engine time trails core time by a cycle, which leaves 1.3 ns for
+  // the replica's locked error of 0.25 ns.
+  localparam int unsigned CloseDelayNs = 32;
 
   // A closed window waits this long after its close for the outcomes of its
   // pending frames: one frame of 2,040 bytes at 10 Gb/s plus the pipeline
@@ -30,7 +33,8 @@ package sl_wd_pkg;
   localparam int unsigned CloseLoW = 20;
   localparam int unsigned DeadlineW = 24;
 
-  // A port's record count is used once the port has been up this many cycles
+  // A port's delimiter count is used once the port has been up this many
+  // cycles
   localparam int unsigned UpSettle = 4;
   localparam int unsigned UpAgeW = $clog2(UpSettle + 1);
 
