@@ -117,9 +117,9 @@ module tb_watchdog;
   int            oc_lag_max = 300;
   int            inj_ready_pct = 100;
   // First judge request of eight records that arrive together, from their
-  // delimiters: the header reaches the core within 40 ns and the lookup takes
-  // 10 ns. The eight then leave over the two lanes in four cycles.
-  int            record_lag = 50;
+  // delimiters: the header reaches a lookup lane within 40 ns and the lookup
+  // takes 7.5 ns more. The eight then leave over the two lanes in four cycles.
+  int            record_lag = 48;
 
   // Time held after a small backward step
   bit            amb_valid;

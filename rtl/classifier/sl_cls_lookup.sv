@@ -367,29 +367,34 @@ module sl_cls_lookup
   // Watchdog judge request
   // ===========================================================================
 
-  assign jq_valid_o     = out_valid_q;
-  assign jq_o.port      = out_port_q;
-  assign jq_o.frame_num = out_hdr_q.frame_num;
-  assign jq_o.void_rec  = out_hdr_q.void_rec;
-  assign jq_o.is_stream = is_stream && !out_hdr_q.void_rec;
-  assign jq_o.stream    = out_stream_q;
-  assign jq_o.ts        = out_hdr_q.ts;
+  // The request leaves from the forwarding read stage, because the watchdog
+  // needs only the stream and its valid bit, and not the entry
+  assign jq_valid_o     = sel_valid_q;
+  assign jq_o.port      = sel_port_q;
+  assign jq_o.frame_num = sel_hdr_q.frame_num;
+  assign jq_o.void_rec  = sel_hdr_q.void_rec;
+  assign jq_o.is_stream = sel_cand_q && fwd_valid_now && !sel_hdr_q.void_rec;
+  assign jq_o.stream    = sel_stream_q;
+  assign jq_o.ts        = sel_hdr_q.ts;
 
   // ===========================================================================
   // Verdict stages
   // ===========================================================================
 
   // The result waits here for the verdict of its judge request, which comes
-  // back exactly WdJudgeLatency cycles after the request
-  logic        [WdJudgeLatency-1:0] wait_valid_q;
-  sl_cls_out_t                      wait_res_q   [WdJudgeLatency];
-  sl_cls_out_t                      judged;
+  // back exactly WdJudgeLatency cycles after the request and so one stage
+  // fewer after the result
+  localparam int unsigned WaitStages = WdJudgeLatency - 1;
+
+  logic        [WaitStages-1:0] wait_valid_q;
+  sl_cls_out_t                  wait_res_q   [WaitStages];
+  sl_cls_out_t                  judged;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       wait_valid_q <= '0;
     end else begin
-      wait_valid_q <= {wait_valid_q[WdJudgeLatency-2:0], out_valid_q};
+      wait_valid_q <= {wait_valid_q[WaitStages-2:0], out_valid_q};
     end
   end
 
@@ -397,7 +402,7 @@ module sl_cls_lookup
     if (out_valid_q) begin
       wait_res_q[0] <= result;
     end
-    for (int unsigned i = 1; i < WdJudgeLatency; i++) begin
+    for (int unsigned i = 1; i < WaitStages; i++) begin
       if (wait_valid_q[i-1]) begin
         wait_res_q[i] <= wait_res_q[i-1];
       end
@@ -405,7 +410,7 @@ module sl_cls_lookup
   end
 
   always_comb begin
-    judged                   = wait_res_q[WdJudgeLatency-1];
+    judged                   = wait_res_q[WaitStages-1];
     judged.result.verdict    = jv_i.verdict;
     judged.result.wd_pending = jv_i.pending;
     judged.result.wd_window  = jv_i.window;
@@ -428,7 +433,7 @@ module sl_cls_lookup
   ) u_res_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (wait_valid_q[WdJudgeLatency-1]),
+      .push_i (wait_valid_q[WaitStages-1]),
       .data_i (judged),
       .pop_i  (fifo_pop),
       .valid_o(fifo_valid),
@@ -461,9 +466,9 @@ module sl_cls_lookup
 
   `SL_ASSERT_HANDSHAKE(a_res_hold, res_valid_o, res_ready_i, res_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_res_known, res_valid_o ? res_o : '0, clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_push_full, wait_valid_q[WdJudgeLatency-1] && fifo_full && !fifo_pop, clk_i,
+  `SL_ASSERT_NEVER(a_push_full, wait_valid_q[WaitStages-1] && fifo_full && !fifo_pop, clk_i,
                    rst_n_i)
-  `SL_ASSERT_KNOWN(a_verdict_known, wait_valid_q[WdJudgeLatency-1] ? jv_i : '0, clk_i, rst_n_i)
+  `SL_ASSERT_KNOWN(a_verdict_known, wait_valid_q[WaitStages-1] ? jv_i : '0, clk_i, rst_n_i)
   `SL_ASSERT(a_ovf_onehot, !read_lookup_q || $onehot0(ovf_hit), clk_i, rst_n_i)
   `SL_ASSERT(a_key_onehot, !(cmp_valid_q && cmp_lookup_q) || $onehot0({hit_a, hit_b, cmp_ovf_hit_q}
                                                                          ), clk_i, rst_n_i)

@@ -56,7 +56,9 @@ module sl_wd_lane
   logic                    epoch_ok;
   logic       [ TimeW-1:0] corr;
 
-  assign win_re = jq_valid_i && jq_i.is_stream;
+  // Every request reads the window, which keeps the stream's valid bit, a
+  // late input, off the RAM enable
+  assign win_re = jq_valid_i;
 
   sl_ram_1r1w #(
       .Width(WinW),
@@ -105,7 +107,7 @@ module sl_wd_lane
       s1_judge_q <= 1'b0;
     end else begin
       s1_valid_q <= jq_valid_i;
-      s1_judge_q <= win_re;
+      s1_judge_q <= jq_valid_i && jq_i.is_stream;
     end
   end
 
