@@ -109,7 +109,8 @@ The findings of the first review are listed below.
      - high
      - Two verdict lanes, early header extraction.
      - ``top_wd_missing_latency_large_s2107`` (measures close to flag),
-       ``wd_burst64_instant_large``
+       ``wd_burst64_instant_large`` (close to flag with eight records in
+       flight against 80 ns)
    * - B2
      - The free list needs two returns and one allocation per cycle on a
        1R1W array, and the reference counts need two writes in one cycle.
@@ -163,10 +164,12 @@ The cases of the second reading are listed below.
      - One header record per SFD, void where there is no header, numbered
        in SFD order. Closes wait for records numbered before them, and ports
        that are down are excluded.
-     - ``rx_mac_errors_s1`` (void records), ``wd_count_ahead_large``,
-       ``wd_port_reset_large``. Closes wait for the count of header records
-       pushed into the crossing, so a record lost to a full crossing never
-       holds a close.
+     - ``rx_mac_errors_s1`` (void records), ``rx_mac_overflow_s1`` (the
+       delimiter count against the records taken, with lost headers),
+       ``wd_count_ahead_large``, ``wd_port_reset_large``. Each port counts
+       a delimiter at the first word, where its record is pushed, so a
+       record lost to a full crossing is never counted and never holds a
+       close.
    * - S2
      - One egress port busy with a long express frame, or held in reset,
        stalls the emergency-stop channel, so idle ports run dry and send the

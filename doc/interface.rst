@@ -695,23 +695,134 @@ has a good frame.
 
 Closing windows are found by a timing wheel, never by a scan of the stream
 table. A close is declared only when every frame whose delimiter came before
-it has its verdict. For this each port publishes the count of header records
-it has sent to the core, and a close waits until the records counted by every
-port that is up have been judged. It takes the counts 64 ns after the close,
-which covers the 50.6 to 56.2 ns from a delimiter to its record counted in
-the core. A port is waited on only after it has been up for four core cycles.
-A port that is down or goes down never holds a close. Closes that come faster
-than the due set's 64 entries over two slots of the wheel load late, and
-their flags are late but correct.
+it has its verdict. For this each receive MAC counts the delimiters that will
+give a header record, at the first word of the frame, where the record is
+formed and pushed toward the core. Every counted delimiter gives exactly one
+record, numbered in delimiter order, and the record is void for a frame that
+ends before byte 22 and for an orphan continuation. The delimiters listed
+below give no record and are not counted.
+
+* Continuations appended to a reassembly or dropped by the fragment rules
+* Emergency stops
+* Frames that find no room in the receive cell crossing
+* Frames whose record finds the header crossing full, which are dropped
+  under reason 2
+* Delimiters that arrive while the port's link to the core is down
+
+The count is kept in Gray code and crosses into the core through a
+synchronizer. It restarts at 0 while the port's link to the core is down, so
+after a reset of either side. The watchdog takes the counts 32 ns after the
+close, and the close then waits until the records counted by every port that
+is up have been judged. A port is waited on only after it has been up for
+four core cycles, and a port that is down or goes down never holds a close.
+Closes that come faster than the due set's 64 entries over two slots of the
+wheel load late, and their flags are late but correct.
+
+The close delay covers the longest time from a delimiter's stamp to its count
+in the watchdog, which is built up as in the table below.
+
+.. list-table:: Close delay
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Worst time
+   * - Delimiter stamp to the count register, at the first word after a
+       lane-4 start
+     - 23.2 ns
+   * - Synchronizer, two core cycles after the count changes
+     - 5.0 ns
+   * - First synchronizer stage resolving a cycle late
+     - 2.5 ns
+   * - Count register of the watchdog
+     - 2.5 ns
+   * - Total
+     - 33.2 ns
+
+The watchdog's engine time trails core time by at least one core cycle, so
+the close delay of 32 ns leaves 1.3 ns, which covers the locked error of a
+replica (0.25 ns) and the 100 ppm of the port clocks (below 0.01 ns over four
+port cycles). Without the late synchronizer stage the delay was measured at
+25.0 to 30.6 ns by ``wd_rx_delay_large``.
 
 When a window is declared missing, ``wd_missing_o`` pulses for its stream in
 that core cycle, and interrupt bit 1 is set. The target is a flag within
 80 ns of the close, also when 32 windows close in the same microsecond or at
-one instant and eight header records arrive together. With no record in
-flight the flag rises within 78 ns. A record whose delimiter lies just before
-the close holds it until the record is judged, and the flag then rises up to
-124 ns after the close, which misses the target. A late missing event pulses
-``wd_missing_o`` as well.
+one instant and eight header records arrive together. A late missing event
+pulses ``wd_missing_o`` as well. With no record in flight the flag rises
+within 46 ns of the close, as measured below. A record whose delimiter lies
+just before the close holds the close until the record is judged. The path
+of the last of eight such records is given in the table below.
+
+.. list-table:: Delimiter to flag, eight records together
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Worst time
+   * - Delimiter stamp to the header record in a lookup lane (39.5 ns
+       measured by ``wd_rx_delay_large``, and one core cycle for a late
+       synchronizer stage)
+     - 42.0 ns
+   * - Seven more records over the two lanes
+     - 7.5 ns
+   * - Hash, table read and compare, to the judge request
+     - 7.5 ns
+   * - Window read, verdict and the count of judged records
+     - 12.5 ns
+   * - Retirement and flag
+     - 2.5 ns
+   * - Total
+     - 72.0 ns
+
+The watchdog's own testbench measures the flag latency with its closes
+waiting for nothing and for eight records, the first of which it judges
+48 ns after their delimiters. Its worst figures are listed below.
+
+.. list-table:: Close to flag in the watchdog testbench
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Test
+     - Nothing in flight
+     - Eight records
+   * - ``wd_burst32_instant_large``
+     - 45 ns
+     - 70 ns
+   * - ``wd_burst32_spread_large``
+     - 46 ns
+     - 70 ns
+   * - ``wd_burst64_instant_large``
+     - 45 ns
+     - 73 ns
+   * - ``wd_burst64_instant_small``
+     - 45 ns
+     - 68 ns
+   * - ``wd_burst64_spread_large``
+     - 46 ns
+     - 70 ns
+
+The top-level tests measure every flag of the switch against the close of
+its window. Their worst figures are listed below.
+
+.. list-table:: Close to flag at the top level
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - Worst
+   * - ``top_wd_missing_latency_large_s2107``
+     - 51.0 ns
+   * - ``top_wd_missing_latency_small_s2207``
+     - 46.0 ns
+   * - ``top_wd_verdicts_large_s2106``
+     - 44.0 ns
+   * - ``top_wd_verdicts_small_s2206``
+     - 71.5 ns
+   * - ``top_wd_v2_large_s2112``
+     - 61.0 ns
+   * - ``top_wd_v2_small_s2212``
+     - 44.0 ns
 
 9.4 Time steps
 --------------

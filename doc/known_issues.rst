@@ -17,35 +17,21 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-The failures below come from the watchdog at the top level. Its own
-testbench passes, so each needs a closer look at the watchdog or at the
-top-level model.
+The failures below come from the watchdog and the sequence unit at the top
+level. Their own testbenches pass, so each needs a closer look at the unit or
+at the top-level model.
 
-* Test ``top_wd_missing_latency_large_s2107``: missing flags leave up to
-  97.0 ns after the close against the 80 ns target. The close waits 64 ns
-  for the header record count, which is pushed only at byte 22 of a frame,
-  and then for the records counted to be judged (up to 124 ns in the
-  watchdog's own testbench with eight records in flight at the close).
-* Test ``top_wd_missing_latency_small_s2207``: the same missed target as the
-  large build.
-* Test ``top_wd_verdicts_large_s2106``: missing flags up to 88.5 ns after the
-  close, and a flag that comes after 80 ns is then taken as a spurious flag.
-* Test ``top_wd_verdicts_small_s2206``: the same late flags as the large
-  build.
-* Test ``top_wd_v2_large_s2112``: the flags after a short port reset are
-  right but up to 88.5 ns after the close.
-* Test ``top_wd_v2_small_s2212``: the same late flags as the large build.
 * Test ``top_wd_time_step_large_s2108``: a frame whose delimiter comes just
   before a servo step is logged in the time base after the step, 6 ns from
   the model's stamp, and two frames get no verdict where the model expects
   one. Whether such a stamp is corrected is not yet specified exactly.
 * Test ``top_wd_time_step_small_s2208``: the same stamp-base question as the
   large build.
-* Test ``top_resets_new_large_s2121``: around a core reset in mid-traffic a
-  window is flagged about 1.5 us after its close, and later flags of the same
-  stream come with no window closed.
-* Test ``top_resets_new_small_s2221``: a flag with no window closed after the
-  resets, and one more recovery pass than the model counts.
+* Test ``top_resets_new_large_s2121``: after the resets one stream counts
+  one more recovery pass than the model, and one out-of-order and one lost
+  frame fewer. Its missing flags pass, 44.0 ns after the close at worst.
+* Test ``top_resets_new_small_s2221``: the same recovery counts as the large
+  build.
 * Test ``regs_top_random_init_small_s4``: from a random start state the
   watchdog counts two more missing windows than the test's model expects.
 

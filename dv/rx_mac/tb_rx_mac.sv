@@ -35,6 +35,7 @@ module tb_rx_mac;
   logic                            estop_valid;
   sl_estop_word_t                  estop;
   logic                            estop_ready;
+  logic           [ FrameNumW-1:0] sfd_gray;
 
   sl_rx_mac u_dut (
       .clk_i        (clk),
@@ -55,7 +56,7 @@ module tb_rx_mac;
       .estop_valid_o(estop_valid),
       .estop_o      (estop),
       .estop_ready_i(estop_ready),
-      .sfd_gray_o   ()
+      .sfd_gray_o   (sfd_gray)
   );
 
   // ===========================================================================
@@ -164,6 +165,32 @@ module tb_rx_mac;
         fail($sformatf("header numbered %0d after %0d", hdr.frame_num, prev_hdr_num));
       prev_hdr_num = hdr.frame_num;
     end
+  end
+
+  // Delimiter count: every delimiter counted gives one header record, and at
+  // most one record waits in the MAC for the crossing. The count restarts
+  // while the link is down.
+  int records_taken = 0;
+  int count_checks = 0;
+  bit linked_q = 1'b0;
+
+  always @(posedge clk) begin
+    logic [FrameNumW-1:0] count;
+    logic [FrameNumW-1:0] ahead;
+    count[FrameNumW-1] = sfd_gray[FrameNumW-1];
+    for (int b = FrameNumW - 2; b >= 0; b--) count[b] = count[b+1] ^ sfd_gray[b];
+    if (!rst_n || !link_up) begin
+      records_taken = 0;
+    end else begin
+      ahead = count - FrameNumW'(records_taken);
+      if (linked_q) begin
+        count_checks++;
+        if (ahead > 1)
+          fail($sformatf("delimiter count %0d with %0d records taken", count, records_taken));
+      end
+      if (hdr_valid && hdr_ready) records_taken++;
+    end
+    linked_q = rst_n && link_up;
   end
 
   always @(posedge clk) begin
@@ -1363,6 +1390,7 @@ module tb_rx_mac;
     $display("checked %0d cell frames (%0d preemptable), %0d headers, %0d emergency stops",
              checked_cells, checked_pre, checked_hdrs, checked_estops);
     if (checked_cells == 0) fail("no frame was checked");
+    if (count_checks == 0) fail("the delimiter count was never checked");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

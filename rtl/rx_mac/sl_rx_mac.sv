@@ -280,6 +280,7 @@ module sl_rx_mac
   `SL_ASSERT_KNOWN(CellValidKnown, cell_valid_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(EstopValidKnown, estop_valid_o, clk_i, rst_n_i)
-  `SL_ASSERT(SfdGrayStep, link_up_i |=> $onehot0(sfd_gray_q ^ $past(sfd_gray_q)), clk_i, rst_n_i)
+  `SL_ASSERT(SfdGrayStep, $onehot0(sfd_gray_q ^ $past(sfd_gray_q)) || (sfd_gray_q == '0), clk_i,
+             rst_n_i)
 
 endmodule
