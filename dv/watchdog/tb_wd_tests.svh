@@ -855,7 +855,7 @@ endtask
 // On-time frames judged from eight cycles before to three after the cycle in
 // which their window's close passes. Their records are never counted, so the
 // close does not wait for them; no port gets more than 127 such records, as
-// its count of judged records would then seem behind its record count. A frame whose update comes in or before the
+// its count of judged records would then seem behind its delimiter count. A frame whose update comes in or before the
 // retirement satisfies its window; one that comes later does not.
 task automatic test_same_cycle();
   int     count = (NumStreams >= 16) ? 16 : NumStreams;
