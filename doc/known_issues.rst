@@ -17,24 +17,10 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-The failures below come from the watchdog at the top level. Its own
-testbench passes, so each needs a closer look at the watchdog or at the
-top-level model.
+The failures below come from the watchdog and the sequence unit at the top
+level. Their own testbenches pass, so each needs a closer look at the unit or
+at the top-level model.
 
-* Test ``top_wd_missing_latency_large_s2107``: missing flags leave up to
-  97.0 ns after the close against the 80 ns target. The close waits 64 ns
-  for the header record count, which is pushed only at byte 22 of a frame,
-  and then for the records counted to be judged (up to 124 ns in the
-  watchdog's own testbench with eight records in flight at the close).
-* Test ``top_wd_missing_latency_small_s2207``: the same missed target as the
-  large build.
-* Test ``top_wd_verdicts_large_s2106``: missing flags up to 88.5 ns after the
-  close, and a flag that comes after 80 ns is then taken as a spurious flag.
-* Test ``top_wd_verdicts_small_s2206``: the same late flags as the large
-  build.
-* Test ``top_wd_v2_large_s2112``: the flags after a short port reset are
-  right but up to 88.5 ns after the close.
-* Test ``top_wd_v2_small_s2212``: the same late flags as the large build.
 * Test ``top_wd_time_step_large_s2108``: after a re-arming step of +5000 ns
   stream 232 is not armed at the first window whose close lies after the new
   time. A frame on time in that window 2 us after the step gets no verdict,
@@ -78,9 +64,8 @@ in this release.
   check have not been run.
 * Coverage and the remaining mutants do not run in CI yet. ``make
   coverage`` runs outside CI with the coverage tool's own summary.
-* Two mutants survive and have not joined CI: M34 of the watchdog, and M38
-  of the replica loop, whose fault stays inside the specification's locked
-  error (``doc/mutants.rst``).
+* Mutant M38 of the replica loop survives and has not joined CI. Its fault
+  stays inside the specification's locked error (``doc/mutants.rst``).
 * The two-clock FIFO and the free list are checked formally only to a bound,
   33 global clock steps and 14 cycles (``doc/formal.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun

@@ -32,7 +32,7 @@ the receive MAC and the transmit MAC (two each). Of these, 16 were killed by
 the tests named in their rows and joined CI, and six survived the tests
 first tried.
 
-Three of the six were killed later and joined CI. M46 keeps a sequence
+Four of the six were killed later and joined CI. M46 keeps a sequence
 stream's recovery state known when a ``SEQ_CTRL`` write to that stream is one
 stage ahead of its frame, and ``seq_ctrl_meet_large``, which places the write
 in every slot among the frames, catches it. M51 marks the word that carries
@@ -43,7 +43,9 @@ checks at the join's output that every close is of the preemptable class,
 and ``rx_mac_drop_close_s1`` sends continuations with a wrong fragment
 count, each of which closes the open frame on a word of its own. M32 drops
 the borrow of the watchdog's lower time limit, and the step test across
-2^32 ns (``wd_steps_carry_large``) catches it.
+2^32 ns (``wd_steps_carry_large``) catches it. M34 moves the watchdog's
+close delay later, and ``wd_late_load_large``, which checks closes loaded
+after their close, catches it.
 
 M39 is equivalent to the design. It narrows the cast of a 2-bit carry to
 QuarterW - 2 bits, which still holds the carry in full, before an add of
@@ -59,7 +61,7 @@ a port period, so the fault moves a stamp by at most 0.02 ns until the phase
 loop removes it. That stays inside the specification's locked error of
 0.25 ns (``time_slew_large`` gives 0.190 ns worst with the mutant and
 0.188 ns without), so no test with expected values from the specification
-can catch it. M34 of the watchdog also survives.
+can catch it.
 
 Rows M54 to M58 were not drawn. They were chosen by hand for the frame
 counts that cross from the ports into the core, after the port testbench

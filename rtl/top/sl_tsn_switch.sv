@@ -68,7 +68,7 @@ module sl_tsn_switch
   sl_time_ctl_t                    time_ctl;
   sl_time_epochs_t                 time_epochs;
   logic            [ NumPorts-1:0] time_locked;
-  logic            [FrameNumW-1:0] rec_count       [     NumPorts];
+  logic            [FrameNumW-1:0] sfd_count       [     NumPorts];
   logic            [ NumPorts-1:0] underrun;
   logic            [  TxSentW-1:0] tx_sent_frames  [     NumPorts];
   logic            [       LenW:0] tx_sent_bytes   [     NumPorts];
@@ -192,7 +192,7 @@ module sl_tsn_switch
         .hold_i           (hold[p]),
         .time_ctl_i       (time_ctl),
         .time_locked_o    (time_locked[p]),
-        .rec_count_o      (rec_count[p]),
+        .sfd_count_o      (sfd_count[p]),
         .underrun_o       (underrun[p]),
         .tx_sent_frames_o (tx_sent_frames[p]),
         .tx_sent_bytes_o  (tx_sent_bytes[p]),
@@ -241,7 +241,7 @@ module sl_tsn_switch
       .epochs_i        (time_epochs),
       .rearm_thresh_i  (rearm_thresh),
       .port_up_i       (port_up),
-      .rec_count_i     (rec_count),
+      .sfd_count_i     (sfd_count),
       .jq_valid_i      (jq_valid),
       .jq_i            (jq),
       .jv_o            (jv),

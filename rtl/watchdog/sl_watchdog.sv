@@ -15,7 +15,7 @@ module sl_watchdog
     input  sl_time_epochs_t                  epochs_i,
     input  logic            [          31:0] rearm_thresh_i,
     input  logic            [  NumPorts-1:0] port_up_i,
-    input  logic            [ FrameNumW-1:0] rec_count_i     [NumPorts],
+    input  logic            [ FrameNumW-1:0] sfd_count_i     [NumPorts],
     // Judge requests of the two classifier lanes and their verdicts
     input  logic            [           1:0] jq_valid_i,
     input  sl_wd_judge_t                     jq_i            [       2],
@@ -270,21 +270,21 @@ module sl_watchdog
   // Deadline engine
   // ===========================================================================
 
-  // Record counts from the time each port came up. A core reset does not
-  // clear the count in the port domain, so the count while the port is down
-  // is taken as its base.
-  logic [FrameNumW-1:0] rec_base_q[NumPorts];
-  logic [FrameNumW-1:0] rec_since [NumPorts];
+  // Delimiter counts from the time each port came up. The count while the
+  // port is down is taken as its base, so no count left from before a reset
+  // holds a close.
+  logic [FrameNumW-1:0] sfd_base_q[NumPorts];
+  logic [FrameNumW-1:0] sfd_since [NumPorts];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        rec_base_q[p] <= '0;
+        sfd_base_q[p] <= '0;
       end
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (!port_up_i[p]) begin
-          rec_base_q[p] <= rec_count_i[p];
+          sfd_base_q[p] <= sfd_count_i[p];
         end
       end
     end
@@ -292,7 +292,7 @@ module sl_watchdog
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      rec_since[p] = rec_count_i[p] - rec_base_q[p];
+      sfd_since[p] = sfd_count_i[p] - sfd_base_q[p];
     end
   end
 
@@ -302,7 +302,7 @@ module sl_watchdog
       .engine_lo_i    (engine_time[CloseLoW-1:0]),
       .gate_time_i    (gate_time),
       .port_up_i      (port_up_i),
-      .rec_count_i    (rec_since),
+      .sfd_count_i    (sfd_since),
       .session_o      (session),
       .taken_valid_i  (taken_valid),
       .taken_port_i   (taken_port),
