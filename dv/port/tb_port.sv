@@ -58,7 +58,7 @@ module tb_port;
   logic                            estop_out_ready;
   logic           [  FifoCntW-1:0] estop_out_free;
   logic                            time_locked;
-  logic           [ FrameNumW-1:0] rec_count;
+  logic           [ FrameNumW-1:0] sfd_count;
   logic                            underrun;
   logic           [   TxSentW-1:0] tx_sent_frames;
   logic           [        LenW:0] tx_sent_bytes;
@@ -99,7 +99,7 @@ module tb_port;
       .hold_i           (1'b0),
       .time_ctl_i       ('0),
       .time_locked_o    (time_locked),
-      .rec_count_o      (rec_count),
+      .sfd_count_o      (sfd_count),
       .underrun_o       (underrun),
       .tx_sent_frames_o (tx_sent_frames),
       .tx_sent_bytes_o  (tx_sent_bytes),
