@@ -39,14 +39,6 @@ top-level model.
   stream 232 is not armed at the first window whose close lies after the new
   time. A frame on time in that window 2 us after the step gets no verdict,
   the window is not flagged missing, and the next window is.
-* Test ``top_resets_new_large_s2121``: the watchdog's flags and verdicts
-  agree with the model, but the recovery stream, which only port 0 sends,
-  counts one ``SEQ_PASSED`` more than the model and no ``SEQ_LOST`` or
-  ``SEQ_OUT_OF_ORDER``, where the model expects one of each. The model
-  takes one frame of that stream as dropped around the port resets, and the
-  design passes it. Which of the two is right has not been traced yet.
-* Test ``top_resets_new_small_s2221``: the same recovery counts as the large
-  build.
 
 2. Features not finished
 ========================

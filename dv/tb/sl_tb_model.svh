@@ -557,6 +557,12 @@ class sl_tb_model;
       end
     end
 
+    // A recovery frame that its port may not take leaves the later decisions
+    // of its stream unknown
+    if (frame.recover && ingress_unsure[port])
+      sl_tb_log::error($sformatf("sequence model: %s starts before its port shows up after a reset, which leaves its recovery decision unknown",
+                                 frame.describe()));
+
     // Per destination
     cells = cells_of(frame.stored_len);
     for (int egress = 0; egress < NumPorts; egress++) begin
@@ -641,9 +647,17 @@ class sl_tb_model;
 
   function void make_uncertain(sl_tb_frame frame, bit overflow_possible);
     int port = frame.ingress;
+    bit left = 1'b0;
     if (frame.uncertain) return;
     frame.uncertain = 1'b1;
     rx_bytes_known[port] = 1'b0;
+
+    // Judged at its end, but a port reset may still discard it before the core
+    foreach (frame.dest[egress]) if (frame.dest[egress] != null && frame.dest[egress].done) left = 1'b1;
+    if (frame.seq_judged && !left && !frame.before_core_reset)
+      sl_tb_log::error($sformatf("sequence model: %s ended shortly before a reset of its port, which leaves its recovery decision unknown",
+                                 frame.describe()));
+
     if (frame.counted_certain) begin
       rx_frames[port].lo--;
       case (frame.drop_reason)

@@ -1572,7 +1572,25 @@ class sl_tb_test_resets_new extends sl_tb_test_tsn;
         env.model.write(RegRearmThresh, value);
       end
     join
-    settle_port(port);
+    settle_ingress(port);
+  endtask
+
+  // A port takes every frame that starts once it is up, so only frames started
+  // before PORT_STATUS shows it up stay unknown. Frames queued for it keep the
+  // margin of settle_port.
+  task settle_ingress(int port);
+    bit [31:0] status;
+    int        polls = 0;
+    do begin
+      env.read_into(RegPortStatus, status);
+      if (polls++ > 200) begin
+        sl_tb_log::error($sformatf("port %0d not up again after its reset", port));
+        break;
+      end
+    end while (!status[port]);
+    env.model.ingress_unsure[port] = 1'b0;
+    wait_ns(2000.0);
+    env.model.egress_unsure[port] = 1'b0;
   endtask
 
   virtual task body();
