@@ -293,20 +293,38 @@ bounds. They are listed in the table below.
      - Rule
    * - Congested egress port (``oversubscribe``)
      - Each frame may be dropped. Every missing destination must be counted
-       once under reason 2, 6 or 7 or as lost in a transmit crossing, and no
-       queue may count more drops than frames are missing from it.
-   * - Frame on the wire at a port reset, or ended less than 2 us before it
-     - May be lost without a count or counted under reason 1.
+       exactly once under reason 2, 6 or 7, and no queue may count more drops
+       than frames are missing from it.
+   * - Frame that may be dropped with more than one destination
+     - Reason 2 counts a frame once for all its destinations (interface
+       section 6.4), so reasons 6 and 7 must count no more drops than
+       destinations are missing.
+   * - Frame on the receive line at a port reset, or ended less than 2 us
+       before it
+     - Counted at most once, under reason 1 when the core was storing it,
+       under reason 2 when the receive crossing refused it, and otherwise
+       not at all (interface section 6.4). Its missing destinations may
+       therefore be counted nowhere. A copy that leaves whole is counted in
+       ``TX_FRAMES``.
    * - Frames started between a port's release and ``PORT_STATUS`` showing
        it up
      - May be lost without a count.
    * - Frames queued for a port at its reset, and sent to it until
        ``PORT_STATUS`` shows it up again (plus 2 us)
-     - May be dropped under reason 7. ``TX_FRAMES`` may count copies lost in
-       the transmit crossing.
+     - May be dropped under reason 7, once per copy. ``TX_FRAMES`` counts
+       exactly the frames that left whole on the transmit line. A frame whose
+       Terminate was on the output less than 10 ns before the reset may be
+       counted under reason 7 instead, never in both (interface section 6.4),
+       and ``TX_BYTES`` is not compared on a port with such a frame.
    * - Frames in the switch at a core reset
      - May be lost. A frame cut on the wire by the core reset may end with
-       a bad FCS or an Error character.
+       a bad FCS or an Error character. A frame that leaves or is cut around
+       the core reset may or may not be counted in ``TX_FRAMES``, because the
+       counters return to their reset values (interface section 2.2), and
+       ``TX_BYTES`` is then not compared for its port.
+   * - Emergency-stop copies
+     - ``TX_FRAMES`` may count each copy bound to the port, because the
+       specification does not say whether stop copies are counted there.
    * - ``RX_BYTES``
      - Compared only for ports whose frames were all free of errors.
    * - Settings copied into the port domains (``MAX_FRAME_LEN``,

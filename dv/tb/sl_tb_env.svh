@@ -303,11 +303,18 @@ class sl_tb_env;
     longint       port_down_may = 0;
     longint       overflow_total = 0;
     longint       missing_total = 0;
-    longint       tx_lost = 0;
+    longint       missing_unsure = 0;
+    longint       race_down_lo = 0;
+    longint       race_down_hi = 0;
+    int unsigned  race_total = 0;
     sl_tb_range_t range;
 
     for (int p = 0; p < NumPorts; p++) begin
-      int unsigned missing_p = sb.missing_at(p);
+      int unsigned race = sb.race_frames(p, port_vif[p].period_ns);
+      longint      delivered = sb.delivered[p];
+      longint      stops = model.estop.tx_extra[p];
+      longint      unsure = sb.delivered_core_reset[p];
+      longint      shortfall;
 
       read_into(reg_counter(p, CntRxFrames), value);
       check_range("RX_FRAMES", p, value, model.rx_frames[p]);
@@ -326,17 +333,30 @@ class sl_tb_env;
       check_range("DROP_NO_DEST", p, value, model.no_dest[p]);
       cov.drops(DropNoDest, value);
 
-      range = '{sb.delivered[p] - sb.delivered_uncertain[p],
-                sb.delivered[p] + missing_p + sb.cut_frames[p] + model.estop.tx_extra[p]};
+      // Frames that left whole, less those of a race window counted under
+      // reason 7, and frames that a core reset or an underrun left in doubt
+      range = '{delivered - race - unsure, delivered + stops + sb.cut_unsure[p]};
       read_into(reg_counter(p, CntTxFrames), value);
-      check_range("TX_FRAMES", p, value, range);
-      if (value > range.lo) tx_lost += value - range.lo;
+      if (value < range.lo || value > range.hi)
+        sl_tb_log::error($sformatf("TX_FRAMES of port %0d is %0d, %0d frames left whole%s", p,
+                                   value, delivered, race + unsure + stops + sb.cut_unsure[p] > 0 ?
+                                   $sformatf(" (%0d in a race window of a port reset, %0d around a core reset, %0d cut, %0d emergency-stop copies)",
+                                             race, unsure, sb.cut_unsure[p], stops) : ""));
+      shortfall = delivered - value;
+      race_total += race;
+      race_down_lo += shortfall - unsure > 0 ? shortfall - unsure : 0;
+      race_down_hi += shortfall + stops + sb.cut_unsure[p] < race ?
+          (shortfall + stops + sb.cut_unsure[p] > 0 ? shortfall + stops + sb.cut_unsure[p] : 0) :
+          race;
       read_64(reg_counter(p, CntTxBytesLo), value64);
-      if (missing_p == 0 && sb.cut_frames[p] == 0 && sb.delivered_uncertain[p] == 0)
+      if (race == 0 && unsure == 0 && sb.cut_unsure[p] == 0)
         check_range("TX_BYTES", p, value64, '{sb.delivered_bytes[p], sb.delivered_bytes[p]});
 
+      // A frame of a race window counted under reason 7 has left all the same
+      range = model.port_down[p];
+      range.hi += race;
       read_into(reg_counter(p, CntPortDown), value);
-      check_range("DROP_PORT_DOWN", p, value, model.port_down[p]);
+      check_range("DROP_PORT_DOWN", p, value, range);
       cov.drops(DropPortDown, value);
       port_down_may += value - model.port_down[p].lo;
       for (int q = 0; q < NumQueues; q++) begin
@@ -349,25 +369,33 @@ class sl_tb_env;
                                      q, p, value, sb.missing[p][q]));
         missing_total += sb.missing[p][q];
       end
+      missing_unsure += sb.missing_unsure[p];
     end
 
     read_into(RegEstopReceived, value);
     check_range("ESTOP_RECEIVED", 0, value, '{model.estop.received - model.estop.cut_received,
                                               model.estop.received});
 
-    // Every missing destination is counted once
-    if (sb.uncertain_frames == 0) begin
-      if (!model.multicast_may_drop) begin
-        missing_total -= sb.wd_may_missing;
-        if (missing_total != queue_full_may + port_down_may + overflow_total + tx_lost)
-          sl_tb_log::error($sformatf(
-                           "%0d destinations missing, but %0d queue-full, %0d port-down, %0d overflow and %0d transmit-crossing losses counted",
-                           missing_total, queue_full_may, port_down_may, overflow_total, tx_lost));
-      end else if (missing_total < queue_full_may + port_down_may) begin
+    $display("counters: %0d destinations missing, %0d of them of uncertain frames, %0d frames in a race window of a port reset, %0d to %0d of those counted under reason 7",
+             missing_total - sb.wd_may_missing, missing_unsure, race_total, race_down_lo,
+             race_down_hi);
+
+    // Every missing destination is counted once under reason 2, 6 or 7. A
+    // destination of a frame that a port reset made uncertain may be counted
+    // nowhere, because the frame may never have reached the core.
+    missing_total -= sb.wd_may_missing;
+    if (!model.multicast_may_drop) begin
+      longint counted = queue_full_may + port_down_may + overflow_total;
+      longint certain = missing_total - missing_unsure;
+      if (counted < certain + race_down_lo || counted > missing_total + race_down_hi)
         sl_tb_log::error($sformatf(
-                         "%0d destinations missing, fewer than %0d queue-full and port-down drops counted",
-                         missing_total, queue_full_may + port_down_may));
-      end
+                         "%0d destinations missing (%0d of frames made uncertain by a reset) and %0d frames of a race window counted under reason 7 (%0d in the window), but %0d queue-full, %0d port-down and %0d overflow drops counted",
+                         missing_total, missing_unsure, race_down_lo, race_total, queue_full_may,
+                         port_down_may, overflow_total));
+    end else if (missing_total + race_down_hi < queue_full_may + port_down_may) begin
+      sl_tb_log::error($sformatf(
+                       "%0d destinations missing, fewer than %0d queue-full and port-down drops counted",
+                       missing_total, queue_full_may + port_down_may));
     end
   endtask
 

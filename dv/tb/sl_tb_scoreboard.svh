@@ -14,10 +14,13 @@ class sl_tb_scoreboard;
 
   // Delivery record of the current counter epoch
   int unsigned     delivered[NumPorts];
-  int unsigned     delivered_uncertain[NumPorts];
+  int unsigned     delivered_core_reset[NumPorts];
   longint          delivered_bytes[NumPorts];
-  int unsigned     cut_frames[NumPorts];
+  realtime         delivered_end[NumPorts][$];
+  realtime         egress_reset_at[NumPorts][$];
+  int unsigned     cut_unsure[NumPorts];
   int unsigned     missing[NumPorts][NumQueues];
+  int unsigned     missing_unsure[NumPorts];
   longint          missing_bytes[NumPorts];
   int unsigned     uncertain_frames;
   int unsigned     wd_may_missing;
@@ -27,6 +30,10 @@ class sl_tb_scoreboard;
 
   // A frame that ended this long before a port reset may still be lost by it
   realtime         reset_reach_ns = 2000.0;
+
+  // A frame whose Terminate is on the transmit output less than this before
+  // a reset of its port may be counted under reason 7 instead of TX_FRAMES
+  localparam realtime RaceWindowNs = 10.0;
 
   // Frame ends waiting to be taken in the core's order
   sl_tb_frame      ends[$];
@@ -54,11 +61,14 @@ class sl_tb_scoreboard;
 
   function void reset_epoch();
     for (int p = 0; p < NumPorts; p++) begin
-      delivered[p]           = 0;
-      delivered_uncertain[p] = 0;
-      delivered_bytes[p]     = 0;
-      cut_frames[p]          = 0;
-      missing_bytes[p]       = 0;
+      delivered[p]            = 0;
+      delivered_core_reset[p] = 0;
+      delivered_bytes[p]      = 0;
+      cut_unsure[p]           = 0;
+      missing_unsure[p]       = 0;
+      missing_bytes[p]        = 0;
+      delivered_end[p].delete();
+      egress_reset_at[p].delete();
       for (int q = 0; q < NumQueues; q++) missing[p][q] = 0;
     end
     uncertain_frames = 0;
@@ -199,6 +209,7 @@ class sl_tb_scoreboard;
       relax(current);
     end
     model.rx_state[port] = model.RxResync;
+    egress_reset_at[port].push_back(now);
     model.egress_unsure[port]  = 1'b1;
     model.ingress_unsure[port] = 1'b1;
     flush_egress(port);
@@ -390,13 +401,43 @@ class sl_tb_scoreboard;
     model.estop.egress(port, tx);
   endfunction
 
+  function bit port_in_reset(int port);
+    int last = egress_reset_at[port].size() - 1;
+    return last >= 0 && egress_reset_at[port][last] > release_time[port];
+  endfunction
+
+  // A frame that left whole, for TX_FRAMES and TX_BYTES
+  function void count_delivered(int port, sl_tb_frame frame, int stored_len);
+    delivered[port]++;
+    delivered_bytes[port] += stored_len;
+    if (frame.before_core_reset) delivered_core_reset[port]++;
+    else delivered_end[port].push_back($realtime);
+  endfunction
+
+  // Frames that left whole with their Terminate driven within the race
+  // window of a reset of the port. The monitor takes a word one port cycle
+  // after the edge that drives it.
+  function int unsigned race_frames(int port, realtime period_ns);
+    int unsigned count = 0;
+    foreach (egress_reset_at[port][r]) begin
+      realtime reset_at = egress_reset_at[port][r];
+      foreach (delivered_end[port][i]) begin
+        realtime driven = delivered_end[port][i] - period_ns;
+        if (driven < reset_at - 0.001 && driven > reset_at - RaceWindowNs + 0.001) count++;
+      end
+    end
+    return count;
+  endfunction
+
   function void egress_cut(int port, sl_tb_bytes_t bytes);
     int unsigned id = sl_tb_frame_id(bytes);
     if (model.estop.is_stop(bytes)) begin
       model.estop.cut(port, bytes);
       return;
     end
-    cut_frames[port]++;
+    // A frame cut by a reset of its port is counted under reason 7. Any other
+    // cut comes from a core reset or an underrun, which TX_FRAMES may count.
+    if (!port_in_reset(port)) cut_unsure[port]++;
     if (id != 0 && frames.exists(id)) frames[id].seen[port] = 1'b1;
   endfunction
 
@@ -430,8 +471,7 @@ class sl_tb_scoreboard;
 
     if (entry == null) begin
       if (frame.uncertain && port != frame.ingress) begin
-        delivered[port]++;
-        delivered_uncertain[port]++;
+        count_delivered(port, frame, model.stored_len(frame, frame.rtag_seen));
         return;
       end
       sl_tb_log::error($sformatf("egress port %0d: %s is not for this port (drop reason %0d)",
@@ -460,6 +500,7 @@ class sl_tb_scoreboard;
         skipped.missing = 1'b1;
         if (skipped.wd_may) wd_may_missing++;
         missing[port][skipped.queue]++;
+        if (skipped.frame.uncertain && !skipped.wd_may) missing_unsure[port]++;
         missing_bytes[port] += skipped.frame.stored_len;
         if (!skipped.may_drop) begin
           settle(skipped);
@@ -480,9 +521,7 @@ class sl_tb_scoreboard;
     entry.done  = 1'b1;
     entry.t_out = t_start;
     if (tx != null) entry.fragments = tx.fragments;
-    delivered[port]++;
-    delivered_bytes[port] += frame.stored_len;
-    if (frame.uncertain) delivered_uncertain[port]++;
+    count_delivered(port, frame, frame.stored_len);
     if (entry.tag_added && cov != null) cov.tag_inserted(frame.has_vlan);
     compare(port, frame, entry.bytes, bytes);
     if (loop_to[port] >= 0) loop_frame(port, frame, bytes, tx);
@@ -572,6 +611,7 @@ class sl_tb_scoreboard;
         entry.missing = 1'b1;
         if (entry.wd_may) wd_may_missing++;
         missing[entry.egress][entry.queue]++;
+        if (entry.frame.uncertain && !entry.wd_may) missing_unsure[entry.egress]++;
         missing_bytes[entry.egress] += entry.frame.stored_len;
         if (!entry.may_drop) begin
           settle(entry);
