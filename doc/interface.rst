@@ -85,9 +85,10 @@ The effect of each reset alone is listed in the table below.
    * - Port p
      - The port's MACs stop at once and its transmit output is idle. A
        frame from port p that the core was storing when the port went down
-       is dropped and counted under reason 1 (frame error) for port p.
-       Frames still held in the port's receive MAC or receive crossings are
-       discarded without a count (section 6.4). Every frame queued for port p
+       is dropped and counted under reason 1 (frame error) for port p. The
+       frames in the port's receive crossing are discarded and counted the
+       same way, and a frame still in the receive MAC is counted by the rule
+       of section 6.4. Every frame queued for port p
        is flushed and counted under reason 7 (port down) once per queued
        copy, and frames still arriving for port p are counted the same way
        until the port is up again. A frame that the core was reading for
@@ -405,8 +406,8 @@ because that queue is being flushed.
      - Counted per
      - Counter
    * - 1
-     - Frame error: XGMII, CRC, runt, oversize, fragment, or cut by a reset
-       of its ingress port
+     - Frame error: XGMII, CRC, runt, oversize, fragment, or cut or
+       discarded by a reset of its ingress port
      - ingress port
      - ``DROP_FRAME_ERR``
    * - 2
@@ -445,26 +446,41 @@ flushed.
 6.4 Delivery invariant
 ----------------------
 
-For every frame counted in ``RX_FRAMES``, and for every destination in its
-mask after removing the ingress port, the frame either leaves that port
-exactly once or is counted under exactly one reason. Frames dropped under
-reasons 1 to 3 count once in total, not per destination. The counters that
-close the balance per ingress port are ``RX_FRAMES``, ``DROP_FRAME_ERR``,
+Every frame whose Terminate character is received while its port is up is
+counted once in ``RX_FRAMES`` of that port, unless the port resets within
+80 ns after it (rule below). For every frame counted there, and for every destination in its mask
+after removing the ingress port, the frame either leaves that port exactly
+once or is counted under exactly one reason. Frames dropped under reasons 1
+to 3 count once in total, not per destination. The counters that close the
+balance per ingress port are ``RX_FRAMES``, ``DROP_FRAME_ERR``,
 ``DROP_OVERFLOW`` and ``DROP_NO_DEST``, and per egress port ``TX_FRAMES``,
-``DROP_QUEUE_FULL`` and ``DROP_PORT_DOWN``.
+``DROP_QUEUE_FULL`` and ``DROP_PORT_DOWN``. Emergency stops (section 4.4)
+are counted in ``ESTOP_RECEIVED`` alone and are not part of this balance.
 
-A frame is counted in ``RX_FRAMES`` when its end reaches the core, or when
-the receive crossing refuses it (section 5.2). Every frame received while
-its port is up is counted so, except a frame that is still in the port's
-receive MAC or receive crossings when the port resets. The reset clears the
-MAC and the port's side of the crossings before the core has seen such a
-frame, and a frame can wait in the receive crossing while the core holds
-the crossing back, so no fixed time after its Terminate character is given.
-A frame cut on the receive line by a reset of its port, or ended shortly
-before it, is therefore counted at most once: under reason 1 when the core
-was storing it, under reason 2 when the receive crossing refused it, and
-otherwise not at all. A refused frame whose Terminate character arrives
-before its port's reset is always counted.
+A frame is counted in ``RX_FRAMES`` when its end reaches the core, when the
+receive crossing refuses it (section 5.2), or when a reset of its port
+discards it from the receive crossing. The port counts every frame whose
+first cell enters its receive crossing, and that count crosses into the
+core. When the core sees the port go down, each frame of the count that the
+buffer has not begun to store is counted in ``RX_FRAMES`` and under reason 1
+as a frame discarded by a reset of its ingress port. It adds nothing to
+``RX_BYTES``. A frame that the buffer has begun to store is counted under
+reason 1 by the buffer (section 2.2). A frame therefore counts however long
+the core has held the receive crossing back. For a reset of port p asserted
+at time R, the rule is as follows:
+
+* A frame whose Terminate character is received at R - 80 ns or earlier is
+  counted in ``RX_FRAMES``.
+* A frame whose Terminate character is received after R - 80 ns, or that
+  the reset cuts on the receive line, is counted in ``RX_FRAMES`` once or not
+  at all. If it is counted and the reset discarded it, it is counted under
+  reason 1, or under reason 2 if the receive crossing refused it.
+* A refused frame whose Terminate character is received before R is always
+  counted.
+
+The 80 ns cover the time from a Terminate character until the receive MAC
+passes the frame's first cell into the crossing, longest for a frame of one
+cell, and the synchronizers of the count.
 
 A frame leaves an egress port when the Terminate character of its last
 fragment is on the port's transmit output. The egress MAC counts each frame
@@ -1353,8 +1369,9 @@ Port p has the counters below at 0x50000 + p x 0x100.
      - Counts
    * - 0x00
      - ``RX_FRAMES``
-     - Frames received on port p that reached the core or were refused by
-       the receive crossing, whatever their outcome (section 6.4)
+     - Frames received on port p that reached the core, were refused by the
+       receive crossing or were discarded from it by a reset of the port,
+       whatever their outcome (section 6.4)
    * - 0x04, 0x08
      - ``RX_BYTES_LO``, ``_HI``
      - Stored length of the frames that reached the core
