@@ -23,6 +23,11 @@ module tb_port;
   localparam real SentWindowNs = 10.0;
   localparam real SentLatencyNs = 20.0;
 
+  // A frame whose Terminate is received this long before the port's reset is
+  // counted in the core (specification, section 6.4)
+  localparam real RxWindowNs = 80.0;
+  localparam int unsigned RxRounds = 300;
+
   // ===========================================================================
   // Clocks, resets and design
   // ===========================================================================
@@ -64,6 +69,7 @@ module tb_port;
   logic           [        LenW:0] tx_sent_bytes;
   logic           [   TxLostW-1:0] tx_lost;
   logic                            rx_refused;
+  logic                            rx_lost;
   logic           [XgmiiDataW-1:0] rxd;
   logic           [ XgmiiCtlW-1:0] rxc;
   logic           [XgmiiDataW-1:0] txd;
@@ -105,6 +111,7 @@ module tb_port;
       .tx_sent_bytes_o  (tx_sent_bytes),
       .tx_lost_o        (tx_lost),
       .rx_refused_o     (rx_refused),
+      .rx_lost_o        (rx_lost),
       .clk_port_i       (clk_port),
       .rst_port_n_i     (rst_port_n),
       .xgmii_rxd_i      (rxd),
@@ -125,6 +132,35 @@ module tb_port;
     errors++;
     $display("ERROR at %0t: %s", $realtime, msg);
   endfunction
+
+  // ===========================================================================
+  // Receive crossing reader, core side
+  // ===========================================================================
+
+  // The reader takes cells as the buffer writer does: while its registered
+  // copy of the port state is up it stores them, one frame from each first
+  // cell of a class, and while that copy is down it discards them. A frame it
+  // has begun to store counts in the core whatever becomes of the rest.
+  bit     ready_want = 1'b1;
+  bit     ready_random = 1'b0;
+  bit     reader_up = 1'b0;
+  bit     reader_start        [NumClasses] = '{default: 1'b1};
+  longint rx_taken_acc = 0;
+  longint rx_lost_acc = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n) begin
+      if (reader_up && cell_valid && cell_ready) begin
+        if (reader_start[rx_cell.preemptable]) rx_taken_acc++;
+        reader_start[rx_cell.preemptable] = rx_cell.last;
+      end
+      rx_lost_acc += longint'(rx_lost);
+      if (rx_lost && port_up) fail("a frame reported lost in the crossing while the port is up");
+    end
+    if (!reader_up) reader_start = '{default: 1'b1};
+    reader_up = port_up;
+    cell_ready <= !port_up || (ready_want && (!ready_random || $urandom_range(0, 1) == 1));
+  end
 
   // ===========================================================================
   // Egress driver, core side
@@ -323,6 +359,47 @@ module tb_port;
     #(after_ns);
   endtask
 
+  // Frames of a receive round as the port samples them: the edge that takes
+  // the Start and the edge that takes the Terminate, if one was sent
+  typedef struct {
+    realtime start;
+    realtime term;
+    bit      ended;
+  } rx_wire_t;
+
+  rx_wire_t rx_wire[$];
+
+  // An express frame or a preemptable frame of one start fragment, left open
+  // on its last data word unless it ends. An ending frame returns at the edge
+  // that samples its Terminate.
+  task automatic send_rx_wire(int words, bit preemptable, bit ends);
+    rx_wire_t w;
+    @(posedge clk_port);
+    rxd <= preemptable ? {SmdStart[$urandom_range(
+        0, 3
+    )], {6{PreambleByte}}, XgmiiStart} : StartWord;
+    rxc <= 8'h01;
+    w.start = $realtime + 2.0 * PortHalf;
+    w.term  = 0.0;
+    w.ended = 1'b0;
+    for (int i = 0; i < words; i++) begin
+      @(posedge clk_port);
+      rxd <= {$urandom(), $urandom()};
+      rxc <= '0;
+    end
+    if (ends) begin
+      @(posedge clk_port);
+      rxd <= {{7{XgmiiIdle}}, XgmiiTerminate};
+      rxc <= '1;
+      @(posedge clk_port);
+      rxd <= IdleWord;
+      rxc <= '1;
+      w.term  = $realtime;
+      w.ended = 1'b1;
+    end
+    rx_wire.push_back(w);
+  endtask
+
   // ===========================================================================
   // Sequencing
   // ===========================================================================
@@ -505,7 +582,7 @@ module tb_port;
     longint refused_before;
     hdr_before     = hdr_acc;
     refused_before = refused_acc;
-    cell_ready     = 1'b0;
+    ready_want     = 1'b0;
     for (int i = 0; i < RxFrames; i++) send_rx_frame($urandom_range(8, 16));
     wait_core(400);
     if ((hdr_acc - hdr_before) + (refused_acc - refused_before) != RxFrames)
@@ -518,13 +595,13 @@ module tb_port;
     if (refused_acc == refused_before) fail("no frame refused");
     $display("receive: %0d frames taken, %0d refused", hdr_acc - hdr_before,
              refused_acc - refused_before);
-    cell_ready = 1'b1;
+    ready_want = 1'b1;
     wait_core(400);
 
     // A refused frame whose Terminate arrives before the port's reset is
     // still counted. The crossing is filled first, so that the last frame is
     // refused, and the port is reset just after that frame's Terminate.
-    cell_ready = 1'b0;
+    ready_want = 1'b0;
     for (int round = 0; round < 12; round++) begin
       realtime reset_at;
       hdr_before     = hdr_acc;
@@ -544,12 +621,133 @@ module tb_port;
              refused_acc - refused_before
              ));
     end
-    cell_ready = 1'b1;
+    ready_want = 1'b1;
     wait_core(400);
   endtask
 
+  // Receive rounds, each ended by a port reset or by a drain. With a reset at
+  // R, every frame whose Terminate was received at R - RxWindowNs or earlier
+  // counts once in the core: stored by the reader, refused, or reported lost
+  // in the crossing. A frame whose Terminate came later, or that the reset
+  // cut, counts at most once. Without a reset every frame counts once.
+  task automatic test_rx_resets();
+    int  window_rounds = 0;
+    int  window_counted = 0;
+    int  cut_rounds = 0;
+    int  held_rounds = 0;
+    real min_lead_counted = 1.0e9;
+    real max_lead_lost = -1.0;
+    for (int round = 0; round < RxRounds; round++) begin
+      longint  taken_base;
+      longint  lost_base;
+      longint  refused_base;
+      longint  counted;
+      longint  refused;
+      int      early;
+      int      late;
+      int      cut;
+      int      mode;
+      bit      do_reset;
+      bit      leave_open;
+      realtime reset_at;
+
+      // Reader held back for the whole round, stalling at random, or free
+      mode = $urandom_range(0, 2);
+      do_reset = $urandom_range(0, 5) != 0;
+      if (!do_reset) mode = $urandom_range(0, 1);
+      ready_want   = (mode != 2);
+      ready_random = (mode == 1);
+      if (mode == 2) held_rounds++;
+
+      taken_base   = rx_taken_acc;
+      lost_base    = rx_lost_acc;
+      refused_base = refused_acc;
+      rx_wire.delete();
+      leave_open = do_reset && $urandom_range(0, 3) == 0;
+      for (int i = $urandom_range(1, 8); i > 0; i--) begin
+        int words;
+        words = ($urandom_range(0, 1) == 0) ? $urandom_range(1, 5) : $urandom_range(6, 40);
+        send_rx_wire(words, $urandom_range(0, 1) == 1, !(leave_open && i == 1));
+        if (!(leave_open && i == 1)) begin
+          if (i > 1 || !do_reset) begin
+            repeat ($urandom_range(1, 6)) @(posedge clk_port);
+          end
+        end
+      end
+
+      if (do_reset) begin
+        #(real'($urandom_range(0, 150_000)) / 1000.0);
+        rst_port_n = 1'b0;
+        reset_at   = $realtime;
+        @(posedge clk_port);
+        rxd <= IdleWord;
+        rxc <= '1;
+        #(real'($urandom_range(5, 200)));
+        rst_port_n   = 1'b1;
+        ready_want   = 1'b1;
+        ready_random = 1'b0;
+        wait_up();
+      end else begin
+        ready_want   = 1'b1;
+        ready_random = 1'b0;
+        wait_core(600);
+      end
+
+      early = 0;
+      late  = 0;
+      cut   = 0;
+      foreach (rx_wire[i]) begin
+        if (!do_reset || (rx_wire[i].ended && rx_wire[i].term <= reset_at - RxWindowNs)) early++;
+        else if (rx_wire[i].ended && rx_wire[i].term < reset_at) late++;
+        else if (rx_wire[i].start < reset_at) cut++;
+      end
+      refused = refused_acc - refused_base;
+      counted = (rx_taken_acc - taken_base) + (rx_lost_acc - lost_base) + refused;
+      if (leave_open) cut_rounds++;
+
+      if (counted < early || counted > early + late + cut)
+        fail($sformatf(
+             "receive round %0d: %0d frames counted, %0d ended before the window, %0d in it, %0d cut",
+             round,
+             counted,
+             early,
+             late,
+             cut
+             ));
+      if (!do_reset && rx_lost_acc != lost_base)
+        fail($sformatf("receive round %0d: frames lost without a reset", round));
+
+      // Where the window was decided, for the report
+      if (do_reset && !leave_open && refused == 0 && late == 1 && cut == 0) begin
+        real lead;
+        lead = reset_at - rx_wire[rx_wire.size()-1].term;
+        window_rounds++;
+        if (counted == early + 1) begin
+          window_counted++;
+          if (lead < min_lead_counted) min_lead_counted = lead;
+        end else if (lead > max_lead_lost) begin
+          max_lead_lost = lead;
+        end
+      end
+    end
+
+    $display("receive rounds %0d, %0d with the reader held back, %0d with a frame cut", RxRounds,
+             held_rounds, cut_rounds);
+    $display("receive: %0d frames stored, %0d refused, %0d lost in the crossing", rx_taken_acc,
+             refused_acc, rx_lost_acc);
+    $display("window: %0d frames ended within %0.1f ns of a reset, %0d counted", window_rounds,
+             RxWindowNs, window_counted);
+    $display("MEASURED port_rx: shortest lead counted %0.3f ns, longest lead not counted %0.3f ns",
+             min_lead_counted, max_lead_lost);
+    if (rx_lost_acc == 0) fail("no frame lost in the crossing");
+    if (window_rounds == 0) fail("no frame ended inside the window");
+  endtask
+
   initial begin
-    cell_ready = 1'b1;
+    string test_name;
+    test_name = "counts";
+    void'($value$plusargs("TEST=%s", test_name));
+    ready_want = 1'b1;
     eg_valid   = '0;
     for (int c = 0; c < NumClasses; c++) eg_cell[c] = '0;
     #20;
@@ -558,6 +756,11 @@ module tb_port;
     rst_port_n = 1'b1;
     wait_up();
     wait_core(2000);
+
+    if (test_name == "rx") begin
+      test_rx_resets();
+      finish();
+    end
 
     measure_latency = 1'b1;
     add_frames(40, 0, 1'b0);
@@ -576,6 +779,10 @@ module tb_port;
 
     $display("frames sent %0d, lost %0d, underrun events %0d, refused %0d", sent_acc, lost_acc,
              underrun_acc, refused_acc);
+    finish();
+  end
+
+  task automatic finish();
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -583,7 +790,7 @@ module tb_port;
       $display("TEST FAILED: %s (%0d errors)", first_error, errors);
       $fatal(1, "test failed");
     end
-  end
+  endtask
 
   // Cycle watchdog
   initial begin

@@ -38,6 +38,7 @@ module tb_queue_mgr;
   logic           [       LenW:0] tx_bytes        [NumPorts];
   logic           [  TxLostW-1:0] tx_lost         [NumPorts];
   logic           [ NumPorts-1:0] rx_refused;
+  logic           [ NumPorts-1:0] rx_lost;
   logic           [NumQueues-1:0] q_nonempty      [NumPorts];
   logic           [     LenW-1:0] q_head_len      [NumPorts] [NumQueues];
   logic           [ NumPorts-1:0] deq_valid;
@@ -77,6 +78,7 @@ module tb_queue_mgr;
       .tx_bytes_i       (tx_bytes),
       .tx_lost_i        (tx_lost),
       .rx_refused_i     (rx_refused),
+      .rx_lost_i        (rx_lost),
       .q_nonempty_o     (q_nonempty),
       .q_head_len_o     (q_head_len),
       .deq_valid_i      (deq_valid),
@@ -193,6 +195,7 @@ module tb_queue_mgr;
   int                         n_abandoned;
   int                         n_tx_lost;
   int                         n_refused;
+  int                         n_rx_lost;
   int                         n_lane_block;
 
   // ===========================================================================
@@ -658,12 +661,16 @@ module tb_queue_mgr;
     // The port reports a completed frame as sent, or now and then as lost in
     // its transmit crossing, and refuses a received frame now and then
     rx_refused = '0;
+    rx_lost    = '0;
     for (int p = 0; p < NumPorts; p++) begin
       tx_frames[p] = '0;
       tx_bytes[p]  = '0;
       tx_lost[p]   = '0;
       if (!rd_pause && $urandom_range(0, 99) == 0) begin
         rx_refused[p] = 1'b1;
+      end
+      if (!rd_pause && $urandom_range(0, 199) == 0) begin
+        rx_lost[p] = 1'b1;
       end
     end
     if (rd_done_valid && !rd_done_data.abandoned) begin
@@ -754,6 +761,11 @@ module tb_queue_mgr;
         c_rx_frames[p]++;
         c_drop_ovf[p]++;
         n_refused++;
+      end
+      if (rx_lost[p]) begin
+        c_rx_frames[p]++;
+        c_drop_err[p]++;
+        n_rx_lost++;
       end
     end
 
@@ -1713,6 +1725,7 @@ module tb_queue_mgr;
     rd_done_valid = 1'b0;
     rd_done_data = '0;
     rx_refused = '0;
+    rx_lost = '0;
     for (int p = 0; p < NumPorts; p++) begin
       tx_frames[p] = '0;
       tx_bytes[p]  = '0;
@@ -1763,7 +1776,8 @@ module tb_queue_mgr;
              next_id, n_multicast, n_full, n_down_enq, n_flushed);
     $display("abandoned %0d, stale results %0d, join waits %0d, lane refusals %0d, head checks %0d",
              n_abandoned, n_stale, n_wait, n_lane_block, n_refill_check);
-    $display("lost in a transmit crossing %0d, refused at ingress %0d", n_tx_lost, n_refused);
+    $display("lost in a transmit crossing %0d, refused at ingress %0d, lost at ingress %0d",
+             n_tx_lost, n_refused, n_rx_lost);
     $display("stream outcomes %0d, recovery discards %0d, generated numbers %0d", n_outcomes,
              n_recovery, n_numbered);
     if (exp_oc.size() != 0) fail($sformatf("%0d stream outcomes missing", exp_oc.size()));

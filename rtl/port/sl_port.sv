@@ -36,6 +36,7 @@ module sl_port
     output logic           [        LenW:0] tx_sent_bytes_o,
     output logic           [   TxLostW-1:0] tx_lost_o,
     output logic                            rx_refused_o,
+    output logic                            rx_lost_o,
     // Port domain
     input  logic                            clk_port_i,
     input  logic                            rst_port_n_i,
@@ -60,6 +61,13 @@ module sl_port
   localparam int unsigned EstopCntW = $clog2(EstopFifoDepth) + 1;
   localparam int unsigned EventCntW = 4;
   localparam int unsigned UnderrunStages = 3;
+
+  // The entry count's synchronizer is two stages deeper than the link's, so
+  // the core still holds the count from before a port reset in the cycle that
+  // it sees the port go down. Its range tells a count that trails from one
+  // that leads by a full crossing.
+  localparam int unsigned EntryCntW = $clog2(RxCellFifoDepth) + 2;
+  localparam int unsigned EntryStages = 4;
 
   // ===========================================================================
   // Signals
@@ -121,6 +129,10 @@ module sl_port
   logic           [ EventCntW-1:0] refused_ref_q;
   logic           [NumClasses-1:0] tx_sent;
   logic           [ EventCntW-1:0] tx_sent_count         [NumClasses];
+  logic           [NumClasses-1:0] rx_start_q;
+  logic                            rx_cell_push;
+  logic                            rx_frame_in;
+  logic           [ EntryCntW-1:0] rx_entry_count;
 
   // Port up
   logic                            crossings_up;
@@ -441,6 +453,50 @@ module sl_port
       refused_ref_q <= refused_ref_q + 1'b1;
     end
   end
+
+  // ===========================================================================
+  // Frames lost in the receive crossing
+  // ===========================================================================
+
+  // Each frame is counted as its first cell enters the crossing. The cells of
+  // the two classes interleave, so each class keeps its own frame start.
+  assign rx_cell_push = rx_cell_valid && rx_cell_ready;
+  assign rx_frame_in  = rx_cell_push && rx_start_q[rx_cell.preemptable];
+
+  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
+    if (!rst_port_n) begin
+      rx_start_q <= '1;
+    end else if (!rx_link_up) begin
+      rx_start_q <= '1;
+    end else if (rx_cell_push) begin
+      rx_start_q[rx_cell.preemptable] <= rx_cell.last;
+    end
+  end
+
+  sl_port_count_sync #(
+      .Width (EntryCntW),
+      .Stages(EntryStages)
+  ) u_entry_sync (
+      .src_clk_i  (clk_port_i),
+      .src_rst_n_i(rst_port_n),
+      .inc_i      (rx_frame_in),
+      .dst_clk_i  (clk_core_i),
+      .dst_rst_n_i(rst_core_n_i),
+      .count_o    (rx_entry_count)
+  );
+
+  sl_port_rx_count #(
+      .CountW(EntryCntW)
+  ) u_rx_count (
+      .clk_i            (clk_core_i),
+      .rst_n_i          (rst_core_n_i),
+      .port_up_i        (port_up_o),
+      .pop_i            (cell_valid_o && cell_ready_i),
+      .pop_preemptable_i(cell_o.preemptable),
+      .pop_last_i       (cell_o.last),
+      .entered_i        (rx_entry_count),
+      .lost_o           (rx_lost_o)
+  );
 
   // ===========================================================================
   // Frames sent, counted in the core

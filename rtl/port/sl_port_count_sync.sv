@@ -3,7 +3,11 @@
 // =============================================================================
 
 module sl_port_count_sync #(
-    parameter int unsigned Width = 4
+    parameter int unsigned Width  = 4,
+    // One stage more than the crossings' link synchronizers by default, so the
+    // destination sees a port go down no later than the jump of the count that
+    // the port's reset makes
+    parameter int unsigned Stages = 3
 ) (
     input  logic             src_clk_i,
     input  logic             src_rst_n_i,
@@ -14,15 +18,6 @@ module sl_port_count_sync #(
 );
 
   `include "sl_assert.svh"
-
-  // ===========================================================================
-  // Parameters
-  // ===========================================================================
-
-  // One stage more than the crossings' link synchronizers, so the destination
-  // sees a port go down no later than the jump of the count that the port's
-  // reset makes
-  localparam int unsigned Stages = 3;
 
   // ===========================================================================
   // Source count
@@ -76,6 +71,10 @@ module sl_port_count_sync #(
 
   if (Width < 2) begin : g_width_check
     $error("sl_port_count_sync needs a count of at least two bits");
+  end
+
+  if (Stages < 3) begin : g_stages_check
+    $error("sl_port_count_sync needs at least three synchronizer stages");
   end
 
 endmodule

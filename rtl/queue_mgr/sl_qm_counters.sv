@@ -24,11 +24,12 @@ module sl_qm_counters
     /* verilator lint_off UNUSEDSIGNAL */
     input  sl_rd_done_t                rd_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // frames sent and lost by the ports, and frames refused at ingress
+    // frames sent and lost by the ports, and frames refused or lost at ingress
     input  logic        [ TxSentW-1:0] tx_frames_i    [NumPorts],
     input  logic        [      LenW:0] tx_bytes_i     [NumPorts],
     input  logic        [ TxLostW-1:0] tx_lost_i      [NumPorts],
     input  logic        [NumPorts-1:0] rx_refused_i,
+    input  logic        [NumPorts-1:0] rx_lost_i,
     // queue state
     input  logic        [DescCntW-1:0] ring_count_i   [NumPorts][NumQueues],
     input  logic        [CellCntW-1:0] occupancy_i    [NumPorts][NumQueues],
@@ -140,16 +141,19 @@ module sl_qm_counters
     logic [     CntW:0] tx_sum;
     logic [        1:0] rx_adds;
     logic [        1:0] ovf_adds;
+    logic [        1:0] err_adds;
     logic [TxLostW+1:0] down_adds;
 
-    // A frame refused at ingress counts as received and as an overflow. A
+    // A frame refused at ingress counts as received and as an overflow, and
+    // one lost in the receive crossing as received and as a frame error. A
     // frame counts as sent when its port reports it on the line.
     assign rx_here = ev_valid_q && (ev_ingress_q == PortW'(p));
     assign abandon_here = rd_done_valid_i && rd_done_i.abandoned && (rd_done_i.port == PortW'(p));
     assign rx_sum = (CntW + 1)'(rx_bytes_lo_q[p]) + (CntW + 1)'(rx_here ? ev_len_q : '0);
     assign tx_sum = (CntW + 1)'(tx_bytes_lo_q[p]) + (CntW + 1)'(tx_bytes_i[p]);
-    assign rx_adds = 2'(rx_here) + 2'(rx_refused_i[p]);
+    assign rx_adds = 2'(rx_here) + 2'(rx_refused_i[p]) + 2'(rx_lost_i[p]);
     assign ovf_adds = 2'(rx_here && (ev_reason_q == DropOverflow)) + 2'(rx_refused_i[p]);
+    assign err_adds = 2'(rx_here && (ev_reason_q == DropFrameErr)) + 2'(rx_lost_i[p]);
     assign down_adds = (TxLostW + 2)'(ev_down_q[p]) + (TxLostW + 2)'(flush_valid_i[p]) +
         (TxLostW + 2)'(abandon_here) + (TxLostW + 2)'(tx_lost_i[p]);
 
@@ -172,7 +176,7 @@ module sl_qm_counters
         rx_bytes_lo_q[p]    <= rx_sum[CntW-1:0];
         rx_bytes_carry_q[p] <= rx_sum[CntW];
         rx_bytes_hi_q[p]    <= rx_bytes_hi_q[p] + CntW'(rx_bytes_carry_q[p]);
-        drop_err_q[p]       <= drop_err_q[p] + CntW'(rx_here && (ev_reason_q == DropFrameErr));
+        drop_err_q[p]       <= drop_err_q[p] + CntW'(err_adds);
         drop_ovf_q[p]       <= drop_ovf_q[p] + CntW'(ovf_adds);
         drop_nodest_q[p]    <= drop_nodest_q[p] + CntW'(rx_here && (ev_reason_q == DropNoDest));
         tx_frames_q[p]      <= tx_frames_q[p] + CntW'(tx_frames_i[p]);

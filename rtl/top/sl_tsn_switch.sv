@@ -74,6 +74,7 @@ module sl_tsn_switch
   logic            [       LenW:0] tx_sent_bytes   [     NumPorts];
   logic            [  TxLostW-1:0] tx_lost         [     NumPorts];
   logic            [ NumPorts-1:0] rx_refused;
+  logic            [ NumPorts-1:0] rx_lost;
 
   logic            [ NumPorts-1:0] estop_out_valid;
   sl_estop_word_t                  estop_out       [     NumPorts];
@@ -198,6 +199,7 @@ module sl_tsn_switch
         .tx_sent_bytes_o  (tx_sent_bytes[p]),
         .tx_lost_o        (tx_lost[p]),
         .rx_refused_o     (rx_refused[p]),
+        .rx_lost_o        (rx_lost[p]),
         .clk_port_i       (port_clk_i[p]),
         .rst_port_n_i     (port_rst_n_i[p]),
         .xgmii_rxd_i      (xgmii_rxd_i[p]),
@@ -343,6 +345,7 @@ module sl_tsn_switch
       .tx_bytes_i       (tx_sent_bytes),
       .tx_lost_i        (tx_lost),
       .rx_refused_i     (rx_refused),
+      .rx_lost_i        (rx_lost),
       .q_nonempty_o     (q_nonempty),
       .q_head_len_o     (q_head_len),
       .deq_valid_i      (deq_valid),
