@@ -39,6 +39,10 @@ was written, and are killed by the tests in their rows. M57 survived its
 first run and was killed once the port testbench checked that no frame is
 refused while none is received.
 
+Rows M59 and M60 were not drawn either. They were chosen by hand for the
+count of frames that a port reset discards from the receive crossing, after
+its port test was written, and are killed by the test in their rows.
+
 2 Table
 =======
 
