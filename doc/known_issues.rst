@@ -93,10 +93,12 @@ in this release.
   all. The gate engine takes about 55,600 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
   an entry shorter than 40 ns.
-* A frame still in a port's receive MAC or receive crossings when the port
-  resets is lost without a count (section 6.4 of the specification). The
-  core would need a count of the frames that entered the crossing, taken
-  against the frames it has started, to count them under reason 1.
+* At a port reset a frame whose Terminate arrived less than 80 ns before it
+  may be counted in ``RX_FRAMES`` or lost. In the port testbench
+  (``port_rx_resets_s1``, ``port_rx_resets_s2`` and
+  ``port_rx_resets_small_s3``) a frame of one cell was still lost with its
+  Terminate 60.1 ns before the reset, and the rest of the 80 ns is margin
+  for the synchronizers.
 * At a port reset a frame whose Terminate left less than 10 ns before it may
   be counted as sent or as lost. In the port testbench (``port_counts_s1``,
   ``port_counts_s2`` and ``port_counts_small_s3``) the outcome changes
