@@ -455,7 +455,8 @@ to 3 count once in total, not per destination. The counters that close the
 balance per ingress port are ``RX_FRAMES``, ``DROP_FRAME_ERR``,
 ``DROP_OVERFLOW`` and ``DROP_NO_DEST``, and per egress port ``TX_FRAMES``,
 ``DROP_QUEUE_FULL`` and ``DROP_PORT_DOWN``. Emergency stops (section 4.4)
-are counted in ``ESTOP_RECEIVED`` alone and are not part of this balance.
+are counted in ``ESTOP_RECEIVED`` alone, never in ``RX_FRAMES``,
+``TX_FRAMES`` or ``TX_BYTES``, and are not part of this balance.
 
 A frame is counted in ``RX_FRAMES`` when its end reaches the core, when the
 receive crossing refuses it (section 5.2), or when a reset of its port
