@@ -128,7 +128,8 @@ clean:
 include tools/synth.mk
 
 # The buffer and queue manager come last, as they change most often
-SYNTH_UNITS ?= sl_rx_mac sl_tx_mac sl_classifier sl_egress_sched sl_regs sl_port \
+SYNTH_UNITS ?= sl_rx_mac sl_tx_mac sl_time_core sl_time_replica sl_classifier \
+               sl_egress_sched sl_regs sl_port sl_seq_unit sl_estop sl_watchdog \
                sl_buffer sl_queue_mgr
 SYNTH_DIR   ?= $(BUILD_DIR)/synth
 

@@ -39,7 +39,8 @@ set_clock_uncertainty 50 [all_clocks]
 
 # A unit's inputs come from registers of its neighbours and its outputs go to
 # their registers, through a share of 30 % of the period outside the unit.
-# Ports of the port domain are those named after the port side of the unit.
+# Ports of the port domain are those named after the port side of the unit:
+# the XGMII lanes and port reset of a port, and the time of a time replica.
 set io_share  0.3
 set min_input 20
 set min_output 0
@@ -49,8 +50,8 @@ set inputs  [delete_from_list [all_inputs] $clock_ports]
 set outputs [all_outputs]
 
 if {[llength [get_clocks -quiet clk_port]] && [llength [get_clocks -quiet clk_core]]} {
-  set port_inputs  [get_ports {rst_port_n_i xgmii_rxd_i* xgmii_rxc_i*}]
-  set port_outputs [get_ports {xgmii_txd_o* xgmii_txc_o*}]
+  set port_inputs  [get_ports -quiet {rst_port_n_i xgmii_rxd_i* xgmii_rxc_i*}]
+  set port_outputs [get_ports -quiet {xgmii_txd_o* xgmii_txc_o* time_o*}]
   set core_inputs  [delete_from_list $inputs $port_inputs]
   set core_outputs [delete_from_list $outputs $port_outputs]
   set groups [list clk_core $core_period $core_inputs $core_outputs \
