@@ -118,16 +118,37 @@ module sl_seq_unit
   // The entry comes from stage 3 when it holds the same stream, else from the
   // write-back register, else from the RAM. An entry never written since reset
   // reads as zero.
+  // The source is found for the frame's stream and for the access's stream
+  // alike, and the frame's decode only picks one, so that the late frame
+  // inputs do not run through the stream compares and the flag lookup.
+  logic frame_after;
+  logic acc_after;
+  fwd_t frame_fwd;
+  fwd_t acc_fwd;
+
   always_comb begin
-    s1_after = s2_valid_q && s2_stream_q == s1_stream;
-    s1_fwd   = '0;
-    if (s1_after) begin
-      s1_fwd.stage3 = 1'b1;
-    end else if (s3_valid_q && s3_stream_q == s1_stream) begin
-      s1_fwd.write_back = 1'b1;
-    end else if (entry_known_q[s1_stream]) begin
-      s1_fwd.ram = 1'b1;
+    frame_after = s2_valid_q && s2_stream_q == frame_stream_i;
+    frame_fwd   = '0;
+    if (frame_after) begin
+      frame_fwd.stage3 = 1'b1;
+    end else if (s3_valid_q && s3_stream_q == frame_stream_i) begin
+      frame_fwd.write_back = 1'b1;
+    end else if (entry_known_q[frame_stream_i]) begin
+      frame_fwd.ram = 1'b1;
     end
+
+    acc_after = s2_valid_q && s2_stream_q == acc.stream;
+    acc_fwd   = '0;
+    if (acc_after) begin
+      acc_fwd.stage3 = 1'b1;
+    end else if (s3_valid_q && s3_stream_q == acc.stream) begin
+      acc_fwd.write_back = 1'b1;
+    end else if (entry_known_q[acc.stream]) begin
+      acc_fwd.ram = 1'b1;
+    end
+
+    s1_after  = s1_frame ? frame_after : acc_after;
+    s1_fwd    = s1_frame ? frame_fwd : acc_fwd;
     s1_select = s1_valid ? (NumStreams'(1) << s1_stream) : '0;
   end
 
