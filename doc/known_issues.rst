@@ -69,7 +69,7 @@ in this release.
   check have not been run.
 * Coverage, formal proofs and the remaining mutants do not run in CI yet.
   ``make coverage`` runs outside CI with the coverage tool's own summary.
-* Six mutants of the new units survive the tests tried for them and
+* Five mutants of the new units survive the tests tried for them and
   have not joined CI (``doc/mutants.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun
   interrupt is checked only through its pulse in the transmit MAC's own

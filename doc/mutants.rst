@@ -29,9 +29,11 @@ receive packer whose stop handling moved to its own module). A later draw
 added 22 rows for the time replicas, the watchdog, the emergency-stop path
 and the sequence unit (four each) and for the new logic of the gate engine,
 the receive MAC and the transmit MAC (two each). Of these, 16 were killed by
-the tests named in their rows and joined CI. Six survived every test tried
+the tests named in their rows and joined CI. Five survived every test tried
 so far (the tests are named in their rows) and have not joined CI until a
-test that kills them is written. M20 stays waived with its reason.
+test that kills them is written. A sixth survivor, M39 (the carry into the
+high half of the time copy), left the table when that sum was rebuilt as a
+carry-select adder to meet the core clock. M20 stays waived with its reason.
 
 2 Table
 =======

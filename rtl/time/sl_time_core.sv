@@ -26,7 +26,7 @@ module sl_time_core
   localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
   localparam int unsigned FineLoW = TimeFineW - 16;
   localparam int unsigned DepLoW = HalfW - FineLoW;
-  localparam int unsigned QuarterW = HalfW / 2;
+  localparam int unsigned AddPieceW = 16;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
   // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
@@ -133,8 +133,21 @@ module sl_time_core
 
   assign next_wide = ConvW'(next_rate_q);
 
-  // The last sum takes two edges, its lower half first; the rounding of the
-  // extra fraction bits rides on the smallest term
+  // The four terms are reduced to two in carry-save form, which has no carry
+  // chain. The last sum takes two edges, its lower half first; the rounding of
+  // the extra fraction bits rides on the smallest term.
+  logic [ConvW-1:0] save1_sum;
+  logic [ConvW-1:0] save1_carry;
+  logic [ConvW-1:0] save2_sum;
+  logic [ConvW-1:0] save2_carry;
+
+  assign save1_sum = conv1_q[0] ^ conv1_q[1] ^ conv1_q[2];
+  assign save1_carry = ((conv1_q[0] & conv1_q[1]) | (conv1_q[0] & conv1_q[2]) |
+                        (conv1_q[1] & conv1_q[2])) << 1;
+  assign save2_sum = save1_sum ^ save1_carry ^ conv1_q[3];
+  assign save2_carry = ((save1_sum & save1_carry) | (save1_sum & conv1_q[3]) |
+                        (save1_carry & conv1_q[3])) << 1;
+
   logic [      ConvHalfW:0] conv3_lo_q;
   logic [ConvW-1:ConvHalfW] conv3_a_q;
   logic [ConvW-1:ConvHalfW] conv3_b_q;
@@ -159,8 +172,8 @@ module sl_time_core
       conv1_q[2] <= (next_wide >> (19 - ConvFracW)) - (next_wide >> (11 - ConvFracW));
       conv1_q[3]   <= (next_wide >> (21 - ConvFracW)) - (next_wide >> (14 - ConvFracW)) +
           ConvW'(1 << (ConvFracW - 1));
-      conv2_q[0] <= conv1_q[0] + conv1_q[1];
-      conv2_q[1] <= conv1_q[2] + conv1_q[3];
+      conv2_q[0] <= save2_sum;
+      conv2_q[1] <= save2_carry;
       conv3_lo_q <= {1'b0, conv2_q[0][ConvHalfW-1:0]} + {1'b0, conv2_q[1][ConvHalfW-1:0]};
       conv3_a_q <= conv2_q[0][ConvW-1:ConvHalfW];
       conv3_b_q <= conv2_q[1][ConvW-1:ConvHalfW];
@@ -252,32 +265,52 @@ module sl_time_core
   logic [HalfW+1:0] lo_sum;
 
   assign seed = ptp_valid_q && !seeded_q;
-  assign lo_sum = (HalfW + 2)'(copy_lo_q) + (HalfW + 2)'(rate_q) +
-      (HalfW + 2)'(land_q ? off_q[HalfW-1:0] : '0);
 
-  // The high half takes the carry and the offset as two quarters, the upper
-  // one for each carry that the lower can pass, 0 to 2
+  // Lower half: the three terms in carry-save form, then a carry-select sum
+  logic [HalfW-1:0] rate_in;
+  logic [HalfW-1:0] off_lo_in;
+  logic [HalfW-1:0] lo_save_sum;
+  logic [HalfW-1:0] lo_save_carry;
+  logic [HalfW-1:0] lo_add;
+  logic [      1:0] lo_add_cy;
+
+  assign rate_in = HalfW'(rate_q);
+  assign off_lo_in = land_q ? off_q[HalfW-1:0] : '0;
+  assign lo_save_sum = copy_lo_q ^ rate_in ^ off_lo_in;
+  assign lo_save_carry = (copy_lo_q & rate_in) | (copy_lo_q & off_lo_in) | (rate_in & off_lo_in);
+
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_lo_add (
+      .a_i    (lo_save_sum),
+      .b_i    ({lo_save_carry[HalfW-2:0], 1'b0}),
+      .carry_i(2'd0),
+      .sum_o  (lo_add),
+      .carry_o(lo_add_cy)
+  );
+
+  assign lo_sum = {lo_add_cy + {1'b0, lo_save_carry[HalfW-1]}, lo_add};
+
+  // High half with the offset and the carry of the lower, 0 to 2
   logic [HalfW-1:0] off_hi_in;
-  logic [QuarterW+1:0] hi_q0;
-  logic [QuarterW-1:0] hi_q1;
-  logic [QuarterW-1:0] hi_q1_one;
-  logic [QuarterW-1:0] hi_q1_two;
   logic [HalfW-1:0] hi_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      1:0] hi_sum_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign off_hi_in = land_q ? off_q[AccW-1:HalfW] : '0;
-  assign hi_q0 = (QuarterW + 2)'(copy_hi_q[QuarterW-1:0]) + (QuarterW + 2)'(off_hi_in[QuarterW-1:0]) +
-      (QuarterW + 2)'(copy_cy_q);
-  assign hi_q1 = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW];
-  assign hi_q1_one = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW] + 1'b1;
-  assign hi_q1_two = hi_q1_one + 1'b1;
 
-  always_comb begin
-    unique case (hi_q0[QuarterW+1:QuarterW])
-      2'd0:    hi_sum = {hi_q1, hi_q0[QuarterW-1:0]};
-      2'd1:    hi_sum = {hi_q1_one, hi_q0[QuarterW-1:0]};
-      default: hi_sum = {hi_q1_two, hi_q0[QuarterW-1:0]};
-    endcase
-  end
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_hi_add (
+      .a_i    (copy_hi_q),
+      .b_i    (off_hi_in),
+      .carry_i(copy_cy_q),
+      .sum_o  (hi_sum),
+      .carry_o(hi_sum_cy)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -348,18 +381,26 @@ module sl_time_core
   assign dep_lo = {2'b00, ptp_q[HalfW-1:FineLoW]} - {2'b00, copy_lo_q[HalfW-1:FineLoW]} +
       {2'b00, pred_q[HalfW-1:FineLoW]};
 
-  // Difference of the high halves as two quarters, the upper one for both
-  // borrows of the lower, to keep the carry chain within the core cycle
-  logic [QuarterW:0]   diff_q0;
-  logic [QuarterW-1:0] diff_q1;
-  logic [QuarterW-1:0] diff_q1_borrow;
-  logic [HalfW-1:0]    diff_hi;
+  // Difference of the high halves by the carry-select adder, as
+  // a - b - c = ~(~a + b + c)
+  logic [HalfW-1:0] diff_hi;
+  logic [HalfW-1:0] diff_hi_inv;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      1:0] diff_hi_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign diff_q0 = {1'b0, ptp_q[HalfW+:QuarterW]} - {1'b0, copy_hi_q[QuarterW-1:0]} -
-      (QuarterW + 1)'(copy_cy_q);
-  assign diff_q1 = ptp_q[AccW-1-:QuarterW] - copy_hi_q[HalfW-1:QuarterW];
-  assign diff_q1_borrow = diff_q1 - 1'b1;
-  assign diff_hi = {diff_q0[QuarterW] ? diff_q1_borrow : diff_q1, diff_q0[QuarterW-1:0]};
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_diff_add (
+      .a_i    (~ptp_q[AccW-1:HalfW]),
+      .b_i    (copy_hi_q),
+      .carry_i(copy_cy_q),
+      .sum_o  (diff_hi_inv),
+      .carry_o(diff_hi_cy)
+  );
+
+  assign diff_hi = ~diff_hi_inv;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -396,22 +437,30 @@ module sl_time_core
   assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
   assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
 
-  // The offset's high half by quarters too: the lower quarter's carry, -1 to
-  // 1, picks one of three upper quarters made from the register alone
-  logic [QuarterW+1:0] dep_q0;
-  logic [QuarterW-1:0] dep_q1;
+  // The offset's high half in two parts. The lower part's carry, -1 to 1, is
+  // found by compares rather than from its sum, and picks one of three upper
+  // parts made from the register alone.
+  logic [      AddPieceW-1:0] dep_p0;
+  logic [HalfW-AddPieceW-1:0] dep_p1;
+  logic                       dep_up;
+  logic                       dep_down;
 
-  assign dep_q0 = {2'b00, diff_hi_q[QuarterW-1:0]} + (QuarterW + 2)'(signed'(dep_cy_q));
+  assign dep_p0 = diff_hi_q[AddPieceW-1:0] + AddPieceW'(signed'(dep_cy_q));
+  assign dep_up = (dep_cy_q == 3'b001) && (diff_hi_q[AddPieceW-1:0] == '1);
+  assign dep_down = dep_cy_q[2] && ((diff_hi_q[AddPieceW-1:0] == '0) ||
+                                    ((dep_cy_q == 3'b110) && (diff_hi_q[AddPieceW-1:0] == AddPieceW'(1))));
 
   always_comb begin
-    unique case (dep_q0[QuarterW+1:QuarterW])
-      2'b01:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] + 1'b1;
-      2'b11:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] - 1'b1;
-      default: dep_q1 = diff_hi_q[HalfW-1:QuarterW];
-    endcase
+    if (dep_up) begin
+      dep_p1 = diff_hi_q[HalfW-1:AddPieceW] + 1'b1;
+    end else if (dep_down) begin
+      dep_p1 = diff_hi_q[HalfW-1:AddPieceW] - 1'b1;
+    end else begin
+      dep_p1 = diff_hi_q[HalfW-1:AddPieceW];
+    end
   end
 
-  assign dep_hi = {dep_q1, dep_q0[QuarterW-1:0]};
+  assign dep_hi = {dep_p1, dep_p0};
   assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
       (hi_ones && (dep_lo_q >= -DepartLimit));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
@@ -449,8 +498,24 @@ module sl_time_core
   logic [  TotHalfW:0] tot_lo_sum;
   logic [   TimeW-1:0] off_time;
 
+  logic [TotHalfW-1:0] tot_hi_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         1:0] tot_hi_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign off_time   = off_q[AccW-1:16];
   assign tot_lo_sum = {1'b0, tot_lo_q} + {1'b0, off_time[TotHalfW-1:0]};
+
+  sl_time_add #(
+      .Width (TotHalfW),
+      .PieceW(AddPieceW)
+  ) u_tot_add (
+      .a_i    (tot_hi_q),
+      .b_i    (off_hi_q),
+      .carry_i({1'b0, tot_cy_q}),
+      .sum_o  (tot_hi_sum),
+      .carry_o(tot_hi_cy)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -471,7 +536,7 @@ module sl_time_core
         off_hi_q <= off_time[TimeW-1:TotHalfW];
       end
       if (tot_hi_add_q) begin
-        tot_hi_q <= tot_hi_q + off_hi_q + TotHalfW'(tot_cy_q);
+        tot_hi_q <= tot_hi_sum;
       end
     end
   end
@@ -561,13 +626,46 @@ module sl_time_core
   // Correction of age a is the sum of the a newest offsets; the sums take two
   // edges, and offsets are at least three edges apart
   logic [EpochHist-1:0][TotHalfW-1:0] hist_lo_q;
-  logic [EpochHist-1:0]               hist_cy_q;
+  logic [EpochHist-1:1]               hist_cy_q;
   logic                               hist_add_q;
   logic [    TimeW-1:0]               hist_off_q;
   logic [EpochHist-1:0][   TimeW-1:0] corr_q;
   logic [EpochHist-1:0]               hist_valid_q;
   logic [   EpochW-1:0]               hist_epoch_q;
   logic                               hist_clear_q;
+
+  // Sums of each age, the lower halves at the offset and the upper halves
+  // one edge later
+  logic [EpochHist-1:1][TotHalfW-1:0] hist_lo_sum;
+  logic [EpochHist-1:1][TotHalfW-1:0] corr_hi_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EpochHist-1:1][         1:0] hist_lo_cy;
+  logic [EpochHist-1:1][         1:0] corr_hi_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar age = 1; age < EpochHist; age++) begin : g_hist_add
+    sl_time_add #(
+        .Width (TotHalfW),
+        .PieceW(AddPieceW)
+    ) u_lo_add (
+        .a_i    (corr_q[age-1][TotHalfW-1:0]),
+        .b_i    (off_time[TotHalfW-1:0]),
+        .carry_i(2'd0),
+        .sum_o  (hist_lo_sum[age]),
+        .carry_o(hist_lo_cy[age])
+    );
+
+    sl_time_add #(
+        .Width (TotHalfW),
+        .PieceW(AddPieceW)
+    ) u_hi_add (
+        .a_i    (corr_q[age-1][TimeW-1:TotHalfW]),
+        .b_i    (hist_off_q[TimeW-1:TotHalfW]),
+        .carry_i({1'b0, hist_cy_q[age]}),
+        .sum_o  (corr_hi_sum[age]),
+        .carry_o(corr_hi_cy[age])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -585,18 +683,14 @@ module sl_time_core
       if (land_q) begin
         hist_off_q <= off_time;
         for (int age = 1; age < EpochHist; age++) begin
-          {hist_cy_q[age], hist_lo_q[age]} <=
-              {1'b0, corr_q[age-1][TotHalfW-1:0]} + {1'b0, off_time[TotHalfW-1:0]};
+          hist_lo_q[age] <= hist_lo_sum[age];
+          hist_cy_q[age] <= hist_lo_cy[age][0];
         end
       end
       if (hist_add_q) begin
         corr_q[0] <= hist_off_q;
         for (int age = 1; age < EpochHist; age++) begin
-          corr_q[age] <= {
-            corr_q[age-1][TimeW-1:TotHalfW] + hist_off_q[TimeW-1:TotHalfW] +
-                          TotHalfW'(hist_cy_q[age]),
-            hist_lo_q[age]
-          };
+          corr_q[age] <= {corr_hi_sum[age], hist_lo_q[age]};
         end
         hist_valid_q <= {hist_valid_q[EpochHist-2:0], 1'b1};
         hist_epoch_q <= epoch_q;
