@@ -17,7 +17,6 @@ module sl_time_core
 );
 
   localparam int unsigned HalfW = AccHalfW;
-  localparam int unsigned TotHalfW = TimeW / 2;
   localparam int unsigned LeadW = RateW + 3;
   localparam int unsigned ConvW = RateW + 2 + 8;
   localparam int unsigned ConvFracW = 8;
@@ -27,6 +26,7 @@ module sl_time_core
   localparam int unsigned FineLoW = TimeFineW - 16;
   localparam int unsigned DepLoW = HalfW - FineLoW;
   localparam int unsigned AddPieceW = 16;
+  localparam int unsigned StagedPieceW = 20;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
   // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
@@ -437,30 +437,22 @@ module sl_time_core
   assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
   assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
 
-  // The offset's high half in two parts. The lower part's carry, -1 to 1, is
-  // found by compares rather than from its sum, and picks one of three upper
-  // parts made from the register alone.
-  logic [      AddPieceW-1:0] dep_p0;
+  // The offset's high half in two parts: the lower part's carry, -1 to 1,
+  // picks one of three upper parts made from the register alone
+  logic [      AddPieceW+1:0] dep_p0;
   logic [HalfW-AddPieceW-1:0] dep_p1;
-  logic                       dep_up;
-  logic                       dep_down;
 
-  assign dep_p0 = diff_hi_q[AddPieceW-1:0] + AddPieceW'(signed'(dep_cy_q));
-  assign dep_up = (dep_cy_q == 3'b001) && (diff_hi_q[AddPieceW-1:0] == '1);
-  assign dep_down = dep_cy_q[2] && ((diff_hi_q[AddPieceW-1:0] == '0) ||
-                                    ((dep_cy_q == 3'b110) && (diff_hi_q[AddPieceW-1:0] == AddPieceW'(1))));
+  assign dep_p0 = {2'b00, diff_hi_q[AddPieceW-1:0]} + (AddPieceW + 2)'(signed'(dep_cy_q));
 
   always_comb begin
-    if (dep_up) begin
-      dep_p1 = diff_hi_q[HalfW-1:AddPieceW] + 1'b1;
-    end else if (dep_down) begin
-      dep_p1 = diff_hi_q[HalfW-1:AddPieceW] - 1'b1;
-    end else begin
-      dep_p1 = diff_hi_q[HalfW-1:AddPieceW];
-    end
+    unique case (dep_p0[AddPieceW+1:AddPieceW])
+      2'b01:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] + 1'b1;
+      2'b11:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] - 1'b1;
+      default: dep_p1 = diff_hi_q[HalfW-1:AddPieceW];
+    endcase
   end
 
-  assign dep_hi = {dep_p1, dep_p0};
+  assign dep_hi = {dep_p1, dep_p0[AddPieceW-1:0]};
   assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
       (hi_ones && (dep_lo_q >= -DepartLimit));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
@@ -488,55 +480,39 @@ module sl_time_core
   // ===========================================================================
 
   // The epoch counts after edge k the offsets in the copy after edge k. The
-  // offset sum takes its high half one edge after its low half.
-  logic [  EpochW-1:0] epoch_q;
-  logic [TotHalfW-1:0] tot_lo_q;
-  logic                tot_cy_q;
-  logic [TotHalfW-1:0] tot_hi_q;
-  logic [TotHalfW-1:0] off_hi_q;
-  logic                tot_hi_add_q;
-  logic [  TotHalfW:0] tot_lo_sum;
-  logic [   TimeW-1:0] off_time;
+  // offset sum is formed over the two edges after an offset, by pieces.
+  logic [EpochW-1:0] epoch_q;
+  logic [ TimeW-1:0] tot_q;
+  logic [ TimeW-1:0] tot_sum;
+  logic              tot_add_q;
+  logic [ TimeW-1:0] off_time;
 
-  logic [TotHalfW-1:0] tot_hi_sum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [         1:0] tot_hi_cy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign off_time = off_q[AccW-1:16];
 
-  assign off_time   = off_q[AccW-1:16];
-  assign tot_lo_sum = {1'b0, tot_lo_q} + {1'b0, off_time[TotHalfW-1:0]};
-
-  sl_time_add #(
-      .Width (TotHalfW),
-      .PieceW(AddPieceW)
+  sl_time_add_staged #(
+      .Width (TimeW),
+      .PieceW(StagedPieceW)
   ) u_tot_add (
-      .a_i    (tot_hi_q),
-      .b_i    (off_hi_q),
-      .carry_i({1'b0, tot_cy_q}),
-      .sum_o  (tot_hi_sum),
-      .carry_o(tot_hi_cy)
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .load_i (land_q),
+      .a_i    (tot_q),
+      .b_i    (off_time),
+      .sum_o  (tot_sum)
   );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      epoch_q      <= '0;
-      tot_lo_q     <= '0;
-      tot_cy_q     <= 1'b0;
-      tot_hi_q     <= '0;
-      off_hi_q     <= '0;
-      tot_hi_add_q <= 1'b0;
+      epoch_q   <= '0;
+      tot_q     <= '0;
+      tot_add_q <= 1'b0;
     end else begin
       if (land_q || seed) begin
         epoch_q <= epoch_q + 1'b1;
       end
-      tot_hi_add_q <= land_q;
-      if (land_q) begin
-        tot_lo_q <= tot_lo_sum[TotHalfW-1:0];
-        tot_cy_q <= tot_lo_sum[TotHalfW];
-        off_hi_q <= off_time[TimeW-1:TotHalfW];
-      end
-      if (tot_hi_add_q) begin
-        tot_hi_q <= tot_hi_sum;
+      tot_add_q <= land_q;
+      if (tot_add_q) begin
+        tot_q <= tot_sum;
       end
     end
   end
@@ -573,7 +549,6 @@ module sl_time_core
   logic [           HalfW-1:0] smp_hi_q;
   logic [          EpochW-1:0] epoch_d1_q;
   logic [          EpochW-1:0] epoch_d2_q;
-  logic [        TotHalfW-1:0] tot_lo_d1_q;
   logic [           TimeW-1:0] tot_al_q;
   logic                        valid_d1_q;
   logic                        valid_d2_q;
@@ -584,18 +559,17 @@ module sl_time_core
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      lead_q      <= '0;
-      smp_lo_q    <= '0;
-      smp_cy_q    <= 1'b0;
-      smp_lo_d_q  <= '0;
-      smp_hi_q    <= '0;
-      epoch_d1_q  <= '0;
-      epoch_d2_q  <= '0;
-      tot_lo_d1_q <= '0;
-      tot_al_q    <= '0;
-      valid_d1_q  <= 1'b0;
-      valid_d2_q  <= 1'b0;
-      ctl_o       <= '0;
+      lead_q     <= '0;
+      smp_lo_q   <= '0;
+      smp_cy_q   <= 1'b0;
+      smp_lo_d_q <= '0;
+      smp_hi_q   <= '0;
+      epoch_d1_q <= '0;
+      epoch_d2_q <= '0;
+      tot_al_q   <= '0;
+      valid_d1_q <= 1'b0;
+      valid_d2_q <= 1'b0;
+      ctl_o      <= '0;
     end else begin
       lead_q          <= LeadW'(rate_q) * LeadW'(SampleLead);
       smp_lo_q        <= smp_lo[HalfW-1:TimeFineW-16];
@@ -604,8 +578,7 @@ module sl_time_core
       smp_hi_q        <= copy_al_hi_q + HalfW'(smp_cy_q);
       epoch_d1_q      <= epoch_q;
       epoch_d2_q      <= epoch_d1_q;
-      tot_lo_d1_q     <= tot_lo_q;
-      tot_al_q        <= {tot_hi_q, tot_lo_d1_q};
+      tot_al_q        <= tot_q;
       valid_d1_q      <= copy_valid;
       valid_d2_q      <= valid_d1_q;
 
@@ -625,52 +598,30 @@ module sl_time_core
 
   // Correction of age a is the sum of the a newest offsets; the sums take two
   // edges, and offsets are at least three edges apart
-  logic [EpochHist-1:0][TotHalfW-1:0] hist_lo_q;
-  logic [EpochHist-1:1]               hist_cy_q;
-  logic                               hist_add_q;
-  logic [    TimeW-1:0]               hist_off_q;
-  logic [EpochHist-1:0][   TimeW-1:0] corr_q;
-  logic [EpochHist-1:0]               hist_valid_q;
-  logic [   EpochW-1:0]               hist_epoch_q;
-  logic                               hist_clear_q;
-
-  // Sums of each age, the lower halves at the offset and the upper halves
-  // one edge later
-  logic [EpochHist-1:1][TotHalfW-1:0] hist_lo_sum;
-  logic [EpochHist-1:1][TotHalfW-1:0] corr_hi_sum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [EpochHist-1:1][         1:0] hist_lo_cy;
-  logic [EpochHist-1:1][         1:0] corr_hi_cy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            hist_add_q;
+  logic [    TimeW-1:0]            hist_off_q;
+  logic [EpochHist-1:0][TimeW-1:0] corr_q;
+  logic [EpochHist-1:1][TimeW-1:0] corr_sum;
+  logic [EpochHist-1:0]            hist_valid_q;
+  logic [   EpochW-1:0]            hist_epoch_q;
+  logic                            hist_clear_q;
 
   for (genvar age = 1; age < EpochHist; age++) begin : g_hist_add
-    sl_time_add #(
-        .Width (TotHalfW),
-        .PieceW(AddPieceW)
-    ) u_lo_add (
-        .a_i    (corr_q[age-1][TotHalfW-1:0]),
-        .b_i    (off_time[TotHalfW-1:0]),
-        .carry_i(2'd0),
-        .sum_o  (hist_lo_sum[age]),
-        .carry_o(hist_lo_cy[age])
-    );
-
-    sl_time_add #(
-        .Width (TotHalfW),
-        .PieceW(AddPieceW)
-    ) u_hi_add (
-        .a_i    (corr_q[age-1][TimeW-1:TotHalfW]),
-        .b_i    (hist_off_q[TimeW-1:TotHalfW]),
-        .carry_i({1'b0, hist_cy_q[age]}),
-        .sum_o  (corr_hi_sum[age]),
-        .carry_o(corr_hi_cy[age])
+    sl_time_add_staged #(
+        .Width (TimeW),
+        .PieceW(StagedPieceW)
+    ) u_add (
+        .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
+        .load_i (land_q),
+        .a_i    (corr_q[age-1]),
+        .b_i    (off_time),
+        .sum_o  (corr_sum[age])
     );
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      hist_lo_q    <= '0;
-      hist_cy_q    <= '0;
       hist_add_q   <= 1'b0;
       hist_off_q   <= '0;
       corr_q       <= '0;
@@ -682,15 +633,11 @@ module sl_time_core
       hist_clear_q <= seed;
       if (land_q) begin
         hist_off_q <= off_time;
-        for (int age = 1; age < EpochHist; age++) begin
-          hist_lo_q[age] <= hist_lo_sum[age];
-          hist_cy_q[age] <= hist_lo_cy[age][0];
-        end
       end
       if (hist_add_q) begin
         corr_q[0] <= hist_off_q;
         for (int age = 1; age < EpochHist; age++) begin
-          corr_q[age] <= {corr_hi_sum[age], hist_lo_q[age]};
+          corr_q[age] <= corr_sum[age];
         end
         hist_valid_q <= {hist_valid_q[EpochHist-2:0], 1'b1};
         hist_epoch_q <= epoch_q;

@@ -4,6 +4,7 @@
 
 rtl/time/sl_time_pkg.sv
 rtl/time/sl_time_add.sv
+rtl/time/sl_time_add_staged.sv
 rtl/time/sl_time_rate.sv
 rtl/time/sl_time_core.sv
 rtl/time/sl_time_loop.sv
