@@ -62,11 +62,29 @@ in this release.
   preemptable start fragment) is not taken and is not counted.
 * The descriptor length RAMs of the queue manager still use 12 of 64 bits of
   each register-file word. The reference counts now pack 16 counts a word.
-* The watchdog missed the core clock by 42 ps alone at its last synthesis.
-* The whole switch with every feature has not been synthesized, and
-  ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
-  routing (``make pnr``), hold timing, the fast corner and the equivalence
-  check have not been run.
+* The core clock is missed before layout at the slow corner by the paths
+  below, in the report of ``make synth`` (``doc/synthesis.rst`` section 4).
+  The synthesis program's own layout estimate meets the clock in each of
+  these designs. The port clocks are met everywhere.
+
+  * Time core alone (``make synth-sl_time_core``): the upper part of the
+    offset, ``dep_cy_q`` to ``off_q``, misses by 36.5 ps after two changes
+    to that path. In the whole switch it misses by 151.5 ps, and the
+    departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
+  * Watchdog alone (``make synth-sl_watchdog``): the service stream of stage
+    4 to the count rows of the due set (``u_due.count_q``) misses by
+    91.1 ps, the arming adders (``u_arm.open_q``, ``u_arm.age_q``) by
+    49.9 ps and 42.1 ps, and the fit compare of the verdict lanes
+    (``s3_fits_q``) by 38.0 ps. These paths are left to the next change of
+    the watchdog's RTL.
+  * Scheduler, in the whole switch only: the remainder of the gate start
+    (``u_start.state_q`` to ``u_start.rem_q``) misses by 462.7 ps, where the
+    state's select fans out to about 35 loads ahead of a 32-bit carry chain.
+    The scheduler alone meets the clock with 57 ps.
+  * Whole switch (``make synth-sl_tsn_switch``): worst slack -462.7 ps,
+    with 4,389 failing endpoints, 4,338 of them in the watchdog.
+* Placement and routing (``make pnr``), hold timing, the fast corner and the
+  equivalence check of the netlists have not been run.
 * Coverage, formal proofs and the remaining mutants do not run in CI yet.
   ``make coverage`` runs outside CI with the coverage tool's own summary.
 * Five mutants of the new units survive the tests tried for them and

@@ -17,8 +17,10 @@ streams, 8,192 cells). The clocks are those of the specification.
 Clock          Port            Period     Domain
 =============  ==============  =========  ======================================
 clk_core       clk_core_i      2.5 ns     classifier, buffer, queue manager,
-                                          scheduler, registers
-port_clk_0..7  port_clk_i[p]   6.4 ns     receive and transmit MACs of port p
+                                          sequence unit, scheduler, stop path,
+                                          time core, watchdog, registers
+port_clk_0..7  port_clk_i[p]   6.4 ns     receive and transmit MACs and time
+                                          replica of port p
 =============  ==============  =========  ======================================
 
 The constraints are ``syn/constraints.sdc`` for the switch and
@@ -29,6 +31,11 @@ and output has a maximum delay of 30 % of its clock's period and a separate
 minimum delay (20 ps at inputs, 0 at outputs). The raw reset pins of the
 switch are false paths, because they are asserted asynchronously and released
 through reset synchronizers. A clock uncertainty of 50 ps is applied.
+
+In a unit that has both clocks (the port and the time replica) the XGMII
+lanes, the port reset and the replica's time are timed to the port clock, and
+every other port to the core clock. A unit with one clock times all its ports
+to that clock.
 
 2. RAM macros
 =============
@@ -58,7 +65,7 @@ Instance                                         Kind        Words   Bits   Macr
 u_buffer.u_banks.g_bank[0..31].u_data            1rw         256     256    fakeram7_256x256    1 x 1             32
 u_buffer.u_banks.g_bank[0..31].u_link            1rw         256     20     fakeram7_256x32     1 x 1             32
 u_buffer.u_free_list.u_words                     1r1w        2,048   64     fakeregfile_128x64  16 x 1            16
-u_buffer.u_refcount.u_counts                     1r1w        8,192   3      fakeregfile_128x64  64 x 1            64
+u_buffer.u_refcount.u_counts                     1r1w        512     48     fakeregfile_128x64  4 x 1             4
 u_classifier.g_lane[0..1].u_lookup.u_table_a/b   1rw         64      272    fakeram7_64x28      1 x 10            40
 u_classifier.g_lane[0..1].u_lookup.u_fwd         1r1w        256     22     fakeregfile_128x64  2 x 1             4
 u_classifier.u_regs.u_key_lo                     1rw         256     32     fakeram7_256x32     1 x 1             1
@@ -68,14 +75,30 @@ u_queue_mgr.g_port[0..7].u_rings.u_desc_ram      1r1w        512     63     fake
 u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        512     12     fakeregfile_128x64  4 x 1             32
 ===============================================  ==========  ======  =====  ==================  ================  ======
 
-The switch holds 255 macros. The classifier's ``u_fwd_stage`` (256 x 8) and
+The whole switch holds 269 macros (``make synth-sl_tsn_switch``). The classifier's ``u_fwd_stage`` (256 x 8) and
 ``u_install.u_slot`` (256 x 10) stay flop arrays. In the small build the data
 banks, link RAMs, key RAMs, lookup tables (16 x 264, on ten fakeram7_64x28),
 the free list (512 x 64, four fakeregfile_128x64) and the descriptor RAMs
 (256 x 58, two fakeregfile_128x64) are macros, and the rest are flop arrays.
 
-The reference counts use 3 of the 64 bits of each register file word, so 64
-macros hold 24,576 bits. The length RAMs use 12 of 64 bits in the same way.
+The reference counts are packed 16 to a word, so four macros hold them. The
+length RAMs use 12 of the 64 bits of each register file word.
+
+The table above covers the forwarding path. The units added since take the
+macros of the following table, counted by ``make synth`` for each unit alone.
+
+=================  ==================  ====================  ======
+Unit               Macro               RAMs                  Macros
+=================  ==================  ====================  ======
+sl_seq_unit        fakeregfile_128x64  stream entries        10
+sl_egress_sched    fakeregfile_128x64  gate lists            8
+sl_watchdog        fakeregfile_128x64  window copies         18
+sl_watchdog        fakeregfile_128x64  counters              16
+sl_watchdog        fakeregfile_128x64  event log             8
+sl_watchdog        fakeregfile_128x64  schedule, bounds,     10
+                                       close wheel
+sl_watchdog        fakeram7_256x32     register stage        4
+=================  ==================  ====================  ======
 
 The macros are simulated by models of their pins in ``syn/models``. A
 model reads X in a write cycle of a single-port macro, and on a read of the
@@ -97,6 +120,9 @@ Barred cells           the platform's list: ``*x1p*``, ``*xp*``, SDF, ICG
 RAM arrays             ASAP7 RAM macros above 4,096 bits (``SL_RAM_MACROS``)
 Register arrays        built from flops up to 16,384 bits
 Timing                 setup only, ideal clocks, wires estimated by fan-out
+Units                  each alone, with ``syn/unit.sdc``
+Whole switch           flat, in one run, with ``syn/constraints.sdc``
+Threads                3 for every run
 =====================  ======================================================
 
 The RAM wrappers are read with ``SL_RAM_MACROS`` defined, and the macros stay
@@ -105,69 +131,96 @@ cells that their own Liberty files time. These files exist at one corner only
 macro gives read data 218 ps after the clock edge, and every input has a setup
 and a hold time of 50 ps. Inputs load 5 fF and the clock pins 25 fF.
 
+The whole switch was synthesized flat, as one design, and was not split into
+units. With three threads a run took 9 to 30 minutes, as the load of the
+machine varied, and at most 4.4 GB of memory.
+
+Besides its report, the synthesis program gives an estimate of the layout
+(wires, clock tree and buffers at the ports), and it builds every path just
+fast enough for that estimate, trading the rest for area. The slacks of the
+report rest on ideal clocks and on wires by fan-out, so a path that the
+estimate meets can show a small negative slack in the report. The report's
+slack is the figure of record, and ``make synth`` fails on it. The estimate
+is given beside it in the results.
+
 The following were not run: hold timing, a fast-corner check, placement,
 clock tree synthesis and routing, and an equivalence check of the netlists.
 
 4. Results
 ==========
 
-The following table gives the results of ``make synth``. Slack is the worst
-setup slack of the register endpoints of each clock, and of the output ports
-("outputs"), in ps. Area is that of the cells and the RAM macros in um2.
+The following table gives the results of ``make synth``, measured on the
+large build with the RTL of this release. Each row is measured by the make
+target in its last column. Slack is the worst setup slack of the register
+endpoints of the core clock, of the port clocks and of the output ports, in
+ps, and the estimate is the slack of the synthesis program's layout estimate.
+Area is that of the cells and the RAM macros in um2.
 
-===============  =======  =========  ======  =============================  =======
-Unit             Cells    Area       Macros  Worst slack (ps)               Passes
-===============  =======  =========  ======  =============================  =======
-sl_rx_mac          7,579    1,117.9       0  clk_port 2,083, outputs 2,282  yes
-sl_tx_mac          3,427      522.6       0  clk_port 2,168, outputs 927    yes
-sl_classifier     50,939   12,640.8      47  clk_core 553, outputs 244      yes
-sl_egress_sched    3,008      474.0       0  clk_core 643, outputs 880      yes
-sl_regs            1,833      265.1       0  clk_core 543, outputs 1,412    yes
-sl_port           55,000    8,254.6       0  clk_core 946, clk_port 2,933,  yes
-                                             outputs 759
-sl_buffer         68,329  130,767.1     144  clk_core 203, outputs 853      yes
-sl_queue_mgr      63,645   27,884.9      64  clk_core 158, outputs 305      yes
-sl_tsn_switch    548,372  218,335.0     223  clk_core 159, outputs 1,472,   yes
-                                             port clocks 2,527 or more
-===============  =======  =========  ======  =============================  =======
+===============  =========  =========  ======  ======  ======  =======  ========  ============================
+Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate  Make target
+===============  =========  =========  ======  ======  ======  =======  ========  ============================
+sl_rx_mac           13,084    1,891.8       0       -   2,056    2,164     2,048  ``make synth-sl_rx_mac``
+sl_tx_mac            5,432      768.8       0       -   1,771      899       606  ``make synth-sl_tx_mac``
+sl_time_core        10,480    1,855.4       0   -36.5       -    1,530        28  ``make synth-sl_time_core``
+sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
+sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
+sl_egress_sched     55,626   11,033.8       8      57       -      871        76  ``make synth-sl_egress_sched``
+sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
+sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
+sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
+sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
+sl_watchdog        245,136   50,123.8      56   -91.1       -    1,289        36  ``make synth-sl_watchdog``
+sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
+sl_queue_mgr       100,186   35,874.1      74     122       -      303        12  ``make synth-sl_queue_mgr``
+sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9  ``make synth-sl_tsn_switch``
+===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
-The switch holds 32 macros fewer than its units, because the descriptor length
-RAMs of the queue manager (``u_len_ram``) are removed there. Their read data
-reaches the scheduler's ``q_head_len_i``, which the scheduler does not read
-yet.
+The port slack of the whole switch is the worst of its eight port clocks.
+Every path of the port clocks and every output meets its clock. The core clock
+is met by eleven of the thirteen units alone. The time core misses it by
+36.5 ps and the watchdog by 91.1 ps, and the whole switch by 462.7 ps at
+4,389 endpoints, 4,338 of them in the watchdog.
 
-Every path meets the core clock and the port clocks. The worst core-clock path
-of the whole switch runs inside the queue manager's admission stage. The
-figures rest on ideal clocks and on wire loads estimated by fan-out, so they
-are not a sign-off figure. No path runs from the buffer writer's completion
-batch into the free list, which earlier moved by more than 100 ps with changes
-elsewhere in the design. Synthesis does not buffer nets of high fan-out, so
-the register copies that keep such nets short in the queue manager and the
-buffer are written in the RTL.
+The paths that still miss the core clock are listed in the following table,
+with the worst slack in ps of each group of endpoints, for the unit alone and
+in the whole switch. They are kept as known issues
+(``doc/known_issues.rst``).
 
-The table above was measured before the timing, stop, preemption, gate and
-sequence features were added, and the whole switch has not been synthesized
-again since. Each new or changed unit was synthesized alone with
-``make synth-UNIT`` while it was built, before the units were joined. The
-results are listed below.
+===========  ========================================================  ========  =======
+Unit         Path (start to end)                                       Alone     Switch
+===========  ========================================================  ========  =======
+scheduler    ``u_start.state_q`` to ``u_start.rem_q``                  57        -462.7
+watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``     met       -277.0
+watchdog     ``u_service.stage_stream`` to ``u_due.passed_q``          met       -239.7
+watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           -91.1     -182.8
+time core    ``dep_cy_q`` to ``off_q``                                 -36.5     -151.5
+time core    ``ptp_q`` to ``dep_cy_q``                                 met       -140.4
+watchdog     ``u_service.stage_stream`` to ``u_due.wait_q``            met       -124.3
+watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                      met       -81.0
+watchdog     ``u_service.stage_stream`` to ``u_wheel.prev_q``          met       -78.4
+watchdog     ``u_arm.carry_q`` to ``u_arm.open_q``                     met       -76.1
+watchdog     ``u_service.pick_stream_q`` to itself                     met       -76.0
+watchdog     ``u_wheel.walk_q`` to itself                              met       -53.6
+time core    ``ptp_q`` to ``dep_lo_q``                                 met       -47.4
+watchdog     ``u_arm.state_q`` to ``u_arm.open_q``, ``age_q``          -49.9     -39.7
+watchdog     ``s2_sum_hi_q``, ``s2_open_hi_q`` to ``s3_fits_q``        -38.0     -19.7
+time core    ``copy_lo_q`` to ``smp_lo_q``, ``smp_cy_q``               met       -26.3
+time core    ``next_rate_q`` to ``conv1_q``                            met       -20.5
+watchdog     ``u_service.pick_stream_q`` to ``u_service.pick_op_q``    met       -14.3
+watchdog     ``u_counters`` bank register to ``last_new_q``            met       -14.3
+watchdog     ``u_service.stage_stream`` to ``u_wheel.head_q``          met       -0.8
+===========  ========================================================  ========  =======
 
-=================  =======  =========  ======  ===============================
-Unit               Cells    Area       Macros  Worst slack (ps)
-=================  =======  =========  ======  ===============================
-sl_rx_mac           12,431    1,825.5       0  clk_port 2,056
-sl_tx_mac            5,429      769.5       0  clk_port 1,771, outputs 1,054
-sl_egress_sched     55,626   11,033.8       8  clk_core 57
-sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
-sl_time_core             -    1,541.0       0  clk_core 11
-sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
-sl_queue_mgr       100,234   35,863.0      74  clk_core 120
-sl_watchdog        245,000   50,443.0      56  clk_core -42
-=================  =======  =========  ======  ===============================
+In the whole switch the scheduler's remainder path starts at a state flop
+that fans out to about 35 loads, through two more such nets, ahead of a
+32-bit carry chain. The watchdog's paths from the service stream run through
+row selects of the due set with fan-outs up to 65. The time core's offset
+path adds the departure carry to the upper part of the offset in the cycle
+after it is formed.
 
-The queue manager includes the sequence unit. The watchdog misses the core
-clock by 42 ps in one verdict-lane path from its window RAM, before the last
-two changes to that path, which were not synthesized again. Cell counts of
-the time units were not recorded.
+Synthesis does not buffer nets of high fan-out, so the register copies that
+keep such nets short in the queue manager and the buffer are written in the
+RTL. Several of the paths above pass such nets from a state register.
 
 5. Reports
 ==========
