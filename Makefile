@@ -47,7 +47,7 @@ help:
 	@echo "make elab   structural checks of synthesis, builds: $(BUILDS)"
 	@echo "make test   every test of dv/*/tests.list (TESTS=pattern to filter)"
 	@echo "make mutants  the mutants of units that have joined, each against its test"
-	@echo "make formal  the formal property sets of formal/*.sby and the equivalent mutant"
+	@echo "make formal  the formal property sets of formal/*.sby"
 	@echo "make synth  synthesis and timing of the units and the switch (outside CI)"
 	@echo "make model  the Murphi protocol models (outside CI)"
 	@echo "make clean  remove $(BUILD_DIR)/"
@@ -134,10 +134,10 @@ FORMAL_DIR     ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_SETS    ?= res_fifo cdc_fifo free_list cls_arb cls_arb_large
 
-.PHONY: formal formal-equiv $(addprefix formal-,$(FORMAL_SETS))
+.PHONY: formal $(addprefix formal-,$(FORMAL_SETS))
 
-formal: $(addprefix formal-,$(FORMAL_SETS)) formal-equiv
-	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_SETS) equiv_m39))
+formal: $(addprefix formal-,$(FORMAL_SETS))
+	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_SETS)))
 	@echo "formal: passed"
 
 $(FORMAL_DIR)/src/sl_pkg.sv: rtl/common/sl_pkg.sv
@@ -173,24 +173,6 @@ $(addprefix formal-,$(FORMAL_SETS)): formal-%: $(FORMAL_DIR)/src/sl_pkg.sv
 	grep -E 'summary: (engine_[0-9]+ .*returned|successful proof)' $*.log \
 	  | sed -e 's/^SBY [0-9:]* //' > ../$*.result
 
-# Mutant M39 widens a carry before an add that is already wider, so it is
-# shown equivalent to the design rather than killed
-formal-equiv:
-	$(call require,$(YOSYS))
-	@rm -rf $(FORMAL_DIR)/equiv_m39 && mkdir -p $(FORMAL_DIR)/equiv_m39
-	$(PYTHON) scripts/mutants.py apply M39 --out $(FORMAL_DIR)/equiv_m39/sl_time_core.sv
-	@! cmp -s rtl/time/sl_time_core.sv $(FORMAL_DIR)/equiv_m39/sl_time_core.sv \
-	  || { echo "error: mutant M39 changed nothing" >&2; exit 1; }
-	sed -e 's#@ROOT@#$(CURDIR)#g' -e 's#@GATE@#$(abspath $(FORMAL_DIR))/equiv_m39/sl_time_core.sv#g' \
-	  formal/equiv_m39.ys > $(FORMAL_DIR)/equiv_m39/equiv.ys
-	@echo "formal equiv_m39"
-	@timeout $(FORMAL_TIMEOUT) $(YOSYS) -q -l $(FORMAL_DIR)/equiv_m39/equiv.log \
-	  -s $(FORMAL_DIR)/equiv_m39/equiv.ys > /dev/null 2>&1 \
-	  || { tail -5 $(FORMAL_DIR)/equiv_m39/equiv.log >&2; \
-	       echo "error: mutant M39 is not shown equivalent, see $(FORMAL_DIR)/equiv_m39/equiv.log" >&2; exit 1; }
-	@grep -q 'Equivalence successfully proven' $(FORMAL_DIR)/equiv_m39/equiv.log \
-	  || { echo "error: no equivalence summary in $(FORMAL_DIR)/equiv_m39/equiv.log" >&2; exit 1; }
-	@echo "equiv_m39: passed, mutant M39 equivalent to the design" > $(FORMAL_DIR)/equiv_m39.result
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -199,7 +181,8 @@ formal-equiv:
 include tools/synth.mk
 
 # The buffer and queue manager come last, as they change most often
-SYNTH_UNITS ?= sl_rx_mac sl_tx_mac sl_classifier sl_egress_sched sl_regs sl_port \
+SYNTH_UNITS ?= sl_rx_mac sl_tx_mac sl_time_core sl_time_replica sl_classifier \
+               sl_egress_sched sl_regs sl_port sl_seq_unit sl_estop sl_watchdog \
                sl_buffer sl_queue_mgr
 SYNTH_DIR   ?= $(BUILD_DIR)/synth
 

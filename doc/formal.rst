@@ -142,15 +142,3 @@ not those of the proofs. The arbitration bound is therefore checked only in
 cycles in which both lanes are open and the port has no result pending on
 either lane, the conditions that the proof's environment keeps. All tests
 of the three testbenches pass with the checkers bound.
-
-5 Equivalent mutant
-===================
-
-Mutant M39 narrows the cast of the copy's 2-bit carry from QuarterW + 2 to
-QuarterW - 2 bits. Both casts hold the carry in full, and the add that takes
-it is QuarterW + 2 bits wide, so the mutant cannot change any value.
-``make formal`` applies the mutant to a copy of ``sl_time_core`` and proves
-it equivalent to the design with Yosys (``formal/equiv_m39.ys``), which
-flattens both, matches every register and output and proves them equal by
-induction. The same script reports unproven cells for a mutant that changes
-the value. M39 is the table's second waiver.

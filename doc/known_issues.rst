@@ -42,20 +42,33 @@ The overflow test below does not reach its case at the top level.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The watchdog misses the core clock by 89 ps alone (``make
-  synth-sl_watchdog``, ``doc/synthesis.rst``). After two rounds of fixes the
-  failing paths are the verdict lane's first-stage additions (89 ps for the
-  high halves of stamp and correction, 53 ps for the low-half offset from
-  the open), the arm unit's low-half sums (67 ps), which synthesis shares
-  behind one operand multiplexer, and a link from the service engine into
-  the wheel walker's cursor (22 ps). A lane register stage, and sums formed
-  a cycle ahead of the arm state that uses them, are the next steps.
-* The whole switch with every feature has not been synthesized, and
-  ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
-  routing (``make pnr``), hold timing, the fast corner and the equivalence
-  check have not been run.
-* Coverage and the remaining mutants do not run in CI yet. ``make
-  coverage`` runs outside CI with the coverage tool's own summary.
+* The core clock is missed before layout at the slow corner by the paths
+  below, in the report of ``make synth`` (``doc/synthesis.rst`` section 4).
+  The synthesis program's own layout estimate meets the clock in each of
+  these designs. The port clocks are met everywhere.
+
+  * Time core alone (``make synth-sl_time_core``): the upper part of the
+    offset, ``dep_cy_q`` to ``off_q``, misses by 36.5 ps after two changes
+    to that path. In the whole switch it misses by 151.5 ps, and the
+    departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
+  * Watchdog alone (``make synth-sl_watchdog``): -89 ps after two rounds of
+    fixes. The failing paths are the verdict lane's first-stage additions
+    (89 ps for the high halves of stamp and correction, 53 ps for the
+    low-half offset from the open), the arm unit's low-half sums (67 ps),
+    which synthesis shares behind one operand multiplexer, and a link from
+    the service engine into the wheel walker's cursor (22 ps).
+  * Scheduler, in the whole switch only: the remainder of the gate start
+    (``u_start.state_q`` to ``u_start.rem_q``) misses by 462.7 ps, where the
+    state's select fans out to about 35 loads ahead of a 32-bit carry chain.
+    The scheduler alone meets the clock with 57 ps.
+  * Whole switch (``make synth-sl_tsn_switch``): worst slack -462.7 ps,
+    with 4,389 failing endpoints, 4,338 of them in the watchdog. This run
+    was made before the latest changes of the watchdog, the receive MAC and
+    the ports.
+* Placement and routing (``make pnr``), hold timing, the fast corner and the
+  equivalence check of the netlists have not been run.
+* Coverage does not run in CI yet. ``make coverage`` runs outside CI with
+  the coverage tool's own summary.
 * Mutant M38 of the replica loop survives and has not joined CI. Its fault
   stays inside the specification's locked error (``doc/mutants.rst``).
 * The two-clock FIFO and the free list are checked formally only to a bound,

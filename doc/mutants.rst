@@ -47,11 +47,9 @@ the borrow of the watchdog's lower time limit, and the step test across
 close delay later, and ``wd_late_load_large``, which checks closes loaded
 after their close, catches it.
 
-M39 is equivalent to the design. It narrows the cast of a 2-bit carry to
-QuarterW - 2 bits, which still holds the carry in full, before an add of
-QuarterW + 2 bits. ``make formal`` proves the mutated core time logic
-equivalent to the design (``doc/formal.rst``), and M39 is the second waiver
-besides M20.
+M39 was shown equivalent to the design by a formal check and waived. It
+left the table when the sum it changed was rebuilt as a carry-select adder
+to meet the core clock. M20 stays the one waiver, with its reason.
 
 M38 survives. It drops the sample-error term from the catch-up of a rate
 change in the replica loop, which moves the replica by the error times the

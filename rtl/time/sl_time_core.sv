@@ -17,7 +17,6 @@ module sl_time_core
 );
 
   localparam int unsigned HalfW = AccHalfW;
-  localparam int unsigned TotHalfW = TimeW / 2;
   localparam int unsigned LeadW = RateW + 3;
   localparam int unsigned ConvW = RateW + 2 + 8;
   localparam int unsigned ConvFracW = 8;
@@ -26,7 +25,8 @@ module sl_time_core
   localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
   localparam int unsigned FineLoW = TimeFineW - 16;
   localparam int unsigned DepLoW = HalfW - FineLoW;
-  localparam int unsigned QuarterW = HalfW / 2;
+  localparam int unsigned AddPieceW = 16;
+  localparam int unsigned StagedPieceW = 20;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
   // 2.5 ns per core cycle and 6.4 ns per port period, the rates until the
@@ -133,8 +133,21 @@ module sl_time_core
 
   assign next_wide = ConvW'(next_rate_q);
 
-  // The last sum takes two edges, its lower half first; the rounding of the
-  // extra fraction bits rides on the smallest term
+  // The four terms are reduced to two in carry-save form, which has no carry
+  // chain. The last sum takes two edges, its lower half first; the rounding of
+  // the extra fraction bits rides on the smallest term.
+  logic [ConvW-1:0] save1_sum;
+  logic [ConvW-1:0] save1_carry;
+  logic [ConvW-1:0] save2_sum;
+  logic [ConvW-1:0] save2_carry;
+
+  assign save1_sum = conv1_q[0] ^ conv1_q[1] ^ conv1_q[2];
+  assign save1_carry = ((conv1_q[0] & conv1_q[1]) | (conv1_q[0] & conv1_q[2]) |
+                        (conv1_q[1] & conv1_q[2])) << 1;
+  assign save2_sum = save1_sum ^ save1_carry ^ conv1_q[3];
+  assign save2_carry = ((save1_sum & save1_carry) | (save1_sum & conv1_q[3]) |
+                        (save1_carry & conv1_q[3])) << 1;
+
   logic [      ConvHalfW:0] conv3_lo_q;
   logic [ConvW-1:ConvHalfW] conv3_a_q;
   logic [ConvW-1:ConvHalfW] conv3_b_q;
@@ -159,8 +172,8 @@ module sl_time_core
       conv1_q[2] <= (next_wide >> (19 - ConvFracW)) - (next_wide >> (11 - ConvFracW));
       conv1_q[3]   <= (next_wide >> (21 - ConvFracW)) - (next_wide >> (14 - ConvFracW)) +
           ConvW'(1 << (ConvFracW - 1));
-      conv2_q[0] <= conv1_q[0] + conv1_q[1];
-      conv2_q[1] <= conv1_q[2] + conv1_q[3];
+      conv2_q[0] <= save2_sum;
+      conv2_q[1] <= save2_carry;
       conv3_lo_q <= {1'b0, conv2_q[0][ConvHalfW-1:0]} + {1'b0, conv2_q[1][ConvHalfW-1:0]};
       conv3_a_q <= conv2_q[0][ConvW-1:ConvHalfW];
       conv3_b_q <= conv2_q[1][ConvW-1:ConvHalfW];
@@ -252,32 +265,52 @@ module sl_time_core
   logic [HalfW+1:0] lo_sum;
 
   assign seed = ptp_valid_q && !seeded_q;
-  assign lo_sum = (HalfW + 2)'(copy_lo_q) + (HalfW + 2)'(rate_q) +
-      (HalfW + 2)'(land_q ? off_q[HalfW-1:0] : '0);
 
-  // The high half takes the carry and the offset as two quarters, the upper
-  // one for each carry that the lower can pass, 0 to 2
+  // Lower half: the three terms in carry-save form, then a carry-select sum
+  logic [HalfW-1:0] rate_in;
+  logic [HalfW-1:0] off_lo_in;
+  logic [HalfW-1:0] lo_save_sum;
+  logic [HalfW-1:0] lo_save_carry;
+  logic [HalfW-1:0] lo_add;
+  logic [      1:0] lo_add_cy;
+
+  assign rate_in = HalfW'(rate_q);
+  assign off_lo_in = land_q ? off_q[HalfW-1:0] : '0;
+  assign lo_save_sum = copy_lo_q ^ rate_in ^ off_lo_in;
+  assign lo_save_carry = (copy_lo_q & rate_in) | (copy_lo_q & off_lo_in) | (rate_in & off_lo_in);
+
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_lo_add (
+      .a_i    (lo_save_sum),
+      .b_i    ({lo_save_carry[HalfW-2:0], 1'b0}),
+      .carry_i(2'd0),
+      .sum_o  (lo_add),
+      .carry_o(lo_add_cy)
+  );
+
+  assign lo_sum = {lo_add_cy + {1'b0, lo_save_carry[HalfW-1]}, lo_add};
+
+  // High half with the offset and the carry of the lower, 0 to 2
   logic [HalfW-1:0] off_hi_in;
-  logic [QuarterW+1:0] hi_q0;
-  logic [QuarterW-1:0] hi_q1;
-  logic [QuarterW-1:0] hi_q1_one;
-  logic [QuarterW-1:0] hi_q1_two;
   logic [HalfW-1:0] hi_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      1:0] hi_sum_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign off_hi_in = land_q ? off_q[AccW-1:HalfW] : '0;
-  assign hi_q0 = (QuarterW + 2)'(copy_hi_q[QuarterW-1:0]) + (QuarterW + 2)'(off_hi_in[QuarterW-1:0]) +
-      (QuarterW + 2)'(copy_cy_q);
-  assign hi_q1 = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW];
-  assign hi_q1_one = copy_hi_q[HalfW-1:QuarterW] + off_hi_in[HalfW-1:QuarterW] + 1'b1;
-  assign hi_q1_two = hi_q1_one + 1'b1;
 
-  always_comb begin
-    unique case (hi_q0[QuarterW+1:QuarterW])
-      2'd0:    hi_sum = {hi_q1, hi_q0[QuarterW-1:0]};
-      2'd1:    hi_sum = {hi_q1_one, hi_q0[QuarterW-1:0]};
-      default: hi_sum = {hi_q1_two, hi_q0[QuarterW-1:0]};
-    endcase
-  end
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_hi_add (
+      .a_i    (copy_hi_q),
+      .b_i    (off_hi_in),
+      .carry_i(copy_cy_q),
+      .sum_o  (hi_sum),
+      .carry_o(hi_sum_cy)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -348,18 +381,26 @@ module sl_time_core
   assign dep_lo = {2'b00, ptp_q[HalfW-1:FineLoW]} - {2'b00, copy_lo_q[HalfW-1:FineLoW]} +
       {2'b00, pred_q[HalfW-1:FineLoW]};
 
-  // Difference of the high halves as two quarters, the upper one for both
-  // borrows of the lower, to keep the carry chain within the core cycle
-  logic [QuarterW:0]   diff_q0;
-  logic [QuarterW-1:0] diff_q1;
-  logic [QuarterW-1:0] diff_q1_borrow;
-  logic [HalfW-1:0]    diff_hi;
+  // Difference of the high halves by the carry-select adder, as
+  // a - b - c = ~(~a + b + c)
+  logic [HalfW-1:0] diff_hi;
+  logic [HalfW-1:0] diff_hi_inv;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      1:0] diff_hi_cy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign diff_q0 = {1'b0, ptp_q[HalfW+:QuarterW]} - {1'b0, copy_hi_q[QuarterW-1:0]} -
-      (QuarterW + 1)'(copy_cy_q);
-  assign diff_q1 = ptp_q[AccW-1-:QuarterW] - copy_hi_q[HalfW-1:QuarterW];
-  assign diff_q1_borrow = diff_q1 - 1'b1;
-  assign diff_hi = {diff_q0[QuarterW] ? diff_q1_borrow : diff_q1, diff_q0[QuarterW-1:0]};
+  sl_time_add #(
+      .Width (HalfW),
+      .PieceW(AddPieceW)
+  ) u_diff_add (
+      .a_i    (~ptp_q[AccW-1:HalfW]),
+      .b_i    (copy_hi_q),
+      .carry_i(copy_cy_q),
+      .sum_o  (diff_hi_inv),
+      .carry_o(diff_hi_cy)
+  );
+
+  assign diff_hi = ~diff_hi_inv;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -396,22 +437,22 @@ module sl_time_core
   assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
   assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
 
-  // The offset's high half by quarters too: the lower quarter's carry, -1 to
-  // 1, picks one of three upper quarters made from the register alone
-  logic [QuarterW+1:0] dep_q0;
-  logic [QuarterW-1:0] dep_q1;
+  // The offset's high half in two parts: the lower part's carry, -1 to 1,
+  // picks one of three upper parts made from the register alone
+  logic [      AddPieceW+1:0] dep_p0;
+  logic [HalfW-AddPieceW-1:0] dep_p1;
 
-  assign dep_q0 = {2'b00, diff_hi_q[QuarterW-1:0]} + (QuarterW + 2)'(signed'(dep_cy_q));
+  assign dep_p0 = {2'b00, diff_hi_q[AddPieceW-1:0]} + (AddPieceW + 2)'(signed'(dep_cy_q));
 
   always_comb begin
-    unique case (dep_q0[QuarterW+1:QuarterW])
-      2'b01:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] + 1'b1;
-      2'b11:   dep_q1 = diff_hi_q[HalfW-1:QuarterW] - 1'b1;
-      default: dep_q1 = diff_hi_q[HalfW-1:QuarterW];
+    unique case (dep_p0[AddPieceW+1:AddPieceW])
+      2'b01:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] + 1'b1;
+      2'b11:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] - 1'b1;
+      default: dep_p1 = diff_hi_q[HalfW-1:AddPieceW];
     endcase
   end
 
-  assign dep_hi = {dep_q1, dep_q0[QuarterW-1:0]};
+  assign dep_hi = {dep_p1, dep_p0[AddPieceW-1:0]};
   assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
       (hi_ones && (dep_lo_q >= -DepartLimit));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
@@ -439,39 +480,39 @@ module sl_time_core
   // ===========================================================================
 
   // The epoch counts after edge k the offsets in the copy after edge k. The
-  // offset sum takes its high half one edge after its low half.
-  logic [  EpochW-1:0] epoch_q;
-  logic [TotHalfW-1:0] tot_lo_q;
-  logic                tot_cy_q;
-  logic [TotHalfW-1:0] tot_hi_q;
-  logic [TotHalfW-1:0] off_hi_q;
-  logic                tot_hi_add_q;
-  logic [  TotHalfW:0] tot_lo_sum;
-  logic [   TimeW-1:0] off_time;
+  // offset sum is formed over the two edges after an offset, by pieces.
+  logic [EpochW-1:0] epoch_q;
+  logic [ TimeW-1:0] tot_q;
+  logic [ TimeW-1:0] tot_sum;
+  logic              tot_add_q;
+  logic [ TimeW-1:0] off_time;
 
-  assign off_time   = off_q[AccW-1:16];
-  assign tot_lo_sum = {1'b0, tot_lo_q} + {1'b0, off_time[TotHalfW-1:0]};
+  assign off_time = off_q[AccW-1:16];
+
+  sl_time_add_staged #(
+      .Width (TimeW),
+      .PieceW(StagedPieceW)
+  ) u_tot_add (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .load_i (land_q),
+      .a_i    (tot_q),
+      .b_i    (off_time),
+      .sum_o  (tot_sum)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      epoch_q      <= '0;
-      tot_lo_q     <= '0;
-      tot_cy_q     <= 1'b0;
-      tot_hi_q     <= '0;
-      off_hi_q     <= '0;
-      tot_hi_add_q <= 1'b0;
+      epoch_q   <= '0;
+      tot_q     <= '0;
+      tot_add_q <= 1'b0;
     end else begin
       if (land_q || seed) begin
         epoch_q <= epoch_q + 1'b1;
       end
-      tot_hi_add_q <= land_q;
-      if (land_q) begin
-        tot_lo_q <= tot_lo_sum[TotHalfW-1:0];
-        tot_cy_q <= tot_lo_sum[TotHalfW];
-        off_hi_q <= off_time[TimeW-1:TotHalfW];
-      end
-      if (tot_hi_add_q) begin
-        tot_hi_q <= tot_hi_q + off_hi_q + TotHalfW'(tot_cy_q);
+      tot_add_q <= land_q;
+      if (tot_add_q) begin
+        tot_q <= tot_sum;
       end
     end
   end
@@ -508,7 +549,6 @@ module sl_time_core
   logic [           HalfW-1:0] smp_hi_q;
   logic [          EpochW-1:0] epoch_d1_q;
   logic [          EpochW-1:0] epoch_d2_q;
-  logic [        TotHalfW-1:0] tot_lo_d1_q;
   logic [           TimeW-1:0] tot_al_q;
   logic                        valid_d1_q;
   logic                        valid_d2_q;
@@ -519,18 +559,17 @@ module sl_time_core
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      lead_q      <= '0;
-      smp_lo_q    <= '0;
-      smp_cy_q    <= 1'b0;
-      smp_lo_d_q  <= '0;
-      smp_hi_q    <= '0;
-      epoch_d1_q  <= '0;
-      epoch_d2_q  <= '0;
-      tot_lo_d1_q <= '0;
-      tot_al_q    <= '0;
-      valid_d1_q  <= 1'b0;
-      valid_d2_q  <= 1'b0;
-      ctl_o       <= '0;
+      lead_q     <= '0;
+      smp_lo_q   <= '0;
+      smp_cy_q   <= 1'b0;
+      smp_lo_d_q <= '0;
+      smp_hi_q   <= '0;
+      epoch_d1_q <= '0;
+      epoch_d2_q <= '0;
+      tot_al_q   <= '0;
+      valid_d1_q <= 1'b0;
+      valid_d2_q <= 1'b0;
+      ctl_o      <= '0;
     end else begin
       lead_q          <= LeadW'(rate_q) * LeadW'(SampleLead);
       smp_lo_q        <= smp_lo[HalfW-1:TimeFineW-16];
@@ -539,8 +578,7 @@ module sl_time_core
       smp_hi_q        <= copy_al_hi_q + HalfW'(smp_cy_q);
       epoch_d1_q      <= epoch_q;
       epoch_d2_q      <= epoch_d1_q;
-      tot_lo_d1_q     <= tot_lo_q;
-      tot_al_q        <= {tot_hi_q, tot_lo_d1_q};
+      tot_al_q        <= tot_q;
       valid_d1_q      <= copy_valid;
       valid_d2_q      <= valid_d1_q;
 
@@ -560,19 +598,30 @@ module sl_time_core
 
   // Correction of age a is the sum of the a newest offsets; the sums take two
   // edges, and offsets are at least three edges apart
-  logic [EpochHist-1:0][TotHalfW-1:0] hist_lo_q;
-  logic [EpochHist-1:0]               hist_cy_q;
-  logic                               hist_add_q;
-  logic [    TimeW-1:0]               hist_off_q;
-  logic [EpochHist-1:0][   TimeW-1:0] corr_q;
-  logic [EpochHist-1:0]               hist_valid_q;
-  logic [   EpochW-1:0]               hist_epoch_q;
-  logic                               hist_clear_q;
+  logic                            hist_add_q;
+  logic [    TimeW-1:0]            hist_off_q;
+  logic [EpochHist-1:0][TimeW-1:0] corr_q;
+  logic [EpochHist-1:1][TimeW-1:0] corr_sum;
+  logic [EpochHist-1:0]            hist_valid_q;
+  logic [   EpochW-1:0]            hist_epoch_q;
+  logic                            hist_clear_q;
+
+  for (genvar age = 1; age < EpochHist; age++) begin : g_hist_add
+    sl_time_add_staged #(
+        .Width (TimeW),
+        .PieceW(StagedPieceW)
+    ) u_add (
+        .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
+        .load_i (land_q),
+        .a_i    (corr_q[age-1]),
+        .b_i    (off_time),
+        .sum_o  (corr_sum[age])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      hist_lo_q    <= '0;
-      hist_cy_q    <= '0;
       hist_add_q   <= 1'b0;
       hist_off_q   <= '0;
       corr_q       <= '0;
@@ -584,19 +633,11 @@ module sl_time_core
       hist_clear_q <= seed;
       if (land_q) begin
         hist_off_q <= off_time;
-        for (int age = 1; age < EpochHist; age++) begin
-          {hist_cy_q[age], hist_lo_q[age]} <=
-              {1'b0, corr_q[age-1][TotHalfW-1:0]} + {1'b0, off_time[TotHalfW-1:0]};
-        end
       end
       if (hist_add_q) begin
         corr_q[0] <= hist_off_q;
         for (int age = 1; age < EpochHist; age++) begin
-          corr_q[age] <= {
-            corr_q[age-1][TimeW-1:TotHalfW] + hist_off_q[TimeW-1:TotHalfW] +
-                          TotHalfW'(hist_cy_q[age]),
-            hist_lo_q[age]
-          };
+          corr_q[age] <= corr_sum[age];
         end
         hist_valid_q <= {hist_valid_q[EpochHist-2:0], 1'b1};
         hist_epoch_q <= epoch_q;
