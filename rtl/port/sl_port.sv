@@ -586,6 +586,27 @@ module sl_port
              clk_core_i, rst_core_n_i)
 
 `ifndef SYNTHESIS
+  // The receive count takes the port's count as its reference until the port
+  // is up, and the buffer writer discards cells until its registered copy of
+  // the port state is up. A cell that reached the core sooner would therefore
+  // belong to a frame that is counted nowhere. The flag below is that
+  // registered copy, held from the first cycle after the port is seen up
+  // until the cell crossing disconnects.
+  logic sim_rx_up_seen_q;
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      sim_rx_up_seen_q <= 1'b0;
+    end else begin
+      sim_rx_up_seen_q <= cell_rd_connected && (sim_rx_up_seen_q || port_up_o);
+    end
+  end
+
+  `SL_ASSERT(RxCellAfterUp, cell_valid_o |-> sim_rx_up_seen_q, clk_core_i, rst_core_n_i)
+  `SL_ASSERT(RxEntryAfterUp, cell_rd_connected && $past(cell_rd_connected)
+                             && !sim_rx_up_seen_q |-> $stable(rx_entry_count), clk_core_i,
+             rst_core_n_i)
+
   // Every underrun event in the core stands for an underrun in the port. The
   // count of each side runs from the core reset, and the check reads the port
   // domain's count directly, which only a simulation can do.
