@@ -344,15 +344,105 @@ is stored as one frame whose length is the sum of its fragments' stored
 bytes. Continuations produce no record. A continuation that the rules drop
 without a count reaches the core as nothing at all.
 
-An express frame or a counted orphan continuation needs one free slot in the
-receive cell crossing at its first word, and a start fragment needs two.
-A frame that finds no room is refused. It is counted in ``RX_FRAMES`` and
-under reason 2 (overflow) for its port, whatever other errors it has,
-because it is refused before its checks end. Its continuations are dropped
-with it and counted no further. A refused frame adds nothing to
-``RX_BYTES``.
+5.3 Receive cell crossing
+-------------------------
 
-5.3 Timestamps
+Each port passes its cells to the core through a crossing of 16 cells, which
+its express and preemptable cells share, and its header records through a
+crossing of eight records. The buffer writer in the core drains the cell
+crossings of all ports.
+
+An express frame or a counted orphan continuation needs one free slot in the
+cell crossing at its first word, and a start fragment needs two. The receive
+MAC counts as used every cell in the crossing, the cells that it holds for
+the crossing (at most two) and one slot for every frame open in the cell
+path, two for a start fragment until its first cell has entered. The port
+sees a slot come free three port cycles and one core cycle after the core has
+taken the cell. A frame that finds no room is refused. It is counted in
+``RX_FRAMES`` and under reason 2 (overflow) for its port, whatever other
+errors it has, because it is refused before its checks end. Its
+continuations are dropped with it and counted no further. A refused frame
+adds nothing to ``RX_BYTES``. A frame whose later cell finds no room is cut
+and counted under reason 2 at its end.
+
+The writer stores one cell per core cycle for all ports together. The table
+below compares that rate with the cells that eight ports bring at line rate,
+with a gap of 12 bytes on average.
+
+.. list-table:: Receive cell rate at line rate
+   :header-rows: 1
+
+   * - Wire length
+     - Cells per frame
+     - Time per frame
+     - Cells per core cycle, eight ports
+   * - 64 bytes
+     - 2
+     - 67.2 ns
+     - 0.60
+   * - 69 bytes (densest)
+     - 3
+     - 71.2 ns
+     - 0.84
+   * - 1518 bytes
+     - 48
+     - 1230.4 ns
+     - 0.78
+
+Preemption adds a preamble, a gap and an mCRC to every continuation and no
+cell, so it lowers the rate.
+
+The writer takes a port's next cell in every core cycle in which each of the
+port's two writer contexts holds fewer than two staged cells and neither owes
+the completion of a frame cut by a port reset. While the core sees the port
+down, every cell is taken and discarded. A staged cell waits for the
+conditions in the table below.
+
+.. list-table:: Waits of a staged cell
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Wait
+   * - The write port is shared by 16 contexts in round-robin order
+     - At most 15 cycles
+   * - A cell of the same bank is read in that cycle
+     - One cycle per read
+   * - The frame's first cell needs a cell allocated, and the contexts that
+       write a cell and need its successor take the one allocation of a cycle
+       first
+     - One cycle per such write
+   * - A last cell needs the completion path to take its completion
+     - As long as an earlier completion is held (below)
+
+Completions leave the writer one per cycle through a queue of two to the
+queue manager. The queue manager holds a completion until the frame's
+classification result has arrived, until two of the eight slots of the
+release queue are free, and for a cycle in which the sequence unit's
+registers are accessed. A frame whose header record was lost, a frame cut by
+a port reset and a frame whose port has gone down need no result. While a
+completion is held, every context whose next cell is a last cell waits, and
+every other cell is still stored.
+
+A crossing fills only while the core takes none of its port's cells. With
+express frames alone, a frame is refused when 15 cells are unread in the
+port's view and the MAC holds a cell for the crossing. The core must then
+have held the port back for the time in which the port delivers those
+cells, at least 300 ns (120 core cycles) at line rate, reached with frames
+of 69 bytes, and about 500 ns with frames of 64 bytes.
+
+The writer's rate exceeds every load in the table above, so the round robin,
+the banks and the allocation hold a port back only briefly. A hold of that
+length can come from the completion path. Frames that the queue manager drops and
+frames flushed from the queues of a port that has gone down share the
+release queue, and a flush read is issued in every cycle in which the queue
+has room. While the queues of a down port holding long frames are flushed,
+the queue manager therefore takes a completion only as fast as the release
+walker frees those frames' cells. A port that receives short frames at line
+rate meanwhile can fill its crossing, and its frames can be refused while the
+flush lasts.
+
+5.4 Timestamps
 --------------
 
 Each frame is stamped with the time of its delimiter byte (section 8.3).
@@ -412,7 +502,7 @@ because that queue is being flushed.
      - ``DROP_FRAME_ERR``
    * - 2
      - Overflow: no room in the receive crossing at the frame's first word
-       (section 5.2), buffer exhausted mid-frame, header record lost
+       (section 5.3), buffer exhausted mid-frame, header record lost
      - ingress port
      - ``DROP_OVERFLOW``
    * - 3
@@ -459,7 +549,7 @@ are counted in ``ESTOP_RECEIVED`` alone, never in ``RX_FRAMES``,
 ``TX_FRAMES`` or ``TX_BYTES``, and are not part of this balance.
 
 A frame is counted in ``RX_FRAMES`` when its end reaches the core, when the
-receive crossing refuses it (section 5.2), or when a reset of its port
+receive crossing refuses it (section 5.3), or when a reset of its port
 discards it from the receive crossing. The port counts every frame whose
 first cell enters its receive crossing, and that count crosses into the
 core. When the core sees the port go down, each frame of the count that the
