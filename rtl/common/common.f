@@ -6,6 +6,7 @@
 rtl/common/sl_pkg.sv
 rtl/common/sl_crc_pkg.sv
 rtl/common/sl_sync.sv
+rtl/common/sl_gray_sync.sv
 rtl/common/sl_reset_sync.sv
 rtl/common/sl_cfg_req.sv
 rtl/common/sl_ram_1rw.sv

@@ -119,7 +119,6 @@ module sl_port
 
   // Delimiter count
   logic           [ FrameNumW-1:0] rx_sfd_gray;
-  logic           [ FrameNumW-1:0] sfd_gray_core;
   logic                            tx_underrun;
 
   // Frame counts into the core
@@ -234,21 +233,14 @@ module sl_port
   // in one step while the link is down, and the core never uses it then
   // because the port is down for longer than the synchronizers take to
   // settle.
-  for (genvar b = 0; b < FrameNumW; b++) begin : g_sfd_sync
-    sl_sync u_sfd_sync (
-        .clk_i  (clk_core_i),
-        .rst_n_i(rst_core_n_i),
-        .d_i    (rx_sfd_gray[b]),
-        .q_o    (sfd_gray_core[b])
-    );
-  end
-
-  always_comb begin
-    sfd_count_o[FrameNumW-1] = sfd_gray_core[FrameNumW-1];
-    for (int gray_bit = FrameNumW - 2; gray_bit >= 0; gray_bit--) begin
-      sfd_count_o[gray_bit] = sfd_count_o[gray_bit+1] ^ sfd_gray_core[gray_bit];
-    end
-  end
+  sl_gray_sync #(
+      .Width(FrameNumW)
+  ) u_sfd_sync (
+      .clk_i  (clk_core_i),
+      .rst_n_i(rst_core_n_i),
+      .gray_i (rx_sfd_gray),
+      .count_o(sfd_count_o)
+  );
 
   // ===========================================================================
   // Ingress crossings

@@ -26,7 +26,6 @@ module sl_port_count_sync #(
   logic [Width-1:0] count_q;
   logic [Width-1:0] count_next;
   logic [Width-1:0] gray_q;
-  logic [Width-1:0] gray_dst;
 
   assign count_next = count_q + Width'(inc_i);
 
@@ -44,23 +43,15 @@ module sl_port_count_sync #(
   // Destination
   // ===========================================================================
 
-  for (genvar b = 0; b < Width; b++) begin : g_sync
-    sl_sync #(
-        .Stages(Stages)
-    ) u_sync (
-        .clk_i  (dst_clk_i),
-        .rst_n_i(dst_rst_n_i),
-        .d_i    (gray_q[b]),
-        .q_o    (gray_dst[b])
-    );
-  end
-
-  always_comb begin
-    count_o[Width-1] = gray_dst[Width-1];
-    for (int b = Width - 2; b >= 0; b--) begin
-      count_o[b] = count_o[b+1] ^ gray_dst[b];
-    end
-  end
+  sl_gray_sync #(
+      .Width (Width),
+      .Stages(Stages)
+  ) u_gray_sync (
+      .clk_i  (dst_clk_i),
+      .rst_n_i(dst_rst_n_i),
+      .gray_i (gray_q),
+      .count_o(count_o)
+  );
 
   // ===========================================================================
   // Assertions
