@@ -35,10 +35,6 @@ top-level model.
 * Test ``top_wd_v2_large_s2112``: the flags after a short port reset are
   right but up to 88.5 ns after the close.
 * Test ``top_wd_v2_small_s2212``: the same late flags as the large build.
-* Test ``top_wd_time_step_large_s2108``: after a re-arming step of +5000 ns
-  stream 232 is not armed at the first window whose close lies after the new
-  time. A frame on time in that window 2 us after the step gets no verdict,
-  the window is not flagged missing, and the next window is.
 * Test ``top_resets_new_large_s2121``: the watchdog's flags and verdicts
   agree with the model, but the recovery stream, which only port 0 sends,
   counts one ``SEQ_PASSED`` more than the model and no ``SEQ_LOST`` or

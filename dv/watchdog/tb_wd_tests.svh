@@ -652,6 +652,90 @@ task automatic test_steps_carry();
 endtask
 
 // ===========================================================================
+// Re-arming step just before a window opens
+// ===========================================================================
+
+// One on-time frame early in each window of the streams, leaving out the
+// window of one stream whose close is given
+task automatic window_traffic(int list[2], longint until_ns, int skip_stream = -1,
+                              longint skip_close = -1);
+  while (engine < until_ns) begin
+    foreach (list[i]) begin
+      int     s = list[i];
+      longint k = floor_div(engine - sched[s].start, sched[s].period);
+      longint into = engine - sched[s].open_of(k);
+      if (into >= 100 && into < 200 &&
+          !(s == skip_stream && sched[s].close_of(k) == skip_close)) begin
+        send(make_frame(s, $urandom_range(NumPorts - 1), now - ns(10)));
+      end
+    end
+    run_cycles(40);
+  end
+endtask
+
+// A step of about 5 us that lands 129 ns before a window of the long-window
+// stream opens. That stream is armed after the one below it, later than the
+// open, yet its window did not lie open across the step and is judged as any
+// other: on time for a frame 2017 ns after the step, missing without one.
+task automatic step_before_open(int list[2], bit with_frame);
+  int      late = list[1];
+  longint  target;
+  longint  open;
+  longint  close;
+  longint  k;
+  longint  stepped;
+  wd_frame f;
+
+  k      = floor_div(engine + 20_000 - sched[late].start, sched[late].period) + 1;
+  open   = sched[late].open_of(k);
+  close  = sched[late].close_of(k);
+  target = open - 129;
+  window_traffic(list, target - 5000 - 600);
+  run_until(target - 5000 - 5);
+  time_step(target - (now >>> 16) - 5, 1'b1);
+  stepped = engine;
+
+  // Only the arming time is left uncertain, so the window after the step is
+  // held to the rule
+  uncertain_to[uncertain_to.size()-1] = engine + 300;
+  $display("step to %0d ns, %0d ns before the open of window %0d of stream %0d", stepped,
+           open - stepped, k, late);
+  if (open - stepped < 100 || open - stepped > 160) fail("step did not land before the open");
+  if (sched[late].first != k || sched[late].quiet >= 0) fail("model armed the wrong window");
+
+  if (with_frame) begin
+    window_traffic(list, stepped + 1900, late, close);
+    run_until(stepped + 2017);
+    f = make_frame(late, NumPorts - 1, now);
+    send(f);
+  end
+  window_traffic(list, close + 20_000, late, close);
+  drain_frames();
+  if (with_frame && f.got != VerdictOnTime) begin
+    fail($sformatf("frame %0d ns after the step: verdict %s, want on time", 2017,
+                   f.got.name()));
+  end
+endtask
+
+task automatic test_step_open();
+  int     list[2];
+  longint base = engine + 10_000;
+
+  list[0] = 147 % NumStreams;
+  list[1] = 232 % NumStreams;
+  configure(list[0], base, 3072, 1000);
+  configure(list[1], base, 4096, 2048);
+  run_cycles(300);
+
+  $display("phase: on-time frame in the first window after the step");
+  step_before_open(list, 1'b1);
+
+  $display("phase: no frame in the first window after the step");
+  step_before_open(list, 1'b0);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Event log
 // ===========================================================================
 
@@ -918,6 +1002,7 @@ task automatic run_test(string name);
     "port_reset":     test_port_reset();
     "steps":          test_steps();
     "steps_carry":    test_steps_carry();
+    "step_open":      test_step_open();
     "evlog":          test_evlog();
     "counter_race":   test_counter_race();
     "random":         test_random();

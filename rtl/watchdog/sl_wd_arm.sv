@@ -96,6 +96,7 @@ module sl_wd_arm
   // subtract over the 64 bits of the age, one bit a cycle.
   state_e                     state_q;
   logic                       step_arm_q;
+  logic         [TimeNsW-1:0] step_time_q;
   logic         [TimeNsW-1:0] now_q;
   sl_wd_sched_t               sched_q;
   logic         [TimeNsW-1:0] end_q;
@@ -159,6 +160,15 @@ module sl_wd_arm
     end
   end
 
+  // A step re-arms from the time at the step. A window that opened before it
+  // is quiet, while one that opened later is judged as any other, also when
+  // its stream is armed after the open.
+  always_ff @(posedge clk_i) begin
+    if (clear_all_i) begin
+      step_time_q <= now_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       ArmIdle: begin
@@ -216,10 +226,9 @@ module sl_wd_arm
   // Outputs
   // ===========================================================================
 
-  // After a step, a window that was already open at the step gets no verdict
   logic quiet;
 
-  assign quiet = step_arm_q && (open_q < now_q);
+  assign quiet = step_arm_q && (open_q < step_time_q);
 
   always_comb begin
     win_req_o                   = (state_q == ArmWrite) && !abort;
