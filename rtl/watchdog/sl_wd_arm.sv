@@ -44,15 +44,17 @@ module sl_wd_arm
     ArmIdle,
     ArmFetch,
     ArmRead,
-    ArmEndLow,
-    ArmEndHigh,
-    ArmAgeLow,
-    ArmAgeHigh,
+    ArmEndSum,
+    ArmEnd,
+    ArmAgeSum,
+    ArmAge,
     ArmDivide,
-    ArmCloseLow,
-    ArmCloseHigh,
-    ArmOpenLow,
-    ArmOpenHigh,
+    ArmGap,
+    ArmCloseSum,
+    ArmClose,
+    ArmOpenSum,
+    ArmOpen,
+    ArmQuiet,
     ArmWrite,
     ArmLink
   } state_e;
@@ -101,16 +103,11 @@ module sl_wd_arm
   sl_wd_sched_t               sched_q;
   logic         [TimeNsW-1:0] end_q;
   logic         [TimeNsW-1:0] age_q;
-  logic                       carry_q;
   logic         [       32:0] rem_q;
   logic         [  StepW-1:0] bit_q;
   logic         [TimeNsW-1:0] close_q;
   logic         [TimeNsW-1:0] open_q;
   logic                       abort;
-  logic         [       32:0] end_lo;
-  logic         [       32:0] age_lo;
-  logic         [       32:0] close_lo;
-  logic         [       32:0] open_lo;
   logic         [       32:0] rem_shift;
   logic         [       33:0] rem_try;
 
@@ -119,12 +116,29 @@ module sl_wd_arm
   assign rem_shift = {rem_q[31:0], age_q[TimeNsW-1]};
   assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
 
-  // Each low half has its own adder, so no state decode stands in front of
-  // the carry chains
-  assign end_lo    = {1'b0, sched_q.start[31:0]} + {1'b0, sched_q.width};
-  assign age_lo    = {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
-  assign close_lo  = {1'b0, now_q[31:0]} + {1'b0, sched_q.period - rem_q[31:0]};
-  assign open_lo   = {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
+  // Sums are registered in every cycle from operands that were settled a
+  // cycle before, and each state takes the sum it needs. Each adder then has
+  // its own register, so synthesis cannot share one carry chain behind an
+  // operand select on the state.
+  logic [32:0] end_lo_q;
+  logic [32:0] age_lo_q;
+  logic [31:0] age_hi_q;
+  logic [31:0] gap_q;
+  logic [32:0] close_lo_q;
+  logic [32:0] open_lo_q;
+  logic        quiet_q;
+
+  always_ff @(posedge clk_i) begin
+    end_lo_q     <= {1'b0, sched_q.start[31:0]} + {1'b0, sched_q.width};
+    late_q       <= (sched_q.period - sched_q.width) >> 1;
+    width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
+    age_lo_q     <= {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
+    age_hi_q     <= now_q[63:32] + ~end_q[63:32];
+    gap_q        <= sched_q.period - rem_q[31:0];
+    close_lo_q   <= {1'b0, now_q[31:0]} + {1'b0, gap_q};
+    open_lo_q    <= {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
+    quiet_q      <= step_arm_q && (open_q < step_time_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -133,29 +147,31 @@ module sl_wd_arm
       state_q <= ArmIdle;
     end else begin
       unique case (state_q)
-        ArmIdle:      if (pick[StreamW] && !clear_all_i) state_q <= ArmFetch;
-        ArmFetch:     state_q <= ArmRead;
-        ArmRead:      state_q <= ArmEndLow;
-        ArmEndLow:    state_q <= ArmEndHigh;
-        ArmEndHigh:   state_q <= ArmAgeLow;
-        ArmAgeLow:    state_q <= ArmAgeHigh;
-        ArmAgeHigh:   state_q <= ArmDivide;
+        ArmIdle:     if (pick[StreamW] && !clear_all_i) state_q <= ArmFetch;
+        ArmFetch:    state_q <= ArmRead;
+        ArmRead:     state_q <= ArmEndSum;
+        ArmEndSum:   state_q <= ArmEnd;
+        ArmEnd:      state_q <= ArmAgeSum;
+        ArmAgeSum:   state_q <= ArmAge;
+        ArmAge:      state_q <= ArmDivide;
         ArmDivide: begin
           // A close still ahead of the start time needs no remainder. The age
           // shifts out at the top, so its sign shows in the first cycle only.
           if (bit_q == StepW'(TimeNsW - 1) && age_q[TimeNsW-1]) begin
-            state_q <= ArmOpenLow;
+            state_q <= ArmOpenSum;
           end else if (bit_q == '0) begin
-            state_q <= ArmCloseLow;
+            state_q <= ArmGap;
           end
         end
-        ArmCloseLow:  state_q <= ArmCloseHigh;
-        ArmCloseHigh: state_q <= ArmOpenLow;
-        ArmOpenLow:   state_q <= ArmOpenHigh;
-        ArmOpenHigh:  state_q <= ArmWrite;
-        ArmWrite:     if (win_gnt_i) state_q <= ArmLink;
-        ArmLink:      if (link_ready_i) state_q <= ArmIdle;
-        default:      state_q <= ArmIdle;
+        ArmGap:      state_q <= ArmCloseSum;
+        ArmCloseSum: state_q <= ArmClose;
+        ArmClose:    state_q <= ArmOpenSum;
+        ArmOpenSum:  state_q <= ArmOpen;
+        ArmOpen:     state_q <= ArmQuiet;
+        ArmQuiet:    state_q <= ArmWrite;
+        ArmWrite:    if (win_gnt_i) state_q <= ArmLink;
+        ArmLink:     if (link_ready_i) state_q <= ArmIdle;
+        default:     state_q <= ArmIdle;
       endcase
     end
   end
@@ -179,43 +195,25 @@ module sl_wd_arm
       ArmRead: begin
         sched_q <= sched_rdata;
       end
-      ArmEndLow: begin
-        end_q[31:0] <= end_lo[31:0];
-        carry_q     <= end_lo[32];
-        late_q      <= (sched_q.period - sched_q.width) >> 1;
+      ArmEnd: begin
+        end_q <= {sched_q.start[63:32] + 32'(end_lo_q[32]), end_lo_q[31:0]};
       end
-      ArmEndHigh: begin
-        end_q[63:32] <= sched_q.start[63:32] + 32'(carry_q);
-        width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
-      end
-      ArmAgeLow: begin
-        age_q[31:0] <= age_lo[31:0];
-        carry_q     <= age_lo[32];
-      end
-      ArmAgeHigh: begin
-        age_q[63:32] <= now_q[63:32] + ~end_q[63:32] + 32'(carry_q);
-        rem_q        <= '0;
-        bit_q        <= StepW'(TimeNsW - 1);
-        close_q      <= end_q;
+      ArmAge: begin
+        age_q   <= {age_hi_q + 32'(age_lo_q[32]), age_lo_q[31:0]};
+        rem_q   <= '0;
+        bit_q   <= StepW'(TimeNsW - 1);
+        close_q <= end_q;
       end
       ArmDivide: begin
         rem_q <= rem_try[33] ? rem_shift : rem_try[32:0];
         bit_q <= bit_q - StepW'(1);
         age_q <= age_q << 1;
       end
-      ArmCloseLow: begin
-        close_q[31:0] <= close_lo[31:0];
-        carry_q       <= close_lo[32];
+      ArmClose: begin
+        close_q <= {now_q[63:32] + 32'(close_lo_q[32]), close_lo_q[31:0]};
       end
-      ArmCloseHigh: begin
-        close_q[63:32] <= now_q[63:32] + 32'(carry_q);
-      end
-      ArmOpenLow: begin
-        open_q[31:0] <= open_lo[31:0];
-        carry_q      <= open_lo[32];
-      end
-      ArmOpenHigh: begin
-        open_q[63:32] <= close_q[63:32] + 32'hFFFF_FFFF + 32'(carry_q);
+      ArmOpen: begin
+        open_q <= {close_q[63:32] - 32'(!open_lo_q[32]), open_lo_q[31:0]};
       end
       default: begin
       end
@@ -226,10 +224,6 @@ module sl_wd_arm
   // Outputs
   // ===========================================================================
 
-  logic quiet;
-
-  assign quiet = step_arm_q && (open_q < step_time_q);
-
   always_comb begin
     win_req_o                   = (state_q == ArmWrite) && !abort;
     win_req_addr_o              = stream_q;
@@ -238,7 +232,7 @@ module sl_wd_arm
     win_req_data_o.period       = sched_q.period;
     win_req_data_o.width_late   = width_late_q;
     win_req_data_o.tag          = tag_i[stream_q];
-    win_req_data_o.quiet        = quiet;
+    win_req_data_o.quiet        = quiet_q;
     win_req_data_o.quiet_before = 1'b0;
     win_req_data_o.critical     = critical_i[stream_q];
     win_req_data_o.thresh       = thresh_i[stream_q];
@@ -249,7 +243,7 @@ module sl_wd_arm
   assign link_close_o   = close_q;
   assign armed_valid_o  = link_valid_o && link_ready_i;
   assign armed_stream_o = stream_q;
-  assign armed_quiet_o  = quiet;
+  assign armed_quiet_o  = quiet_q;
   assign ack_valid_o    = armed_valid_o;
   assign ack_stream_o   = stream_q;
 
@@ -258,7 +252,7 @@ module sl_wd_arm
   // ===========================================================================
 
   `SL_ASSERT(a_period_valid, !(state_q == ArmDivide) || sched_q.period >= PeriodMin, clk_i, rst_n_i)
-  `SL_ASSERT(a_rem_below_period, !(state_q == ArmCloseLow) || rem_q < {1'b0, sched_q.period},
-             clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_below_period, !(state_q == ArmGap) || rem_q < {1'b0, sched_q.period}, clk_i,
+             rst_n_i)
 
 endmodule
