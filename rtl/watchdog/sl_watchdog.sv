@@ -328,6 +328,7 @@ module sl_watchdog
       .started_i      (started),
       .now_slot_i     (engine_time[TimeNsW-1:SlotShift]),
       .restart_i      (step),
+      .link_req_i     (svc_link_req || arm_link_valid),
       .link_valid_i   (link_valid),
       .link_stream_i  (link_stream),
       .link_close_i   (link_close),

@@ -77,12 +77,17 @@ module sl_wd_service
   // the lowest stream, leaving out the streams already picked or in the
   // pipeline. Within a stream a late missing goes before a good resolution,
   // and both before the re-arm. The pick is registered before the window is
-  // read.
+  // read. The streams in the pipeline are kept in a register that follows
+  // the stages, which keeps the decode of six stream numbers off the pick.
   logic [    Stages-1:0] stage_valid;
   logic [   StreamW-1:0] stage_stream  [Stages];
-  logic [NumStreams-1:0] busy;
+  logic [NumStreams-1:0] busy_q;
+  logic [NumStreams-1:0] busy_enter;
+  logic [NumStreams-1:0] busy_leave;
   logic [NumStreams-1:0] late_free;
   logic [NumStreams-1:0] any_free;
+  logic [NumStreams-1:0] late_hot;
+  logic [NumStreams-1:0] any_hot;
   logic [     StreamW:0] late_pick;
   logic [     StreamW:0] any_pick;
   logic                  stall;
@@ -91,15 +96,36 @@ module sl_wd_service
   op_e                   pick_op_q;
 
   always_comb begin
-    busy = '0;
-    for (int unsigned i = 0; i < Stages; i++) begin
-      if (stage_valid[i]) busy[stage_stream[i]] = 1'b1;
-    end
-    if (pick_valid_q) busy[pick_stream_q] = 1'b1;
-    late_free = svc_late_i & ~busy;
-    any_free  = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy;
+    late_free = svc_late_i & ~busy_q;
+    any_free  = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy_q;
+    late_hot  = lowest_one(late_free);
+    any_hot   = lowest_one(any_free);
     late_pick = first_stream(late_free);
     any_pick  = first_stream(any_free);
+  end
+
+  // A new pick enters, the last stage leaves when it acts, and a pick that a
+  // step clears leaves as well
+  always_comb begin
+    busy_enter = '0;
+    busy_leave = '0;
+    if (!stall && !clear_all_i && any_pick[StreamW]) begin
+      busy_enter = late_pick[StreamW] ? late_hot : any_hot;
+    end
+    if (!stall && stage_valid[Stages-1]) begin
+      busy_leave[stage_stream[Stages-1]] = 1'b1;
+    end
+    if (clear_all_i && pick_valid_q) begin
+      busy_leave[pick_stream_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= (busy_q & ~busy_leave) | busy_enter;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -119,7 +145,7 @@ module sl_wd_service
         pick_op_q     <= OpLate;
       end else begin
         pick_stream_q <= any_pick[StreamW-1:0];
-        pick_op_q     <= (|(lowest_one(any_free) & svc_good_i)) ? OpGood : OpRearm;
+        pick_op_q     <= (|(any_hot & svc_good_i)) ? OpGood : OpRearm;
       end
     end
   end
@@ -365,5 +391,18 @@ module sl_wd_service
              !(stage_valid[0] && op_q[0] == OpLate) || (win_read.tag - late_tag_q[0]) <= WdWinW'(3),
              clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
+
+  // The busy register against the streams of the pick and the stages
+  logic [NumStreams-1:0] busy_held;
+
+  always_comb begin
+    busy_held = '0;
+    for (int unsigned i = 0; i < Stages; i++) begin
+      if (stage_valid[i]) busy_held[stage_stream[i]] = 1'b1;
+    end
+    if (pick_valid_q) busy_held[pick_stream_q] = 1'b1;
+  end
+
+  `SL_ASSERT(a_busy_held, busy_q == busy_held, clk_i, rst_n_i)
 
 endmodule

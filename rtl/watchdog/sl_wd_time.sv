@@ -34,14 +34,16 @@ module sl_wd_time
   // threshold, and a step loads the new time into the engine in the same
   // edge, so the step output and the stepped engine time appear together and
   // the deadline engine is cleared before any close can retire on the stepped
-  // time. The bounds are formed in two halves from the engine time of two
-  // cycles before, which moves them by a few nanoseconds at most.
+  // time. The bounds are formed in two halves from a copy of the engine time,
+  // which keeps the engine register's fan-out off their carry chains. They lag
+  // the engine time by three cycles, which moves them by a few nanoseconds.
   logic               valid_q;
   logic [TimeNsW-1:0] time_q;
   logic [       31:0] thresh_q;
   logic               loaded_q;
   logic               started_q;
   logic [TimeNsW-1:0] engine_q;
+  logic [TimeNsW-1:0] engine_copy_q;
   logic [       32:0] upper_lo_q;
   logic [       32:0] lower_lo_q;
   logic [       31:0] engine_hi_q;
@@ -75,11 +77,12 @@ module sl_wd_time
 
   // Bounds saturate at the ends of the time range
   always_ff @(posedge clk_i) begin
-    time_q      <= ptp_time_i.ns;
-    thresh_q    <= rearm_thresh_i;
-    upper_lo_q  <= {1'b0, engine_q[31:0]} + {1'b0, thresh_q};
-    lower_lo_q  <= {1'b0, engine_q[31:0]} - {1'b0, thresh_q};
-    engine_hi_q <= engine_q[63:32];
+    time_q        <= ptp_time_i.ns;
+    thresh_q      <= rearm_thresh_i;
+    engine_copy_q <= engine_q;
+    upper_lo_q    <= {1'b0, engine_copy_q[31:0]} + {1'b0, thresh_q};
+    lower_lo_q    <= {1'b0, engine_copy_q[31:0]} - {1'b0, thresh_q};
+    engine_hi_q   <= engine_copy_q[63:32];
     if (engine_hi_q == '1 && upper_lo_q[32]) begin
       upper_q <= '1;
     end else begin

@@ -14,7 +14,8 @@ module sl_wd_wheel
     input  logic                started_i,
     input  logic [SlotNumW-1:0] now_slot_i,
     input  logic                restart_i,
-    // A stream's next close
+    // A stream's next close, and a close offered whether or not it is taken
+    input  logic                link_req_i,
     input  logic                link_valid_i,
     input  logic [ StreamW-1:0] link_stream_i,
     input  logic [ TimeNsW-1:0] link_close_i,
@@ -83,11 +84,12 @@ module sl_wd_wheel
 
   // The stream looked at has its close from the RAM. A due one leaves its
   // slot for the due set when the list and the due port are free, else the
-  // walker holds.
+  // walker holds. The walker yields to a close that is offered, taken or not,
+  // to keep the link handshake off the cursor.
   assign close_slot = close_rdata[TimeNsW-1:SlotShift];
   assign look_cut = op_unlink_cfg && (unlink_stream_i == look_stream_q);
   assign look_due = look_valid_q && !look_cut && (close_slot <= walk_q);
-  assign op_unlink_walk = look_due && !unlink_valid_i && !link_valid_i && due_free && !restart_i;
+  assign op_unlink_walk = look_due && !unlink_valid_i && !link_req_i && due_free && !restart_i;
   assign look_hold = look_due && !op_unlink_walk;
   assign unlink_id = op_unlink_cfg ? unlink_stream_i : look_stream_q;
 
@@ -201,7 +203,7 @@ module sl_wd_wheel
   logic walk_start;
   ptr_t cursor_next;
   assign walk_step = walking_q && cursor_q.valid && !look_hold;
-  assign walk_start = !walking_q && !look_valid_q && (walk_q <= now_slot_i) && !link_valid_i &&
+  assign walk_start = !walking_q && !look_valid_q && (walk_q <= now_slot_i) && !link_req_i &&
       !unlink_valid_i;
 
   // The cursor steps past a stream that a new configuration takes out of the
@@ -272,5 +274,6 @@ module sl_wd_wheel
   `SL_ASSERT(a_look_linked, !look_valid_q || linked_q[look_stream_q], clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_inserts, direct_ins && op_unlink_walk, clk_i, rst_n_i)
+  `SL_ASSERT(a_link_req, !link_valid_i || link_req_i, clk_i, rst_n_i)
 
 endmodule
