@@ -50,14 +50,12 @@ top-level model.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The watchdog misses the core clock by 89 ps alone (``make
-  synth-sl_watchdog``, ``doc/synthesis.rst``). After two rounds of fixes the
-  failing paths are the verdict lane's first-stage additions (89 ps for the
-  high halves of stamp and correction, 53 ps for the low-half offset from
-  the open), the arm unit's low-half sums (67 ps), which synthesis shares
-  behind one operand multiplexer, and a link from the service engine into
-  the wheel walker's cursor (22 ps). A lane register stage, and sums formed
-  a cycle ahead of the arm state that uses them, are the next steps.
+* The watchdog meets the core clock alone with 4.5 ps to spare (``make
+  synth-sl_watchdog SYNTH_UNITS=sl_watchdog``, ``doc/synthesis.rst``). The
+  worst path is the verdict lane's first-stage addition of the high halves of
+  stamp and correction, which failed by up to 10.2 ps in two other runs of
+  the same lane, so the margin lies within the spread between runs. A lane
+  register stage is the next step.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence

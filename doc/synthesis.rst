@@ -165,24 +165,38 @@ sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
 sl_time_core             -    1,541.0       0  clk_core 11
 sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
 sl_queue_mgr       110,907   30,798.5      50  clk_core 245
-sl_watchdog        245,702   50,181.3      56  clk_core -89
+sl_watchdog        240,860   49,822.7      56  clk_core 4.5, outputs 1,296
 =================  =======  =========  ======  ===============================
 
 The queue manager includes the sequence unit. Cell counts of the time units
 were not recorded.
 
 The watchdog's row is from ``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``
-on its present design, and it misses the core clock by 89 ps. Its earlier
-worst paths (a close written into the due set, 91 ps, and the lane's window
-fit, 38 ps) now pass. The failing paths are the lane's 40-bit addition of the
-high halves of stamp and correction (89 ps) and its low-half offset from the
-open (53 ps), the arm unit's low-half sums (67 ps), whose four adders
-synthesis shares again behind one operand multiplexer on the state, and a
-link from the service engine into the wheel walker's cursor (22 ps). The
-lane's first stage did not change in the last two runs, yet its slack moved
-from -38 ps to -89 ps. Synthesis reports that its own estimate of the layout
-meets the clock in every run, and it trades the time left on a path for
-area, so paths near the clock move by tens of picoseconds from run to run.
+on its present design, and every path meets the core clock. The worst path
+is the verdict lane's first-stage addition of the high halves of stamp and
+correction, with 4.5 ps to spare. The paths that failed before pass in this
+run. The arm unit's sums are registered a cycle ahead of the state that
+takes them, each into its own register, so synthesis can no longer share
+their carry chains behind an operand select on the state. The wheel walker's
+cursor no longer waits on the link handshake of the service engine.
+
+Synthesis reports that its own estimate of the layout meets the clock in
+every run, and it trades the time left on a path for area, so paths near the
+clock move by tens of picoseconds from run to run. Three earlier runs on
+steps of the same change failed elsewhere and led to three further fixes. The
+following table gives their worst paths.
+
+=====================================  ==========  ======================================
+Design                                 Worst (ps)  Worst path
+=====================================  ==========  ======================================
+Arm sums registered, walker yields     -60.9       service engine's pick (stream decode)
+Pick kept one-hot                      -10.2       lane's first stage (service pick -8.1)
+Streams in the pipeline in a register  -44.7       step bounds from engine time
+Step bounds from a copy (the row)      4.5         lane's first stage
+=====================================  ==========  ======================================
+
+The lane's first stage failed in two of these runs, by up to 10.2 ps, without
+a change to the lane, so its margin lies within the spread between runs.
 
 The queue manager's row was measured by ``make synth-sl_queue_mgr`` after its
 length RAMs were packed four lengths to a word. Before, the same target gave
