@@ -664,8 +664,8 @@ task automatic window_traffic(int list[2], longint until_ns, int skip_stream = -
       int     s = list[i];
       longint k = floor_div(engine - sched[s].start, sched[s].period);
       longint into = engine - sched[s].open_of(k);
-      if (into >= 100 && into < 200 &&
-          !(s == skip_stream && sched[s].close_of(k) == skip_close)) begin
+      bit     skip = (s == skip_stream) && (sched[s].close_of(k) == skip_close);
+      if (into >= 100 && into < 200 && !skip) begin
         send(make_frame(s, $urandom_range(NumPorts - 1), now - ns(10)));
       end
     end
@@ -712,14 +712,13 @@ task automatic step_before_open(int list[2], bit with_frame);
   window_traffic(list, close + 20_000, late, close);
   drain_frames();
   if (with_frame && f.got != VerdictOnTime) begin
-    fail($sformatf("frame %0d ns after the step: verdict %s, want on time", 2017,
-                   f.got.name()));
+    fail($sformatf("frame %0d ns after the step: verdict %s, want on time", 2017, f.got.name()));
   end
 endtask
 
 task automatic test_step_open();
-  int     list[2];
   longint base = engine + 10_000;
+  int     list                   [2];
 
   list[0] = 147 % NumStreams;
   list[1] = 232 % NumStreams;
