@@ -17,15 +17,6 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-The failures below come from the watchdog and the sequence unit at the top
-level. Their own testbenches pass, so each needs a closer look at the unit or
-at the top-level model.
-
-* Test ``top_wd_time_step_large_s2108``: after a re-arming step of +5000 ns
-  stream 232 is not armed at the first window whose close lies after the new
-  time. A frame on time in that window 2 us after the step gets no verdict,
-  the window is not flagged missing, and the next window is.
-
 The overflow test below does not reach its case at the top level. Refusals
 are covered by the port testbench (``port_counts_*``) and the receive MAC
 testbench (``rx_mac_overflow_*`` and ``rx_mac_frag_overflow_*``).
@@ -54,12 +45,12 @@ in this release.
     offset, ``dep_cy_q`` to ``off_q``, misses by 36.5 ps after two changes
     to that path. In the whole switch it misses by 151.5 ps, and the
     departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
-  * Watchdog alone (``make synth-sl_watchdog``): -89 ps after two rounds of
-    fixes. The failing paths are the verdict lane's first-stage additions
-    (89 ps for the high halves of stamp and correction, 53 ps for the
-    low-half offset from the open), the arm unit's low-half sums (67 ps),
-    which synthesis shares behind one operand multiplexer, and a link from
-    the service engine into the wheel walker's cursor (22 ps).
+  * Watchdog alone (``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``):
+    met with 4.5 ps to spare after the arm unit's sums, the service pick and
+    the step bounds were registered. The worst path is the verdict lane's
+    first-stage addition of the high halves of stamp and correction, which
+    failed by up to 10.2 ps in two other runs of the same lane, so the margin
+    lies within the spread between runs.
   * Scheduler, in the whole switch only: the remainder of the gate start
     (``u_start.state_q`` to ``u_start.rem_q``) misses by 462.7 ps, where the
     state's select fans out to about 35 loads ahead of a 32-bit carry chain.

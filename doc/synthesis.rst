@@ -174,7 +174,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
-sl_watchdog        245,702   50,181.3      56     -89       -        -         -  ``make synth-sl_watchdog``
+sl_watchdog        240,860   49,822.7      56     4.5       -    1,296         -  ``make synth-sl_watchdog``
 sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
 sl_queue_mgr       110,907   30,798.5      50     245       -        -         -  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9  ``make synth-sl_tsn_switch``
@@ -182,8 +182,8 @@ sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock. The core clock
-is met by eleven of the thirteen units alone. The time core misses it by
-36.5 ps and the watchdog by 89 ps, and the whole switch by 462.7 ps at
+is met by twelve of the thirteen units alone. The time core misses it by
+36.5 ps, and the whole switch by 462.7 ps at
 4,389 endpoints, 4,338 of them in the watchdog. The rows of the watchdog and
 the queue manager were measured on their latest RTL, where the output and
 estimate slacks were not recorded. The whole switch was run before the
@@ -192,7 +192,9 @@ manager's length RAMs.
 
 The paths that still miss the core clock are listed in the following table,
 with the worst slack in ps of each group of endpoints, for the unit alone and
-in the whole switch. They are kept as known issues
+in the whole switch. The column of the unit alone gives its latest run, and
+that of the whole switch the one run of the switch, made before the latest
+watchdog changes. They are kept as known issues
 (``doc/known_issues.rst``).
 
 ===========  ========================================================  ========  =======
@@ -201,7 +203,7 @@ Unit         Path (start to end)                                       Alone    
 scheduler    ``u_start.state_q`` to ``u_start.rem_q``                  57        -462.7
 watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``     met       -277.0
 watchdog     ``u_service.stage_stream`` to ``u_due.passed_q``          met       -239.7
-watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           -91.1     -182.8
+watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           met       -182.8
 time core    ``dep_cy_q`` to ``off_q``                                 -36.5     -151.5
 time core    ``ptp_q`` to ``dep_cy_q``                                 met       -140.4
 watchdog     ``u_service.stage_stream`` to ``u_due.wait_q``            met       -124.3
@@ -211,8 +213,8 @@ watchdog     ``u_arm.carry_q`` to ``u_arm.open_q``                     met      
 watchdog     ``u_service.pick_stream_q`` to itself                     met       -76.0
 watchdog     ``u_wheel.walk_q`` to itself                              met       -53.6
 time core    ``ptp_q`` to ``dep_lo_q``                                 met       -47.4
-watchdog     ``u_arm.state_q`` to ``u_arm.open_q``, ``age_q``          -49.9     -39.7
-watchdog     ``s2_sum_hi_q``, ``s2_open_hi_q`` to ``s3_fits_q``        -38.0     -19.7
+watchdog     ``u_arm.state_q`` to ``u_arm.open_q``, ``age_q``          met       -39.7
+watchdog     ``s2_sum_hi_q``, ``s2_open_hi_q`` to ``s3_fits_q``        met       -19.7
 time core    ``copy_lo_q`` to ``smp_lo_q``, ``smp_cy_q``               met       -26.3
 time core    ``next_rate_q`` to ``conv1_q``                            met       -20.5
 watchdog     ``u_service.pick_stream_q`` to ``u_service.pick_op_q``    met       -14.3
@@ -230,6 +232,19 @@ after it is formed.
 Synthesis does not buffer nets of high fan-out, so the register copies that
 keep such nets short in the queue manager and the buffer are written in the
 RTL. Several of the paths above pass such nets from a state register.
+
+The watchdog's row was measured on its latest RTL, in which every path of the
+watchdog alone meets the core clock. The arm unit's sums are registered a
+cycle ahead of the state that takes them, each into its own register, so
+synthesis can no longer share their carry chains behind an operand select.
+The wheel walker's cursor no longer waits on the link handshake of the
+service engine, the service engine keeps its pipeline streams in a register,
+and the step bounds are formed from a copy of engine time. The worst path is
+the verdict lane's first-stage addition of the high halves of stamp and
+correction, with 4.5 ps to spare. That path failed by up to 10.2 ps in two
+earlier runs without a change to the lane, because synthesis trades the time
+left on a path for area and paths near the clock move by tens of
+picoseconds from run to run.
 
 5. Reports
 ==========
