@@ -45,18 +45,30 @@ module sl_gate_start
 
   localparam logic [NumStates-1:0] IdleOneHot = onehot(StIdle);
 
-  logic   [NumStates-1:0] state_q;
-  logic   [NumStates-1:0] state_d;
-  logic   [  TimeNsW-1:0] time_q;
-  logic   [  TimeNsW-1:0] time_d;
-  logic   [  TimeNsW-1:0] diff_q;
-  logic   [  TimeNsW-1:0] diff_d;
-  logic   [   CycleW-1:0] rem_q;
-  logic   [   CycleW-1:0] rem_d;
-  logic   [    StepW-1:0] step_q;
-  logic   [    StepW-1:0] step_d;
-  logic                   carry_q;
-  logic                   carry_d;
+  logic [NumStates-1:0] state_q;
+  logic [NumStates-1:0] state_d;
+  logic [  TimeNsW-1:0] time_q;
+  logic [  TimeNsW-1:0] time_d;
+  logic [  TimeNsW-1:0] diff_q;
+  logic [  TimeNsW-1:0] diff_d;
+  logic [   CycleW-1:0] rem_q;
+  logic [   CycleW-1:0] rem_d;
+  logic [    StepW-1:0] step_q;
+  logic [    StepW-1:0] step_d;
+  logic                 carry_q;
+  logic                 carry_d;
+
+  // Division selects
+  // Each group of remainder bits has its own divide select, so that no select
+  // net drives the whole remainder behind the divide adder. A group joins the
+  // division once the dividend bits shifted in can reach it, since its bits
+  // stay zero until then. The copies therefore differ, and synthesis keeps
+  // them apart.
+  localparam int unsigned RemGroupW = 8;
+  localparam int unsigned NumRemGroups = CycleW / RemGroupW;
+
+  logic [NumRemGroups-1:0] divide_q;
+  logic [NumRemGroups-1:0] divide_d;
 
   // ===========================================================================
   // Adders
@@ -65,13 +77,13 @@ module sl_gate_start
   // Each step has its own adder, so that no operand passes a wide select
   // ahead of the carry chain. A subtraction adds the inverted operand and a
   // carry of one.
-  logic   [    HalfW:0] low_sum;
-  logic   [  HalfW-1:0] high_sum;
-  logic   [    HalfW:0] diff_low;
-  logic   [    HalfW:0] diff_high;
-  logic   [    HalfW:0] div_diff;
-  logic   [  HalfW-1:0] fill;
-  logic   [  HalfW-1:0] partial;
+  logic [         HalfW:0] low_sum;
+  logic [       HalfW-1:0] high_sum;
+  logic [         HalfW:0] diff_low;
+  logic [         HalfW:0] diff_high;
+  logic [         HalfW:0] div_diff;
+  logic [       HalfW-1:0] fill;
+  logic [       HalfW-1:0] partial;
 
   // The remainder stays below the cycle time, at most 2^31, so shifting in the
   // next dividend bit still fits 32 bits
@@ -99,7 +111,6 @@ module sl_gate_start
     state_d = state_q;
     time_d  = time_q;
     diff_d  = diff_q;
-    rem_d   = rem_q;
     step_d  = step_q;
     carry_d = carry_q;
 
@@ -107,7 +118,6 @@ module sl_gate_start
       state_q[StIdle]: begin
         if (start_i) begin
           time_d  = now_i;
-          rem_d   = ChangeLeadNs;
           state_d = onehot(StLeadLo);
         end
       end
@@ -132,7 +142,6 @@ module sl_gate_start
       state_q[StDiffHi]: begin
         diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
         carry_d = diff_high[HalfW];
-        rem_d = '0;
         step_d = StepW'(TimeNsW);
         state_d = onehot(StSign);
       end
@@ -150,7 +159,6 @@ module sl_gate_start
 
       // Remainder by shift and subtract, one dividend bit per cycle
       state_q[StDivide]: begin
-        rem_d  = div_diff[HalfW] ? div_diff[HalfW-1:0] : partial;
         diff_d = {diff_q[TimeNsW-2:0], 1'b0};
         step_d = step_q - StepW'(1);
         if (step_q == StepW'(1)) begin
@@ -160,7 +168,6 @@ module sl_gate_start
 
       // Up to the next cycle start, unless the target is one already
       state_q[StFill]: begin
-        rem_d   = fill;
         state_d = (rem_q == '0) ? onehot(StDone) : onehot(StSumLo);
       end
       state_q[StSumLo]: begin
@@ -184,6 +191,36 @@ module sl_gate_start
 
     if (abort_i) begin
       state_d = IdleOneHot;
+    end
+  end
+
+  // Remainder, by group
+  always_comb begin
+    for (int g = 0; g < NumRemGroups; g++) begin
+      divide_d[g] = state_d[StDivide] && (step_d <= StepW'(TimeNsW - g * RemGroupW));
+      for (int b = g * RemGroupW; b < (g + 1) * RemGroupW; b++) begin
+        rem_d[b] = rem_q[b];
+        if (state_q[StIdle] && start_i) begin
+          rem_d[b] = ChangeLeadNs[b];
+        end
+        if (state_q[StDiffHi]) begin
+          rem_d[b] = 1'b0;
+        end
+        if (divide_q[g]) begin
+          rem_d[b] = div_diff[HalfW] ? div_diff[b] : partial[b];
+        end
+        if (state_q[StFill]) begin
+          rem_d[b] = fill[b];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      divide_q <= '0;
+    end else begin
+      divide_q <= divide_d;
     end
   end
 
@@ -216,9 +253,21 @@ module sl_gate_start
   // The base and cycle are read from the difference on
   logic reading;
 
-  assign reading = |(state_q & (onehot(StDiffLo) | onehot(StDiffHi) | onehot(StSign)
-                               | onehot(StDivide) | onehot(StFill) | onehot(StSumLo)
-                               | onehot(StSumHi)));
+  assign reading = |(state_q & (onehot(
+      StDiffLo
+  ) | onehot(
+      StDiffHi
+  ) | onehot(
+      StSign
+  ) | onehot(
+      StDivide
+  ) | onehot(
+      StFill
+  ) | onehot(
+      StSumLo
+  ) | onehot(
+      StSumHi
+  )));
 
   `SL_ASSERT(a_start_idle, start_i |-> state_q[StIdle], clk_i, rst_n_i)
   `SL_ASSERT(a_state_onehot, $onehot(state_q), clk_i, rst_n_i)
@@ -227,6 +276,14 @@ module sl_gate_start
   `SL_ASSERT(a_inputs_stable, reading && !state_q[StDiffLo] |-> $stable({base_i, cycle_i}), clk_i,
              rst_n_i)
   `SL_ASSERT(a_rem_below_cycle, state_q[StFill] |-> rem_q < cycle_i, clk_i, rst_n_i)
+  `SL_ASSERT(a_divide_first, divide_q[0] == state_q[StDivide], clk_i, rst_n_i)
+
+  for (genvar g = 1; g < NumRemGroups; g++) begin : g_divide_group
+    `SL_ASSERT(a_divide_within, divide_q[g] |-> state_q[StDivide], clk_i, rst_n_i)
+    `SL_ASSERT(a_group_waits,
+               state_q[StDivide] && !divide_q[g] |-> rem_d[g*RemGroupW+:RemGroupW] == '0, clk_i,
+               rst_n_i)
+  end
 `endif
 
 endmodule
