@@ -61,9 +61,12 @@ in this release.
     which synthesis shares behind one operand multiplexer, and a link from
     the service engine into the wheel walker's cursor (22 ps).
   * Scheduler, in the whole switch only: the remainder of the gate start
-    (``u_start.state_q`` to ``u_start.rem_q``) misses by 462.7 ps, where the
+    (``u_start.state_q`` to ``u_start.rem_q``) missed by 462.7 ps, where the
     state's select fans out to about 35 loads ahead of a 32-bit carry chain.
-    The scheduler alone meets the clock with 57 ps.
+    The remainder now takes a registered divide select for each group of
+    eight bits. The scheduler alone meets the clock with 21.0 ps
+    (``make synth-sl_egress_sched``), and the whole switch has not been run
+    again since that change.
   * Whole switch (``make synth-sl_tsn_switch``): worst slack -462.7 ps,
     with 4,389 failing endpoints, 4,338 of them in the watchdog. This run
     was made before the latest changes of the watchdog, the receive MAC and

@@ -169,7 +169,7 @@ sl_tx_mac            5,432      768.8       0       -   1,771      899       606
 sl_time_core        10,480    1,855.4       0   -36.5       -    1,530        28  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     55,626   11,033.8       8      57       -      871        76  ``make synth-sl_egress_sched``
+sl_egress_sched     55,853   11,055.3       8    21.0       -      869       116  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
@@ -198,7 +198,7 @@ in the whole switch. They are kept as known issues
 ===========  ========================================================  ========  =======
 Unit         Path (start to end)                                       Alone     Switch
 ===========  ========================================================  ========  =======
-scheduler    ``u_start.state_q`` to ``u_start.rem_q``                  57        -462.7
+scheduler    ``u_start.state_q`` to ``u_start.rem_q``                  met       -462.7
 watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``     met       -277.0
 watchdog     ``u_service.stage_stream`` to ``u_due.passed_q``          met       -239.7
 watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           -91.1     -182.8
@@ -220,9 +220,13 @@ watchdog     ``u_counters`` bank register to ``last_new_q``            met      
 watchdog     ``u_service.stage_stream`` to ``u_wheel.head_q``          met       -0.8
 ===========  ========================================================  ========  =======
 
-In the whole switch the scheduler's remainder path starts at a state flop
+In the whole switch the scheduler's remainder path started at a state flop
 that fans out to about 35 loads, through two more such nets, ahead of a
-32-bit carry chain. The watchdog's paths from the service stream run through
+32-bit carry chain. Each group of eight remainder bits now takes its own
+registered divide select, and the switch figure above was measured before
+that change. In the netlist of ``make synth-sl_egress_sched`` the widest net
+from the state to the remainder fell from 41 loads to 23, and the
+scheduler's worst path is now in the gate window (21.0 ps). The watchdog's paths from the service stream run through
 row selects of the due set with fan-outs up to 65. The time core's offset
 path adds the departure carry to the upper part of the offset in the cycle
 after it is formed.
