@@ -135,17 +135,50 @@ module sl_wd_lane
   // two halves of 40 bits, in 2^-16 ns. The open has no fraction.
   // The alarm settings of the window serve the service engine
   /* verilator lint_off UNUSEDSIGNAL */
-  sl_wd_win_t             win;
+  sl_wd_win_t win;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [TimeW-1:0] open_full;
-  logic       [    LoW:0] stamp_lo;
-  logic       [  LoW+1:0] diff_lo;
 
   assign win = s1_bypass_q ? s1_bypass_data_q : win_rdata;
-  assign open_full = {win.open, {TimeFracW{1'b0}}};
-  assign stamp_lo = {1'b0, s1_stamp_q[LoW-1:0]} + {1'b0, s1_corr_q[LoW-1:0]};
-  assign diff_lo   = {2'b00, s1_stamp_q[LoW-1:0]} + {2'b00, s1_corr_q[LoW-1:0]} -
-      {2'b00, open_full[LoW-1:0]};
+
+  // Synthesis builds these sums as ripple-carry chains, so each is split into
+  // a low block and an upper block formed for both carries and selected. The
+  // low half splits at the fraction, below which the open is zero.
+  localparam int unsigned MidW = LoW - TimeFracW;
+  localparam int unsigned SumLoW = HiW / 2;
+
+  logic [TimeFracW:0] frac_sum;
+  logic [     MidW:0] stamp_mid_0;
+  logic [     MidW:0] stamp_mid_1;
+  logic [   MidW+1:0] diff_mid_0;
+  logic [   MidW+1:0] diff_mid_1;
+  logic [      LoW:0] stamp_lo;
+  logic [    LoW+1:0] diff_lo;
+
+  always_comb begin
+    frac_sum = {1'b0, s1_stamp_q[TimeFracW-1:0]} + {1'b0, s1_corr_q[TimeFracW-1:0]};
+    stamp_mid_0 = {1'b0, s1_stamp_q[LoW-1:TimeFracW]} + {1'b0, s1_corr_q[LoW-1:TimeFracW]};
+    stamp_mid_1 = {1'b0, s1_stamp_q[LoW-1:TimeFracW]} + {1'b0, s1_corr_q[LoW-1:TimeFracW]} +
+        (MidW + 1)'(1);
+    diff_mid_0 = {2'b00, s1_stamp_q[LoW-1:TimeFracW]} + {2'b00, s1_corr_q[LoW-1:TimeFracW]} -
+        {2'b00, win.open[MidW-1:0]};
+    diff_mid_1 = {2'b00, s1_stamp_q[LoW-1:TimeFracW]} + {2'b00, s1_corr_q[LoW-1:TimeFracW]} -
+        {2'b00, win.open[MidW-1:0]} + (MidW + 2)'(1);
+    stamp_lo = {frac_sum[TimeFracW] ? stamp_mid_1 : stamp_mid_0, frac_sum[TimeFracW-1:0]};
+    diff_lo = {frac_sum[TimeFracW] ? diff_mid_1 : diff_mid_0, frac_sum[TimeFracW-1:0]};
+  end
+
+  logic [      SumLoW:0] sum_hi_lo;
+  logic [HiW-SumLoW-1:0] sum_hi_up_0;
+  logic [HiW-SumLoW-1:0] sum_hi_up_1;
+  logic [       HiW-1:0] sum_hi;
+
+  always_comb begin
+    sum_hi_lo = {1'b0, s1_stamp_q[LoW+SumLoW-1:LoW]} + {1'b0, s1_corr_q[LoW+SumLoW-1:LoW]};
+    sum_hi_up_0 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW];
+    sum_hi_up_1 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW] +
+        (HiW - SumLoW)'(1);
+    sum_hi = {sum_hi_lo[SumLoW] ? sum_hi_up_1 : sum_hi_up_0, sum_hi_lo[SumLoW-1:0]};
+  end
 
   logic               s2_valid_q;
   logic               s2_judge_q;
@@ -185,8 +218,8 @@ module sl_wd_lane
       s2_stream_q <= s1_stream_q;
       s2_port_q <= s1_port_q;
       s2_session_q <= s1_session_q;
-      s2_sum_hi_q <= s1_stamp_q[TimeW-1:LoW] + s1_corr_q[TimeW-1:LoW];
-      s2_open_hi_q <= open_full[TimeW-1:LoW];
+      s2_sum_hi_q <= sum_hi;
+      s2_open_hi_q <= win.open[TimeNsW-1:MidW];
       s2_stamp_lo_q <= stamp_lo;
       s2_diff_lo_q <= diff_lo;
       s2_tag_q <= win.tag;
