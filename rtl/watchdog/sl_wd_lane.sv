@@ -140,19 +140,23 @@ module sl_wd_lane
 
   assign win = s1_bypass_q ? s1_bypass_data_q : win_rdata;
 
-  // Synthesis builds these sums as ripple-carry chains, so each is split into
-  // a low block and an upper block formed for both carries and selected. The
-  // low half splits at the fraction, below which the open is zero.
+  // Synthesis builds these sums as ripple-carry chains, and a carry select
+  // formed within one stage is folded back into one chain. Each sum is
+  // therefore split into a low block and an upper block formed for both
+  // carries, and the upper block is selected in the next stage. The low half
+  // splits at the fraction, below which the open is zero.
   localparam int unsigned MidW = LoW - TimeFracW;
   localparam int unsigned SumLoW = HiW / 2;
+  localparam int unsigned SumUpW = HiW - SumLoW;
 
   logic [TimeFracW:0] frac_sum;
   logic [     MidW:0] stamp_mid_0;
   logic [     MidW:0] stamp_mid_1;
   logic [   MidW+1:0] diff_mid_0;
   logic [   MidW+1:0] diff_mid_1;
-  logic [      LoW:0] stamp_lo;
-  logic [    LoW+1:0] diff_lo;
+  logic [   SumLoW:0] sum_lo;
+  logic [ SumUpW-1:0] sum_up_0;
+  logic [ SumUpW-1:0] sum_up_1;
 
   always_comb begin
     frac_sum = {1'b0, s1_stamp_q[TimeFracW-1:0]} + {1'b0, s1_corr_q[TimeFracW-1:0]};
@@ -163,42 +167,38 @@ module sl_wd_lane
         {2'b00, win.open[MidW-1:0]};
     diff_mid_1 = {2'b00, s1_stamp_q[LoW-1:TimeFracW]} + {2'b00, s1_corr_q[LoW-1:TimeFracW]} -
         {2'b00, win.open[MidW-1:0]} + (MidW + 2)'(1);
-    stamp_lo = {frac_sum[TimeFracW] ? stamp_mid_1 : stamp_mid_0, frac_sum[TimeFracW-1:0]};
-    diff_lo = {frac_sum[TimeFracW] ? diff_mid_1 : diff_mid_0, frac_sum[TimeFracW-1:0]};
+    sum_lo = {1'b0, s1_stamp_q[LoW+SumLoW-1:LoW]} + {1'b0, s1_corr_q[LoW+SumLoW-1:LoW]};
+    sum_up_0 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW];
+    sum_up_1 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW] + SumUpW'(1);
   end
 
-  logic [      SumLoW:0] sum_hi_lo;
-  logic [HiW-SumLoW-1:0] sum_hi_up_0;
-  logic [HiW-SumLoW-1:0] sum_hi_up_1;
-  logic [       HiW-1:0] sum_hi;
-
-  always_comb begin
-    sum_hi_lo = {1'b0, s1_stamp_q[LoW+SumLoW-1:LoW]} + {1'b0, s1_corr_q[LoW+SumLoW-1:LoW]};
-    sum_hi_up_0 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW];
-    sum_hi_up_1 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW] +
-        (HiW - SumLoW)'(1);
-    sum_hi = {sum_hi_lo[SumLoW] ? sum_hi_up_1 : sum_hi_up_0, sum_hi_lo[SumLoW-1:0]};
-  end
-
-  logic               s2_valid_q;
-  logic               s2_judge_q;
-  logic               s2_enabled_q;
-  logic               s2_armed_q;
-  logic               s2_epoch_ok_q;
-  logic [StreamW-1:0] s2_stream_q;
-  logic [  PortW-1:0] s2_port_q;
-  logic               s2_session_q;
-  logic [    HiW-1:0] s2_sum_hi_q;
-  logic [    HiW-1:0] s2_open_hi_q;
-  logic [      LoW:0] s2_stamp_lo_q;
-  logic [    LoW+1:0] s2_diff_lo_q;
-  logic [ WdWinW-1:0] s2_tag_q;
-  logic               s2_quiet_q;
-  logic               s2_quiet_before_q;
-  logic               s2_odd_q;
-  logic [       31:0] s2_width_q;
-  logic [       31:0] s2_period_q;
-  logic [       32:0] s2_wl_q;
+  logic                 s2_valid_q;
+  logic                 s2_judge_q;
+  logic                 s2_enabled_q;
+  logic                 s2_armed_q;
+  logic                 s2_epoch_ok_q;
+  logic [  StreamW-1:0] s2_stream_q;
+  logic [    PortW-1:0] s2_port_q;
+  logic                 s2_session_q;
+  logic [TimeFracW-1:0] s2_frac_q;
+  logic                 s2_stamp_carry_q;
+  logic                 s2_diff_carry_q;
+  logic [       MidW:0] s2_stamp_mid_0_q;
+  logic [       MidW:0] s2_stamp_mid_1_q;
+  logic [     MidW+1:0] s2_diff_mid_0_q;
+  logic [     MidW+1:0] s2_diff_mid_1_q;
+  logic [   SumLoW-1:0] s2_sum_lo_q;
+  logic                 s2_sum_carry_q;
+  logic [   SumUpW-1:0] s2_sum_up_0_q;
+  logic [   SumUpW-1:0] s2_sum_up_1_q;
+  logic [      HiW-1:0] s2_open_hi_q;
+  logic [   WdWinW-1:0] s2_tag_q;
+  logic                 s2_quiet_q;
+  logic                 s2_quiet_before_q;
+  logic                 s2_odd_q;
+  logic [         31:0] s2_width_q;
+  logic [         31:0] s2_period_q;
+  logic [         32:0] s2_wl_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -210,6 +210,7 @@ module sl_wd_lane
     end
   end
 
+  // The fraction's carry is kept in two copies, one for each sum it selects
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_enabled_q <= s1_enabled_q;
@@ -218,10 +219,18 @@ module sl_wd_lane
       s2_stream_q <= s1_stream_q;
       s2_port_q <= s1_port_q;
       s2_session_q <= s1_session_q;
-      s2_sum_hi_q <= sum_hi;
+      s2_frac_q <= frac_sum[TimeFracW-1:0];
+      s2_stamp_carry_q <= frac_sum[TimeFracW];
+      s2_diff_carry_q <= frac_sum[TimeFracW];
+      s2_stamp_mid_0_q <= stamp_mid_0;
+      s2_stamp_mid_1_q <= stamp_mid_1;
+      s2_diff_mid_0_q <= diff_mid_0;
+      s2_diff_mid_1_q <= diff_mid_1;
+      s2_sum_lo_q <= sum_lo[SumLoW-1:0];
+      s2_sum_carry_q <= sum_lo[SumLoW];
+      s2_sum_up_0_q <= sum_up_0;
+      s2_sum_up_1_q <= sum_up_1;
       s2_open_hi_q <= win.open[TimeNsW-1:MidW];
-      s2_stamp_lo_q <= stamp_lo;
-      s2_diff_lo_q <= diff_lo;
       s2_tag_q <= win.tag;
       s2_quiet_q <= win.quiet;
       s2_quiet_before_q <= win.quiet_before;
@@ -230,6 +239,17 @@ module sl_wd_lane
       s2_period_q <= win.period;
       s2_wl_q <= win.width_late;
     end
+  end
+
+  // Carry selects of the first half
+  logic [HiW-1:0] sum_hi;
+  logic [  LoW:0] stamp_lo;
+  logic [LoW+1:0] diff_lo;
+
+  always_comb begin
+    sum_hi   = {s2_sum_carry_q ? s2_sum_up_1_q : s2_sum_up_0_q, s2_sum_lo_q};
+    stamp_lo = {s2_stamp_carry_q ? s2_stamp_mid_1_q : s2_stamp_mid_0_q, s2_frac_q};
+    diff_lo  = {s2_diff_carry_q ? s2_diff_mid_1_q : s2_diff_mid_0_q, s2_frac_q};
   end
 
   // ===========================================================================
@@ -260,13 +280,13 @@ module sl_wd_lane
   logic [      TimeW-1:0] stamp_now;
 
   always_comb begin
-    stamp_hi = s2_sum_hi_q + HiW'(s2_stamp_lo_q[LoW]);
-    stamp_now = {stamp_hi, s2_stamp_lo_q[LoW-1:0]};
-    base_lo = {1'b0, s2_sum_hi_q[BaseLoW-1:0]} + {1'b0, ~s2_open_hi_q[BaseLoW-1:0]};
-    base_hi_0 = s2_sum_hi_q[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW];
-    base_hi_1 = s2_sum_hi_q[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW] + (HiW - BaseLoW)'(1);
+    stamp_hi = sum_hi + HiW'(stamp_lo[LoW]);
+    stamp_now = {stamp_hi, stamp_lo[LoW-1:0]};
+    base_lo = {1'b0, sum_hi[BaseLoW-1:0]} + {1'b0, ~s2_open_hi_q[BaseLoW-1:0]};
+    base_hi_0 = sum_hi[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW];
+    base_hi_1 = sum_hi[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW] + (HiW - BaseLoW)'(1);
     open_base = {base_lo[BaseLoW] ? base_hi_1 : base_hi_0, base_lo[BaseLoW-1:0]};
-    carry_in = 2'(s2_diff_lo_q[LoW+1:LoW] + 2'd1);
+    carry_in = 2'(diff_lo[LoW+1:LoW] + 2'd1);
     keep = open_base[KeepW-1:0] + KeepW'(carry_in);
     low_carry = {1'b0, open_base[KeepW-2:0]} + KeepW'(carry_in);
     fits = (open_base[HiW-1:KeepW-1] == '0 && !low_carry[KeepW-1]) ||
@@ -328,9 +348,9 @@ module sl_wd_lane
       s3_port_q         <= s2_port_q;
       s3_session_q      <= s2_session_q;
       s3_stamp_q        <= stamp_now;
-      s3_off_q          <= {keep, s2_diff_lo_q[LoW-1:TimeFracW]};
+      s3_off_q          <= {keep, diff_lo[LoW-1:TimeFracW]};
       s3_fits_q         <= fits;
-      s3_half_q         <= s2_diff_lo_q[TimeFracW-1];
+      s3_half_q         <= diff_lo[TimeFracW-1];
       s3_tag_q          <= s2_tag_q;
       s3_quiet_q        <= s2_quiet_q;
       s3_quiet_before_q <= s2_quiet_before_q;
