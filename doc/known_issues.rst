@@ -42,14 +42,16 @@ The overflow test below does not reach its case at the top level.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The watchdog misses the core clock by 89 ps alone (``make
-  synth-sl_watchdog``, ``doc/synthesis.rst``). After two rounds of fixes the
-  failing paths are the verdict lane's first-stage additions (89 ps for the
-  high halves of stamp and correction, 53 ps for the low-half offset from
-  the open), the arm unit's low-half sums (67 ps), which synthesis shares
-  behind one operand multiplexer, and a link from the service engine into
-  the wheel walker's cursor (22 ps). A lane register stage, and sums formed
-  a cycle ahead of the arm state that uses them, are the next steps.
+* The watchdog misses the core clock by 119 ps alone (``make
+  synth-sl_watchdog SYNTH_UNITS=sl_watchdog``, ``doc/synthesis.rst``). The
+  failing paths run in the counters, from the read forwarding select through
+  the counter increment into ``last_new_q`` (119 ps) and into the write data
+  of the counters' 16 RAM macros (38 ps). The verdict lane's first-stage
+  additions no longer fail. The same target also gave -634 ps in the
+  counters and, in another run, -286 ps from the service engine into the
+  wheel walker's cursor, with no change to either unit. A register stage on
+  the counters' write data, and a registered link into the cursor, are the
+  next steps.
 * The whole switch with every feature has not been synthesized, and
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence

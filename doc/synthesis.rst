@@ -165,24 +165,34 @@ sl_estop           130,081   18,104.8       0  clk_core 89, outputs 486
 sl_time_core             -    1,541.0       0  clk_core 11
 sl_time_replica          -    1,174.0       0  clk_port 771, clk_core 859
 sl_queue_mgr       110,907   30,798.5      50  clk_core 245
-sl_watchdog        245,702   50,181.3      56  clk_core -89
+sl_watchdog        247,751   50,327.4      56  clk_core -119
 =================  =======  =========  ======  ===============================
 
 The queue manager includes the sequence unit. Cell counts of the time units
 were not recorded.
 
 The watchdog's row is from ``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``
-on its present design, and it misses the core clock by 89 ps. Its earlier
-worst paths (a close written into the due set, 91 ps, and the lane's window
-fit, 38 ps) now pass. The failing paths are the lane's 40-bit addition of the
-high halves of stamp and correction (89 ps) and its low-half offset from the
-open (53 ps), the arm unit's low-half sums (67 ps), whose four adders
-synthesis shares again behind one operand multiplexer on the state, and a
-link from the service engine into the wheel walker's cursor (22 ps). The
-lane's first stage did not change in the last two runs, yet its slack moved
-from -38 ps to -89 ps. Synthesis reports that its own estimate of the layout
-meets the clock in every run, and it trades the time left on a path for
-area, so paths near the clock move by tens of picoseconds from run to run.
+on its present design, and it misses the core clock by 119 ps. The failing
+paths all run in the counters, from the read forwarding select
+(``b_fwd_q``) through the counter increment into ``last_new_q`` (119 ps) and
+into the write data of the 16 RAM macros of the counters (38 ps), which one
+cell drives without buffering.
+
+Synthesis builds adders as ripple-carry chains, and it folds a carry select
+formed within one stage back into one chain. The verdict lane's first-stage
+sums (the high halves of stamp and correction, and the low-half offset from
+the open) are therefore split into blocks whose upper parts are registered
+for both carries and selected in the next stage. Before this change the same
+target gave a worst slack of -634 ps, all in the counters, while the lane's
+low-half offset was the worst path of the layout estimate. A split selected
+within the first stage gave -286 ps (the service engine into the wheel
+walker's cursor), and the lane's low-half offset still failed by 4 ps. With
+the registered blocks no lane path fails. The counters and the wheel walker
+did not change between these runs, and the arm unit's low-half sums, which
+failed by 67 ps in an earlier run, pass in all three. Synthesis reports that
+its own estimate of the layout meets the clock in every run, and it trades
+the time left on a path for area, so paths near the clock, and paths through
+nets of high fan-out, move by up to hundreds of picoseconds from run to run.
 
 The queue manager's row was measured by ``make synth-sl_queue_mgr`` after its
 length RAMs were packed four lengths to a word. Before, the same target gave
