@@ -46,11 +46,13 @@ in this release.
     to that path. In the whole switch it misses by 151.5 ps, and the
     departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
   * Watchdog alone (``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``):
-    met with 4.5 ps to spare after the arm unit's sums, the service pick and
-    the step bounds were registered. The worst path is the verdict lane's
-    first-stage addition of the high halves of stamp and correction, which
-    failed by up to 10.2 ps in two other runs of the same lane, so the margin
-    lies within the spread between runs.
+    two changes were measured apart. With the arm unit's sums, the service
+    pick and the step bounds registered, every path met the clock with
+    4.5 ps to spare. With the verdict lane's first-stage sums split into
+    registered carry-select blocks, but without those changes, no lane path
+    failed and the counters missed by 119 ps (the read forwarding select
+    through the increment into ``last_new_q``). Between runs with no change
+    to a unit, its paths moved by up to hundreds of picoseconds.
   * Scheduler, in the whole switch only: the remainder of the gate start
     (``u_start.state_q`` to ``u_start.rem_q``) missed by 462.7 ps, where the
     state's select fans out to about 35 loads ahead of a 32-bit carry chain.

@@ -250,6 +250,17 @@ earlier runs without a change to the lane, because synthesis trades the time
 left on a path for area and paths near the clock move by tens of
 picoseconds from run to run.
 
+The verdict lane was changed apart from these fixes and measured without
+them. Synthesis builds adders as ripple-carry chains and folds a carry select
+formed within one stage back into one chain, so the lane's first-stage sums
+(the high halves of stamp and correction, and the low-half offset from the
+open) are split into blocks whose upper parts are registered for both
+carries and selected in the next stage. In that run no lane path failed, and
+the counters missed by 119 ps, from the read forwarding select (``b_fwd_q``)
+through the counter increment into ``last_new_q``, where one cell drives 17
+loads without buffering. The counters had not changed since runs in which
+they passed.
+
 5. Reports
 ==========
 
