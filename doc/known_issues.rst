@@ -26,19 +26,6 @@ at the top-level model.
   time. A frame on time in that window 2 us after the step gets no verdict,
   the window is not flagged missing, and the next window is.
 
-The overflow test below does not reach its case at the top level. Refusals
-are covered by the port testbench (``port_counts_*``) and the receive MAC
-testbench (``rx_mac_overflow_*`` and ``rx_mac_frag_overflow_*``).
-
-* Test ``top_rx_overflow_large_s2302``: no stimulus of the test holds a
-  receive crossing back long enough to fill it. Line rate on every port stays
-  below the buffer writer's rate, and buffer exhaustion drops frames under
-  reason 2 without a hold. A hold long enough can come from a flush of a down
-  port's queues of long frames while other ports receive short frames
-  (``doc/interface.rst``, section 5.3), which the test does not make.
-* Test ``top_rx_overflow_small_s2402``: the same unreached case as the large
-  build.
-
 2. Features not finished
 ========================
 

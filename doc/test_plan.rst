@@ -400,9 +400,11 @@ lines that begin with ``MEASURED`` and the test name.
        queues, in mid-frame, up to 31 bytes before and 5 cycles after a
        Terminate and in a backlog, each with the exact balance of every port
    * - ``top_rx_overflow``
-     - Line-rate bursts into a congested core and an exhausted buffer, with
-       the exact balance of every port and refusals read from the shortfall
-       of ``RX_BYTES``
+     - Line-rate bursts into a congested core and an exhausted buffer, and
+       minimum frames on every other port while port 0's queues of long
+       frames are flushed under a reset, with the exact balance of every
+       port, refusals read from the shortfall of ``RX_BYTES``, and no frame
+       queued before the reset leaving port 0
    * - ``top_reset_no_underrun``
      - Resets of every port at five points under traffic in both classes,
        with ``irq_o`` watched while only the underrun source is enabled
@@ -420,4 +422,7 @@ must equal the frames that left whole on the transmit line, and the frames
 that left plus those dropped must equal the frames owed. A frame whose
 Terminate was on the output less than 10 ns before the reset may be counted
 under reason 7 instead, and then only one of the two. ``TX_BYTES`` is
-compared where no frame fell in that window.
+compared where no frame fell in that window. In the flush round of
+``top_rx_overflow`` every long frame is counted before the minimum frames
+start, so the drops of each phase are known per egress port and the balance
+of port 0 stays exact.

@@ -44,6 +44,11 @@ virtual class sl_tb_test_balance extends sl_tb_test;
   realtime           egress_resets[NumPorts][$];
 
   counts_t           start_counts[NumPorts];
+
+  // Destinations that reasons 1 to 3 removed per egress port, when the round
+  // can tell them from its own counter readings
+  bit                known_removed;
+  longint            removed[NumPorts];
   int unsigned       start_delivered[NumPorts];
   longint            start_delivered_bytes[NumPorts];
 
@@ -169,8 +174,9 @@ virtual class sl_tb_test_balance extends sl_tb_test;
   endtask
 
   task begin_round(string name);
-    round_name  = name;
-    round_first = ledger.size();
+    round_name    = name;
+    round_first   = ledger.size();
+    known_removed = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       read_counts(p, start_counts[p]);
       start_delivered[p] = env.sb.delivered[p];
@@ -275,11 +281,14 @@ virtual class sl_tb_test_balance extends sl_tb_test;
       bit          exact = 1'b1;
 
       // Destinations that reasons 1 to 3 may have removed
-      for (int p = 0; p < NumPorts; p++)
-        if (sources[e][p] && delta[p].rx_frames - forwarded[p] != 0) exact = 1'b0;
-      if (!exact && $countones(sources[e]) == 1) begin
-        for (int p = 0; p < NumPorts; p++) if (sources[e][p]) expected = forwarded[p];
-        exact = 1'b1;
+      if (known_removed) expected = owed[e] - removed[e];
+      else begin
+        for (int p = 0; p < NumPorts; p++)
+          if (sources[e][p] && delta[p].rx_frames - forwarded[p] != 0) exact = 1'b0;
+        if (!exact && $countones(sources[e]) == 1) begin
+          for (int p = 0; p < NumPorts; p++) if (sources[e][p]) expected = forwarded[p];
+          exact = 1'b1;
+        end
       end
       settled_total += counted;
 
@@ -577,12 +586,212 @@ class sl_tb_test_rx_overflow extends sl_tb_test_balance;
     count_refused(what, bytes_at_start);
   endtask
 
+  // Until RX_FRAMES of every port has taken the frames of the round so far
+  task automatic wait_counted(realtime timeout_ns = 50000.0);
+    realtime from = $realtime;
+    forever begin
+      bit done = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        bit [31:0]   value;
+        int unsigned sent = 0;
+        for (int i = round_first; i < ledger.size(); i++) if (ledger[i].ingress == p) sent++;
+        env.read_into(reg_counter(p, CntRxFrames), value);
+        if (value - start_counts[p].rx_frames < sent) done = 1'b0;
+      end
+      if (done) return;
+      if ($realtime - from > timeout_ns) begin
+        sl_tb_log::error($sformatf("%s: RX_FRAMES has not taken every long frame %0.0f ns after the last ended",
+                                   round_name, timeout_ns));
+        return;
+      end
+      env.axi.cycles(40);
+    end
+  endtask
+
+  // Until every queue of port is empty, with the time it took
+  task automatic wait_queues_empty(int port, output realtime at);
+    realtime from = $realtime;
+    forever begin
+      longint depth = 0;
+      for (int q = 0; q < NumQueues; q++) begin
+        bit [31:0] value;
+        env.read_into(reg_queue_depth(port, q), value);
+        depth += value;
+      end
+      at = $realtime;
+      if (depth == 0) return;
+      if (at - from > 500000.0) begin
+        sl_tb_log::error($sformatf("queues of port %0d still hold %0d frames 500 us after its reset",
+                                   port, depth));
+        return;
+      end
+    end
+  endtask
+
+  // Port 0's queues are filled with long frames from every other port, with
+  // limits that keep the buffer from running out. Port 0 is then reset, and
+  // while its queues are flushed the other ports receive minimum express
+  // frames back to back, each toward the next of them. The completions of
+  // those frames wait behind the flush, so their crossings fill and refuse
+  // frames. Every long frame has been counted before the short ones start,
+  // so the drops of each phase are known per egress port.
+  task flush_round();
+    string             what = "minimum frames on every port while the queues of port 0 are flushed";
+    int                limit = (NumCells - NumCells / 8) / NumQueues / 48 * 48;
+    int                long_frames = limit / 48 * NumQueues / (NumPorts - 2) + 4;
+    int                short_frames = limit * NumQueues / 16;
+    int                reset_cycles = limit * NumQueues;
+    int                stored = MinFrameBytes - FcsBytes;
+    longint            at_start[NumPorts];
+    longint            bytes_at_start[NumPorts];
+    longint            long_dropped[NumPorts];
+    longint            bytes_now[NumPorts];
+    counts_t           now;
+    realtime           from = $realtime;
+    realtime           empty_at;
+    bit [NumPorts-1:0] ring[NumPorts];
+    int unsigned       short_first;
+    int unsigned       queued = 0;
+    int unsigned       in_flush = 0;
+    int unsigned       after_reset = 0;
+    realtime           latency;
+    realtime           latency_max = 0.0;
+    realtime           flush_ns;
+    longint            shortfall_total = 0;
+    longint            overflow_total = 0;
+
+    overflow_now(at_start);
+    rx_bytes_now(bytes_at_start);
+    begin_round(what);
+    congest(1'b1);
+    for (int q = 0; q < NumQueues; q++) env.set_queue_limit(0, q, limit);
+
+    // Long frames into port 0
+    for (int p = 0; p < NumPorts; p++) set_route(p, p == 0 ? NumPorts'(2) : NumPorts'(1));
+    for (int i = 0; i < long_frames; i++)
+      for (int p = 1; p < NumPorts; p++) send_counted(p, queued_frame(1518, i % NumQueues));
+    while (env.drivers_busy()) env.axi.cycles(40);
+    wait_counted();
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counts(p, now);
+      long_dropped[p] = now.frame_err - start_counts[p].frame_err + now.overflow -
+          start_counts[p].overflow + now.no_dest - start_counts[p].no_dest;
+    end
+
+    // Minimum frames around a ring of the other ports, port 0 reset
+    for (int p = 1; p < NumPorts; p++) begin
+      ring[p] = NumPorts'(1) << (p % (NumPorts - 1) + 1);
+      set_route(p, ring[p]);
+    end
+    short_first = ledger.size();
+    for (int i = 0; i < short_frames; i++)
+      for (int p = 1; p < NumPorts; p++) send_counted(p, make(MinFrameBytes, unicast_da()));
+    wait_ns(300.0);
+
+    // The reset is held for one port cycle per cell the queues can hold, so
+    // that the flush ends while the port is down
+    for (int q = 0; q < NumQueues; q++) begin
+      bit [31:0] value;
+      env.read_into(reg_queue_depth(0, q), value);
+      queued += value;
+    end
+    env.drivers[0].request_reset(reset_cycles, 1'b1, null);
+    wait (env.drivers[0].reset_active);
+    egress_resets[0].push_back(env.drivers[0].reset_start);
+    wait_queues_empty(0, empty_at);
+    flush_ns = empty_at - env.drivers[0].reset_start;
+    if (env.drivers[0].reset_active) @(env.drivers[0].reset_released);
+    else sl_tb_log::error($sformatf("%s: port 0 was released %0.1f ns after its reset, before its queues were empty",
+                                    what, env.sb.release_time[0] - env.drivers[0].reset_start));
+    settle_port(0);
+
+    // A reset while the core is congested can flush any long frame still
+    // owed to port 0
+    env.model.port_down[0].hi += long_frames * (NumPorts - 1);
+    env.drain();
+    congest(1'b0);
+    for (int q = 0; q < NumQueues; q++) env.set_queue_limit(0, q, NumCells);
+
+    // Drops of the long frames remove port 0, later ones the next port of
+    // the ring
+    known_removed = 1'b1;
+    for (int p = 0; p < NumPorts; p++) removed[p] = 0;
+    for (int p = 1; p < NumPorts; p++) begin
+      longint dropped;
+      read_counts(p, now);
+      dropped = now.frame_err - start_counts[p].frame_err + now.overflow -
+          start_counts[p].overflow + now.no_dest - start_counts[p].no_dest;
+      removed[0] += long_dropped[p];
+      for (int e = 0; e < NumPorts; e++) if (ring[p][e]) removed[e] += dropped - long_dropped[p];
+    end
+    end_round(from);
+
+    // Each refused frame is short by its stored length in RX_BYTES and is
+    // counted once under reason 2
+    rx_bytes_now(bytes_now);
+    for (int p = 1; p < NumPorts; p++) begin
+      bit [31:0] value;
+      longint    expected = 0;
+      longint    shortfall;
+      longint    overflow;
+      for (int i = round_first; i < ledger.size(); i++)
+        if (ledger[i].ingress == p && ledger[i].ended) expected += ledger[i].len - FcsBytes;
+      shortfall = expected - (bytes_now[p] - bytes_at_start[p]);
+      env.read_into(reg_counter(p, CntOverflow), value);
+      overflow = value - at_start[p];
+      if (shortfall > stored * overflow)
+        sl_tb_log::error($sformatf("%s: RX_BYTES of port %0d is %0d bytes short, more than the %0d frames counted under reason 2 hold",
+                                   what, p, shortfall, overflow));
+      shortfall_total += shortfall;
+      overflow_total += overflow;
+    end
+    if (shortfall_total == 0)
+      sl_tb_log::error($sformatf("%s: RX_BYTES counts every minimum frame, so none was refused during the flush",
+                                 what));
+    count_overflow(at_start);
+    count_refused(what, bytes_at_start);
+
+    // Time from the Terminate of a minimum frame to its start on the transmit
+    // line, for the frames received during the flush
+    for (int i = short_first; i < ledger.size(); i++) begin
+      sl_tb_frame frame = ledger[i];
+      if (frame.t_end < env.drivers[0].reset_start || frame.t_end > empty_at) continue;
+      in_flush++;
+      foreach (frame.dest[e])
+        if (frame.dest[e] != null && frame.dest[e].done) begin
+          latency = frame.dest[e].t_out - frame.t_end;
+          if (latency > latency_max) latency_max = latency;
+        end
+    end
+
+    // No frame is sent to port 0 after its reset, so every frame queued
+    // there is flushed and none leaves it afterwards
+    foreach (env.monitors[0].packets[i]) begin
+      sl_tb_packet packet = env.monitors[0].packets[i];
+      if (packet.t_start > env.drivers[0].reset_start && packet.last && !packet.is_stop)
+        after_reset++;
+    end
+    if (after_reset != 0)
+      sl_tb_log::error($sformatf("%s: %0d frames left port 0 after its reset, although every frame queued for it is flushed",
+                                 what, after_reset));
+    read_counts(0, now);
+    $display("%s: %0d long frames per port, %0d cells per queue of port 0, %0d frames queued at the reset, flush %0.1f ns",
+             name, long_frames, limit, queued, flush_ns);
+    $display("%s: port 0 sent %0d frames and counted %0d under reason 7 in the round",
+             name, now.tx_frames - start_counts[0].tx_frames, now.port_down - start_counts[0].port_down);
+    $display("%s: %0d minimum frames per port, %0d received during the flush, longest transit %0.1f ns",
+             name, short_frames, in_flush, latency_max);
+    $display("%s: %0d minimum frames counted under reason 2, RX_BYTES %0d bytes short (%0d stored minimum frames)",
+             name, overflow_total, shortfall_total, shortfall_total / stored);
+  endtask
+
   virtual task body();
     round("minimum frames from every port to every port", 0);
     round("every port into port 0 in every queue", 1);
     round("a burst of minimum frames on port 0 while the buffer runs out", 2);
     round("preemptable frames on port 0 while the buffer runs out", 3);
     round("long and minimum frames from every port to every port", 4);
+    flush_round();
     $display("%s: %0d rounds, %0d with a balance error, %0d frames counted under reason 2, RX_BYTES %0d bytes short",
              name, rounds, rounds_failed, overflow_seen, refused_bytes);
     if (overflow_seen == 0)
