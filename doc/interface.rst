@@ -88,10 +88,11 @@ The effect of each reset alone is listed in the table below.
        is dropped and counted under reason 1 (frame error) for port p. The
        frames in the port's receive crossing are discarded and counted the
        same way, and a frame still in the receive MAC is counted by the rule
-       of section 6.4. Every frame queued for port p
-       is flushed and counted under reason 7 (port down) once per queued
-       copy, and frames still arriving for port p are counted the same way
-       until the port is up again. A frame that the core was reading for
+       of section 6.4. Every frame queued for port p when the core sees the
+       port go down is flushed and counted under reason 7 (port down) once
+       per queued copy, however short the reset (section 6.3). Frames still
+       arriving for port p are counted the same way until the port is up
+       again. A frame that the core was reading for
        port p is abandoned and counted under reason 7. The frames held in the
        port's transmit crossings (at most eight cells per class) and a frame
        cut on its transmit line are lost and counted under reason 7 by the
@@ -532,6 +533,22 @@ A frame is admitted to queue q of egress port e when the ring has a free
 descriptor and ``QUEUE_OCCUPANCY[q] + cells <= QUEUE_LIMIT[q]``. Occupancy
 rises when a frame is admitted and falls when the frame has been read out or
 flushed.
+
+When the core sees port p go down, every frame in a queue of port p is marked
+for the flush, and so is every frame written to those queues while the port
+stays down. The flush takes the marked frames from the heads of the queues,
+lowest queue first, releases their cells through the release queue shared
+with drops, and counts each copy under reason 7. It goes on after the port is
+up again until every marked frame has been taken, so a reset of any length
+flushes them all. Until then no queue of port p is offered to the scheduler
+and no frame is sent on the port.
+
+A frame enqueued for port p between the core seeing the port up again and the
+end of the flush is not marked. It is admitted by the rule above, with the
+marked frames still counted in the ring and in ``QUEUE_OCCUPANCY``, placed
+behind them, and sent after the flush has ended in the order of section 6.5.
+It is never flushed unless the port goes down again. A new reset of port p
+during the flush marks every frame then queued for the port.
 
 6.4 Delivery invariant
 ----------------------
