@@ -150,6 +150,7 @@ module tb_queue_mgr;
   int                         frz_full        [NumPorts] [NumQueues];
   int                         last_deq        [NumPorts] [NumQueues];
   bit                         port_up_m       [NumPorts];
+  int                         flush_left      [NumPorts] [NumQueues];
   int                         port_since      [NumPorts];
   longint                     c_rx_frames     [NumPorts];
   longint                     c_rx_bytes      [NumPorts];
@@ -197,6 +198,8 @@ module tb_queue_mgr;
   int                         n_refused;
   int                         n_rx_lost;
   int                         n_lane_block;
+  int                         n_up_flushed;
+  int                         n_behind;
 
   // ===========================================================================
   // Reporting
@@ -519,6 +522,7 @@ module tb_queue_mgr;
           f.fate[p]++;
         end else begin
           accept[p] = 1'b1;
+          if (port_marked(p)) n_behind++;
         end
       end
     end
@@ -613,7 +617,7 @@ module tb_queue_mgr;
     // scheduler
     for (int p = 0; p < NumPorts; p++) begin
       deq_valid[p] = 1'b0;
-      if (deq_pause || deq_block[p] || !port_up_m[p] || !port_up[p]) continue;
+      if (deq_pause || deq_block[p] || !port_up_m[p] || !port_up[p] || port_marked(p)) continue;
       if (exp_start[p].size() >= 2 || $urandom_range(0, 99) >= deq_rate) continue;
       begin
         int start;
@@ -812,12 +816,11 @@ module tb_queue_mgr;
       retire_if_done(frames[head_owner[h]]);
       return;
     end
-    // a flushed descriptor from a port that is down
+    // a flushed descriptor, marked when its port went down
     found = 1'b0;
     for (int p = 0; p < NumPorts && !found; p++) begin
-      if (port_up_m[p]) continue;
       for (int q = 0; q < NumQueues && !found; q++) begin
-        if (mq[p][q].size() > 0 && int'(mq[p][q][0].desc.head) == h) begin
+        if (flush_left[p][q] > 0 && int'(mq[p][q][0].desc.head) == h) begin
           found = 1'b1;
           if (int'(free_data.ncells) != mq[p][q][0].ncells ||
               free_data.multicast !== mq[p][q][0].desc.multicast) begin
@@ -832,6 +835,8 @@ module tb_queue_mgr;
           occ[p][q] -= longint'(mq[p][q][0].ncells);
           c_drop_down[p]++;
           n_flushed++;
+          if (port_up_m[p]) n_up_flushed++;
+          flush_left[p][q]--;
           add_fate(mq[p][q][0].frame_id, p);
           void'(mq[p][q].pop_front());
         end
@@ -879,7 +884,7 @@ module tb_queue_mgr;
 
   function automatic void observe_state();
     for (int p = 0; p < NumPorts; p++) begin
-      if (!port_up_m[p] || now - port_since[p] < 4) continue;
+      if (!port_up_m[p] || now - port_since[p] < 4 || port_marked(p)) continue;
       for (int q = 0; q < NumQueues; q++) begin
         if (frz[p][q] != 0 || now - last_deq[p][q] < 3) continue;
         if (q_nonempty[p][q] !== (mq[p][q].size() > 0)) begin
@@ -1047,8 +1052,15 @@ module tb_queue_mgr;
     for (int p = 0; p < NumPorts; p++) begin
       if (exp_start[p].size() > 0) return 1'b0;
       if (!port_up_m[p]) for (int q = 0; q < NumQueues; q++) if (mq[p][q].size() > 0) return 1'b0;
+      if (port_marked(p)) return 1'b0;
     end
     return !free_valid;
+  endfunction
+
+  // The queues of a port still hold frames marked for the flush
+  function automatic bit port_marked(int p);
+    for (int q = 0; q < NumQueues; q++) if (flush_left[p][q] > 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   task automatic wait_idle(string what);
@@ -1195,6 +1207,7 @@ module tb_queue_mgr;
   task automatic port_down(int p);
     port_up[p]   = 1'b0;
     port_up_m[p] = 1'b0;
+    for (int q = 0; q < NumQueues; q++) flush_left[p][q] = mq[p][q].size();
     for (int pre = 0; pre < NumClasses; pre++) begin
       int c;
       c = ctx_index(p, 1'(pre));
@@ -1494,6 +1507,60 @@ module tb_queue_mgr;
     drain_all("flush end");
   endtask
 
+  // A port goes down for a few cycles while its queues are full. Every frame
+  // queued then is flushed after the port is up again, and the frames
+  // enqueued meanwhile wait behind the flush and leave in order.
+  task automatic test_flush_pulse();
+    int a;
+    a = 1;
+    for (int round = 0; round < 3; round++) begin
+      int width;
+      int queued;
+      int behind;
+      longint down_before;
+      width = (round == 0) ? 1 : (round == 1) ? 8 : 3;
+
+      // queues filled while the scheduler holds the port
+      deq_block = NumPorts'(1) << a;
+      for (int q = 0; q < 4; q++) fill_queue(0, a, (q * 3 + round) % NumQueues, 24, 3);
+      wait_idle("pulse fill");
+      queued = 0;
+      for (int q = 0; q < NumQueues; q++) queued += mq[a][q].size();
+      down_before = c_drop_down[a];
+      behind = n_behind;
+
+      // a slow release path keeps the flush going well past the pulse
+      free_rate = 8;
+      port_down(a);
+      run(width);
+      port_up_again(a);
+      deq_block = '0;
+      gen_pause = 1'b0;
+      hold_done = 1'b0;
+      done_rate = 100;
+      for (int i = 0; i < 12; i++) begin
+        void'(unicast((i % 2 == 0) ? 0 : 2 % NumPorts, a, (i * 5 + round) % NumQueues, 1 + i % 3));
+      end
+      while (port_marked(a) && now < max_cycles) step();
+      if (c_drop_down[a] - down_before != longint'(queued)) begin
+        fail($sformatf(
+             "pulse of %0d cycles: %0d frames flushed, %0d were queued",
+             width,
+             c_drop_down[a] - down_before,
+             queued
+             ));
+      end
+      if (n_behind == behind) begin
+        fail($sformatf("pulse of %0d cycles: no frame was enqueued behind the flush", width));
+      end
+      free_rate = 85;
+      drain_all("pulse end");
+    end
+    if (n_up_flushed == 0) fail("no frame was flushed after its port came up again");
+    $display("flushed after the port came up %0d, enqueued behind a flush %0d", n_up_flushed,
+             n_behind);
+  endtask
+
   task automatic test_regs();
     // unmapped offsets, read-only writes and limits
     cfg_push(port_reg(0, 'h0A0), 0, 0, 1, 0, 0);
@@ -1703,6 +1770,7 @@ module tb_queue_mgr;
       c_tx_frames[p] = 0;
       c_tx_bytes[p] = 0;
       c_drop_down[p] = 0;
+      for (int q = 0; q < NumQueues; q++) flush_left[p][q] = 0;
       for (int q = 0; q < NumQueues; q++) begin
         occ[p][q] = 0;
         limit[p][q] = longint'(NumCells);
@@ -1747,6 +1815,7 @@ module tb_queue_mgr;
       "random": test_random(nframes);
       "limits": test_limits();
       "flush":  test_flush();
+      "pulse":  test_flush_pulse();
       "regs":   test_regs();
       "seq":    test_seq(nframes / 2);
       default:  fail($sformatf("unknown test %s", test_name));

@@ -54,6 +54,7 @@ module sl_qm_rings
   logic [ DescIdxW-1:0] head_q          [NumQueues];
   logic [ DescIdxW-1:0] tail_q          [NumQueues];
   logic [ DescCntW-1:0] count_q         [NumQueues];
+  logic [ DescCntW-1:0] marked_q        [NumQueues];
   logic [ CellCntW-1:0] occ_q           [NumQueues];
   logic [     LenW-1:0] head_len_q      [NumQueues];
 
@@ -61,6 +62,8 @@ module sl_qm_rings
   logic                 flush_any_q;
   logic [   QueueW-1:0] flush_pick_q;
   logic [ DescCntW-1:0] count_next      [NumQueues];
+  logic [ DescCntW-1:0] marked_next     [NumQueues];
+  logic [NumQueues-1:0] marked_any_next;
   logic [NumQueues-1:0] nonempty_next;
   logic [   QueueW-1:0] flush_pick_next;
   logic                 deq_take;
@@ -87,8 +90,9 @@ module sl_qm_rings
   // enable is formed for the dequeue and for the flush apart, and the grant
   // only picks one of them
   always_comb begin
-    // A dequeue on a port that is down is ignored: the flush owns its rings
-    deq_take = deq_valid_i && port_up_i && nonempty_q[deq_queue_i];
+    // A dequeue on a port that is down or still flushing is ignored, because
+    // the flush owns its rings
+    deq_take = deq_valid_i && port_up_i && !flush_any_q && nonempty_q[deq_queue_i];
     flush_take = flush_grant_i;
     pop_valid = deq_take || flush_take;
     pop_queue = flush_take ? flush_pick_q : deq_queue_i;
@@ -128,14 +132,17 @@ module sl_qm_rings
   end
 
   // Flush choice
-  // The lowest queue with an entry is flushed first. It is chosen from the
-  // counts of the next cycle and held in flops, because the flush grant
+  // The lowest queue with a marked entry is flushed first. It is chosen from
+  // the marks of the next cycle and held in flops, because the flush grant
   // returns from the arbiter late and must reach the RAM read address.
   always_comb begin
     flush_pick_next = '0;
-    for (int q = 0; q < NumQueues; q++) nonempty_next[q] = count_next[q] != '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      nonempty_next[q]   = count_next[q] != '0;
+      marked_any_next[q] = marked_next[q] != '0;
+    end
     for (int q = NumQueues - 1; q >= 0; q--) begin
-      if (nonempty_next[q]) flush_pick_next = QueueW'(q);
+      if (marked_any_next[q]) flush_pick_next = QueueW'(q);
     end
   end
 
@@ -147,14 +154,15 @@ module sl_qm_rings
       flush_addr_q <= '0;
     end else begin
       nonempty_q   <= nonempty_next;
-      flush_any_q  <= nonempty_next != '0;
+      flush_any_q  <= marked_any_next != '0;
       flush_pick_q <= flush_pick_next;
       flush_addr_q <= {flush_pick_next, head_next[flush_pick_next]};
     end
   end
 
-  assign flush_req_o = !port_up_i && flush_any_q;
-  assign nonempty_o  = nonempty_q;
+  // The scheduler sees no entry until the flush has taken every marked one
+  assign flush_req_o = flush_any_q;
+  assign nonempty_o  = flush_any_q ? '0 : nonempty_q;
   assign count_o     = count_q;
   assign occupancy_o = occ_q;
   assign head_len_o  = head_len_q;
@@ -341,18 +349,26 @@ module sl_qm_rings
     assign count_next[q] = pop_here ? count_add - DescCntW'(1) : count_add;
     assign head_next[q] = head_q[q] + DescIdxW'(pop_here);
 
+    // Flush marks
+    // While the port is down every entry is marked. Once it is up the marks
+    // only fall with flush reads, so later writes queue behind them.
+    assign marked_next[q] = !port_up_i ? count_next[q] :
+                            marked_q[q] - DescCntW'(flush_take && (flush_pick_q == QueueW'(q)));
+
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
         head_q[q]     <= '0;
         tail_q[q]     <= '0;
         count_q[q]    <= '0;
+        marked_q[q]   <= '0;
         occ_q[q]      <= '0;
         head_len_q[q] <= '0;
       end else begin
-        head_q[q]  <= head_next[q];
-        tail_q[q]  <= tail_q[q] + DescIdxW'(wr_here);
+        head_q[q] <= head_next[q];
+        tail_q[q] <= tail_q[q] + DescIdxW'(wr_here);
         count_q[q] <= count_next[q];
-        occ_q[q]   <= occ_q[q] + cells_in - cells_read - cells_flushed;
+        marked_q[q] <= marked_next[q];
+        occ_q[q] <= occ_q[q] + cells_in - cells_read - cells_flushed;
 
         if (wr_here && (count_q[q] == '0)) begin
           head_len_q[q] <= wr_desc_i.len;
@@ -364,6 +380,7 @@ module sl_qm_rings
 
     `SL_ASSERT(a_nonempty, nonempty_q[q] == (count_q[q] != '0), clk_i, rst_n_i)
     `SL_ASSERT(a_count_bound, count_q[q] <= DescCntW'(DescPerQueue), clk_i, rst_n_i)
+    `SL_ASSERT(a_marked_bound, marked_q[q] <= count_q[q], clk_i, rst_n_i)
     `SL_ASSERT_NEVER(a_write_full, wr_here && (count_q[q] == DescCntW'(DescPerQueue)), clk_i,
                      rst_n_i)
     `SL_ASSERT_NEVER(a_pop_empty, pop_here && (count_q[q] == '0), clk_i, rst_n_i)
@@ -393,8 +410,15 @@ module sl_qm_rings
       rst_n_i)
   `SL_ASSERT(a_staged_lane, refill_staged_q |-> refill_lane_q < LaneW'(LenLanes - 1), clk_i,
              rst_n_i)
-  `SL_ASSERT(a_flush_any, flush_any_q == (nonempty_q != '0), clk_i, rst_n_i)
-  `SL_ASSERT(a_flush_queue, flush_any_q |-> nonempty_q[flush_pick_q], clk_i, rst_n_i)
+  logic [NumQueues-1:0] marked_any;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) marked_any[q] = marked_q[q] != '0;
+  end
+
+  `SL_ASSERT(a_flush_any, flush_any_q == (marked_any != '0), clk_i, rst_n_i)
+  `SL_ASSERT(a_flush_queue, flush_any_q |-> marked_q[flush_pick_q] != '0, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_deq_in_flush, deq_valid_i && port_up_i && flush_any_q, clk_i, rst_n_i)
   `SL_ASSERT(a_flush_addr, flush_addr_q == {flush_pick_q, head_q[flush_pick_q]}, clk_i, rst_n_i)
   `SL_ASSERT(a_refill, refill == (pop_valid && pop_keeps), clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_o, clk_i, rst_n_i)
