@@ -379,7 +379,7 @@ module tb_watchdog;
         if (missing[s]) missing_at[s].push_back(now >>> 16);
         if (u_dut.u_streams.retire_i[s]) retire_cycle[s].push_back(cyc);
       end
-      if (u_dut.u_counters.b_read_q && u_dut.u_counters.b_fwd_q) same_cycle_hits++;
+      if (u_dut.u_counters.b_read_q && u_dut.u_counters.b_src_q[0].sum_old) same_cycle_hits++;
       if (u_dut.u_due.ins_valid_i && u_dut.u_due.ins_ready_o &&
           longint'(u_dut.u_due.ins_close_i) <= (now >>> 16)) begin
         late_loads[u_dut.u_due.ins_stream_i]++;

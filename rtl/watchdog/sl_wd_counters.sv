@@ -24,6 +24,17 @@ module sl_wd_counters
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned AddrW = StreamW + CntIdxW;
   localparam int unsigned ServiceQueue = 2;
+  // Copies of the source select, one per byte of the counter
+  localparam int unsigned SliceW = 8;
+  localparam int unsigned Slices = 32 / SliceW;
+
+  // One-hot source of the old value; none of them gives zero
+  typedef struct packed {
+    logic sum_old;
+    logic sum_new;
+    logic store;
+    logic ram;
+  } src_t;
 
   // ===========================================================================
   // Step queues
@@ -94,20 +105,27 @@ module sl_wd_counters
         {queue_head[a_queue].stream, queue_head[a_queue].index};
   end
 
-  // The chosen address is registered before the RAM read
+  // The chosen address is registered before the RAM read, the sum is formed
+  // when the read data arrives, and the write is registered once more, so the
+  // sum drives one register ahead of the write data of the macros.
   logic             r_step_q;
   logic             r_read_q;
   logic [AddrW-1:0] r_addr_q;
   logic             b_step_q;
   logic             b_read_q;
   logic [AddrW-1:0] b_addr_q;
-  logic             b_fwd_q;
-  logic             b_blank_q;
+  src_t             b_src_q   [Slices];
   logic [     31:0] b_old;
   logic [     31:0] b_new;
-  logic [     31:0] last_new_q;
-  logic [     31:0] last_old_q;
+  logic             c_step_q;
+  logic [AddrW-1:0] c_addr_q;
+  logic [     31:0] c_new_q;
+  logic [     31:0] c_old_q;
+  logic [     31:0] d_new_q;
   logic [     31:0] ram_rdata;
+  logic             hit_sum;
+  logic             hit_store;
+  src_t             r_src;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -124,6 +142,10 @@ module sl_wd_counters
       r_read_q <= 1'b0;
       b_step_q <= 1'b0;
       b_read_q <= 1'b0;
+      c_step_q <= 1'b0;
+      for (int unsigned i = 0; i < Slices; i++) begin
+        b_src_q[i] <= '0;
+      end
     end else begin
       if (a_step) begin
         turn_q <= a_queue + 2'd1;
@@ -132,28 +154,46 @@ module sl_wd_counters
       r_read_q <= a_read;
       b_step_q <= r_step_q;
       b_read_q <= r_read_q;
+      c_step_q <= b_step_q;
+      for (int unsigned i = 0; i < Slices; i++) begin
+        b_src_q[i] <= r_src;
+      end
     end
   end
 
-  // A read of the counter that is being written in the same cycle takes the
-  // value from the write stage: the new value for a step, the old for a
-  // register read, which so sees the counter before that step
-  always_ff @(posedge clk_i) begin
-    r_addr_q   <= a_addr;
-    b_addr_q   <= r_addr_q;
-    b_fwd_q    <= b_step_q && (b_addr_q == r_addr_q);
-    b_blank_q  <= !written_q[r_addr_q];
-    last_new_q <= b_new;
-    last_old_q <= b_old;
-  end
+  // Source of the old value
+  // A counter that the step one ahead writes is taken from that step's sum,
+  // the new value for a step and the old for a register read, which so sees
+  // the counter before that step. The step two ahead writes the RAM in the
+  // cycle of the read, so its sum is taken from the register behind the write.
+  assign hit_sum   = b_step_q && (b_addr_q == r_addr_q);
+  assign hit_store = c_step_q && (c_addr_q == r_addr_q);
 
   always_comb begin
-    if (b_fwd_q) begin
-      b_old = b_read_q ? last_old_q : last_new_q;
-    end else if (b_blank_q) begin
-      b_old = '0;
-    end else begin
-      b_old = ram_rdata;
+    r_src         = '0;
+    r_src.sum_old = hit_sum && r_read_q;
+    r_src.sum_new = hit_sum && !r_read_q;
+    r_src.store   = !hit_sum && hit_store;
+    r_src.ram     = !hit_sum && !hit_store && written_q[r_addr_q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_addr_q <= a_addr;
+    b_addr_q <= r_addr_q;
+    c_addr_q <= b_addr_q;
+    c_new_q  <= b_new;
+    c_old_q  <= b_old;
+    d_new_q  <= c_new_q;
+  end
+
+  // Old value and sum
+  // A counter not written since reset has no source and reads zero.
+  always_comb begin
+    for (int unsigned i = 0; i < Slices; i++) begin
+      for (int unsigned b = i * SliceW; b < (i + 1) * SliceW; b++) begin
+        b_old[b] = (b_src_q[i].sum_old && c_old_q[b]) || (b_src_q[i].sum_new && c_new_q[b]) ||
+            (b_src_q[i].store && d_new_q[b]) || (b_src_q[i].ram && ram_rdata[b]);
+      end
     end
   end
 
@@ -164,9 +204,9 @@ module sl_wd_counters
       .Depth(NumStreams * NumCounters)
   ) u_counts (
       .clk_i  (clk_i),
-      .we_i   (b_step_q),
-      .waddr_i(b_addr_q),
-      .wdata_i(b_new),
+      .we_i   (c_step_q),
+      .waddr_i(c_addr_q),
+      .wdata_i(c_new_q),
       .re_i   (r_step_q || r_read_q),
       .raddr_i(r_addr_q),
       .rdata_o(ram_rdata)
@@ -182,5 +222,11 @@ module sl_wd_counters
   for (genvar q = 0; q < 4; q++) begin : g_checks
     `SL_ASSERT_NEVER(a_step_lost, step_valid_i[q] && !queue_ready[q], clk_i, rst_n_i)
   end
+
+  `SL_ASSERT(a_src_onehot, $onehot0(b_src_q[0]), clk_i, rst_n_i)
+  `SL_ASSERT(a_src_sum,
+             b_src_q[0].sum_old || b_src_q[0].sum_new |-> c_step_q && c_addr_q == b_addr_q, clk_i,
+             rst_n_i)
+  `SL_ASSERT(a_src_store, b_src_q[0].store |-> !c_step_q || c_addr_q != b_addr_q, clk_i, rst_n_i)
 
 endmodule

@@ -67,6 +67,9 @@ module sl_wd_service
   } op_e;
 
   localparam int unsigned OffW = 35;
+  // Copies of the select of the close offset, one per slice
+  localparam int unsigned OffSliceW = 12;
+  localparam int unsigned OffSlices = (OffW + OffSliceW - 1) / OffSliceW;
   localparam int unsigned Stages = 5;
 
   // ===========================================================================
@@ -186,30 +189,44 @@ module sl_wd_service
     end
   end
 
-  op_e                       op_q           [Stages];
-  sl_wd_end_e                end_q          [Stages];
-  logic        [ WdWinW-1:0] late_tag_q     [Stages];
-  sl_wd_win_t                win_q          [Stages];
+  op_e                      op_q           [   Stages];
+  sl_wd_end_e               end_q          [   Stages];
+  logic       [ WdWinW-1:0] late_tag_q     [   Stages];
+  sl_wd_win_t               win_q          [   Stages];
 
-  logic signed [   OffW-1:0] off_close_q;
-  logic        [   OffW-1:0] off_next_q;
-  logic        [       32:0] close_lo_q;
-  logic        [       32:0] open_lo_q;
-  logic        [       32:0] next_lo_q;
-  logic        [TimeNsW-1:0] close_q;
-  logic        [TimeNsW-1:0] open_next_q;
-  logic        [TimeNsW-1:0] close_next_q;
+  logic       [   OffW-1:0] off_back_q     [        4];
+  logic       [        3:0] back_hot_q     [OffSlices];
+  logic       [   OffW-1:0] off_close;
+  logic       [   OffW-1:0] off_next_q;
+  logic       [       32:0] close_lo_q;
+  logic       [       32:0] open_lo_q;
+  logic       [       32:0] next_lo_q;
+  logic       [TimeNsW-1:0] close_q;
+  logic       [TimeNsW-1:0] open_next_q;
+  logic       [TimeNsW-1:0] close_next_q;
 
-  logic        [        2:0] off_close_hi_q;
-  logic        [        2:0] off_next_hi_q;
-  logic        [        1:0] back_q;
-  sl_wd_win_t                win_read;
+  logic       [        2:0] off_close_hi_q;
+  logic       [        2:0] off_next_hi_q;
+  logic       [        1:0] back_q;
+  sl_wd_win_t               win_read;
 
   assign win_read = win_rdata;
 
   // A late missing lies one to three windows behind the window in the RAM.
   // The window is registered as read, and the offset of the close from its
-  // open is formed in the next stage, each choice with its own subtractor.
+  // open is formed for every choice in the next stage, each into its own
+  // register, and selected in the stage after. Synthesis shares the carry
+  // chain of subtractors that feed one register behind an operand select.
+  always_comb begin
+    for (int unsigned s = 0; s < OffSlices; s++) begin
+      for (int unsigned b = s * OffSliceW; b < (s + 1) * OffSliceW && b < OffW; b++) begin
+        off_close[b] = (back_hot_q[s][0] && off_back_q[0][b]) ||
+            (back_hot_q[s][1] && off_back_q[1][b]) || (back_hot_q[s][2] && off_back_q[2][b]) ||
+            (back_hot_q[s][3] && off_back_q[3][b]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       stage_valid <= '0;
@@ -245,25 +262,20 @@ module sl_wd_service
       end
 
       // Stage 1: offsets of the close and of the next close from the open
-      if (op_q[1] != OpLate) begin
-        off_close_q <= OffW'(win_q[1].width);
-      end else begin
-        unique case (back_q)
-          2'd0: off_close_q <= OffW'(win_q[1].width);
-          2'd1: off_close_q <= OffW'(win_q[1].width) - OffW'(win_q[1].period);
-          2'd2: off_close_q <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1);
-          default: begin
-            off_close_q <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1) -
-                OffW'(win_q[1].period);
-          end
-        endcase
+      off_back_q[0] <= OffW'(win_q[1].width);
+      off_back_q[1] <= OffW'(win_q[1].width) - OffW'(win_q[1].period);
+      off_back_q[2] <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1);
+      off_back_q[3] <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1) -
+          OffW'(win_q[1].period);
+      for (int unsigned s = 0; s < OffSlices; s++) begin
+        back_hot_q[s] <= (op_q[1] != OpLate) ? 4'b0001 : 4'b0001 << back_q;
       end
       off_next_q <= OffW'(win_q[1].width) + OffW'(win_q[1].period);
 
       // Stage 2: low halves
-      off_close_hi_q <= off_close_q[OffW-1:32];
+      off_close_hi_q <= off_close[OffW-1:32];
       off_next_hi_q <= off_next_q[OffW-1:32];
-      close_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_close_q[31:0]};
+      close_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_close[31:0]};
       open_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, win_q[2].period};
       next_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_next_q[31:0]};
 
@@ -391,6 +403,7 @@ module sl_wd_service
              !(stage_valid[0] && op_q[0] == OpLate) || (win_read.tag - late_tag_q[0]) <= WdWinW'(3),
              clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
+  `SL_ASSERT(a_back_onehot, stage_valid[2] |-> $onehot(back_hot_q[0]), clk_i, rst_n_i)
 
   // The busy register against the streams of the pick and the stages
   logic [NumStreams-1:0] busy_held;
