@@ -46,13 +46,15 @@ in this release.
     to that path. In the whole switch it misses by 151.5 ps, and the
     departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
   * Watchdog alone (``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``):
-    two changes were measured apart. With the arm unit's sums, the service
-    pick and the step bounds registered, every path met the clock with
-    4.5 ps to spare. With the verdict lane's first-stage sums split into
-    registered carry-select blocks, but without those changes, no lane path
-    failed and the counters missed by 119 ps (the read forwarding select
-    through the increment into ``last_new_q``). Between runs with no change
-    to a unit, its paths moved by up to hundreds of picoseconds.
+    misses by 53.2 ps at 79 endpoints. Engine time into the held interval of
+    the time unit (``u_time.engine_q`` to ``u_time.amb_hi_q``) misses by
+    53.2 ps, where engine time drives 137 loads through one inverter, the
+    wheel walker's cursor (``u_wheel.walk_q`` to itself) by 5.4 ps and the
+    arm unit's remainder (``u_arm.sched_q`` to ``u_arm.rem_q``) by 0.6 ps.
+    These units had not changed since a run in which all three met, and the
+    paths of the service engine and the counters fixed since then pass.
+    Between runs with no change to a unit, its paths moved by up to hundreds
+    of picoseconds.
   * Scheduler, in the whole switch only: the remainder of the gate start
     (``u_start.state_q`` to ``u_start.rem_q``) missed by 462.7 ps, where the
     state's select fans out to about 35 loads ahead of a 32-bit carry chain.

@@ -174,7 +174,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
-sl_watchdog        240,860   49,822.7      56     4.5       -    1,296         -  ``make synth-sl_watchdog``
+sl_watchdog        240,215   49,945.5      56   -53.2       -    1,280       5.8  ``make synth-sl_watchdog``
 sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
 sl_queue_mgr       110,907   30,798.5      50     245       -        -         -  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9  ``make synth-sl_tsn_switch``
@@ -182,20 +182,19 @@ sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock. The core clock
-is met by twelve of the thirteen units alone. The time core misses it by
-36.5 ps, and the whole switch by 462.7 ps at
-4,389 endpoints, 4,338 of them in the watchdog. The rows of the watchdog and
-the queue manager were measured on their latest RTL, where the output and
-estimate slacks were not recorded. The whole switch was run before the
-latest changes of the watchdog, the receive MAC, the ports and the queue
-manager's length RAMs.
+is met by eleven of the thirteen units alone. The watchdog misses it by
+53.2 ps, the time core by 36.5 ps, and the whole switch by 462.7 ps at
+4,389 endpoints, 4,338 of them in the watchdog. The row of the queue manager
+was measured on its latest RTL, where the output and estimate slacks were not
+recorded. The whole switch was run before the latest changes of the watchdog,
+the receive MAC, the ports and the queue manager's length RAMs.
 
 The paths that still miss the core clock are listed in the following table,
 with the worst slack in ps of each group of endpoints, for the unit alone and
 in the whole switch. The column of the unit alone gives its latest run, and
 that of the whole switch the one run of the switch, made before the latest
-watchdog changes. They are kept as known issues
-(``doc/known_issues.rst``).
+watchdog changes. A dash marks a path whose slack in that run is not known.
+They are kept as known issues (``doc/known_issues.rst``).
 
 ===========  ========================================================  ========  =======
 Unit         Path (start to end)                                       Alone     Switch
@@ -207,11 +206,12 @@ watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           met      
 time core    ``dep_cy_q`` to ``off_q``                                 -36.5     -151.5
 time core    ``ptp_q`` to ``dep_cy_q``                                 met       -140.4
 watchdog     ``u_service.stage_stream`` to ``u_due.wait_q``            met       -124.3
-watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                      met       -81.0
+watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                      -0.6      -81.0
 watchdog     ``u_service.stage_stream`` to ``u_wheel.prev_q``          met       -78.4
 watchdog     ``u_arm.carry_q`` to ``u_arm.open_q``                     met       -76.1
 watchdog     ``u_service.pick_stream_q`` to itself                     met       -76.0
-watchdog     ``u_wheel.walk_q`` to itself                              met       -53.6
+watchdog     ``u_wheel.walk_q`` to itself                              -5.4      -53.6
+watchdog     ``u_time.engine_q`` to ``u_time.amb_hi_q``                -53.2     -
 time core    ``ptp_q`` to ``dep_lo_q``                                 met       -47.4
 watchdog     ``u_arm.state_q`` to ``u_arm.open_q``, ``age_q``          met       -39.7
 watchdog     ``s2_sum_hi_q``, ``s2_open_hi_q`` to ``s3_fits_q``        met       -19.7
@@ -237,29 +237,43 @@ Synthesis does not buffer nets of high fan-out, so the register copies that
 keep such nets short in the queue manager and the buffer are written in the
 RTL. Several of the paths above pass such nets from a state register.
 
-The watchdog's row was measured on its latest RTL, in which every path of the
-watchdog alone meets the core clock. The arm unit's sums are registered a
-cycle ahead of the state that takes them, each into its own register, so
-synthesis can no longer share their carry chains behind an operand select.
-The wheel walker's cursor no longer waits on the link handshake of the
-service engine, the service engine keeps its pipeline streams in a register,
-and the step bounds are formed from a copy of engine time. The worst path is
-the verdict lane's first-stage addition of the high halves of stamp and
-correction, with 4.5 ps to spare. That path failed by up to 10.2 ps in two
-earlier runs without a change to the lane, because synthesis trades the time
-left on a path for area and paths near the clock move by tens of
-picoseconds from run to run.
+The watchdog's row was measured on its latest RTL. The arm unit's sums are
+registered a cycle ahead of the state that takes them, each into its own
+register, so synthesis can no longer share their carry chains behind an
+operand select. The wheel walker's cursor no longer waits on the link
+handshake of the service engine, the service engine keeps its pipeline
+streams in a register, and the step bounds are formed from a copy of engine
+time. Synthesis builds adders as ripple-carry chains and folds a carry select
+formed within one stage back into one chain, so the verdict lane's
+first-stage sums (the high halves of stamp and correction, and the low-half
+offset from the open) are split into blocks whose upper parts are registered
+for both carries and selected in the next stage.
 
-The verdict lane was changed apart from these fixes and measured without
-them. Synthesis builds adders as ripple-carry chains and folds a carry select
-formed within one stage back into one chain, so the lane's first-stage sums
-(the high halves of stamp and correction, and the low-half offset from the
-open) are split into blocks whose upper parts are registered for both
-carries and selected in the next stage. In that run no lane path failed, and
-the counters missed by 119 ps, from the read forwarding select (``b_fwd_q``)
-through the counter increment into ``last_new_q``, where one cell drives 17
-loads without buffering. The counters had not changed since runs in which
-they passed.
+With all of these changes in the RTL, the watchdog alone first missed the
+core clock by 19.1 ps at one endpoint, from the late-window select of the
+service engine (``u_service.back_q``) into the close offset
+(``off_close_q``). Synthesis had shared the three subtractors of a late
+close behind that select, which drives 36 loads and 53 more through one
+inverter, ahead of a 35-bit carry chain. Each choice of the offset now has
+its own register, and the next stage selects one through a one-hot select
+with a register copy for every 12 bits. The counters met the clock in that
+run but had missed it by 119 ps and 634 ps in earlier runs without a change,
+where the sum drove the write data of 16 macros and the next sum's register
+without buffering. The write to the counter RAM is now registered once more,
+a read of a counter that the step two ahead writes takes the value from
+that register, and the source select of the old value has a copy per byte.
+One update per cycle and the result of a read in the cycle of an increment
+are kept.
+
+In the run of the row no path of the service engine or the counters fails.
+The watchdog misses the core clock by 53.2 ps at 79 endpoints, all in units
+that were not changed. Engine time (``u_time.engine_q``) drives 137 loads
+through one inverter into the 64-bit comparison that loads the held interval
+(``u_time.amb_hi_q``, 65 endpoints), the wheel walker's cursor misses by
+5.4 ps and the arm unit's remainder by 0.6 ps. These three met the clock in
+the first run, because synthesis trades the time left on a path for area and
+paths near the clock move by tens of picoseconds from run to run. The layout
+estimate meets the clock with 5.8 ps.
 
 5. Reports
 ==========
