@@ -43,6 +43,8 @@ in this release.
     paths of the service engine and the counters fixed since then pass.
     Between runs with no change to a unit, its paths moved by up to hundreds
     of picoseconds.
+    The best run of the watchdog alone met the clock with 4.5 ps to spare,
+    before the verdict lane and the counters were changed.
   * Scheduler, in the whole switch only: the remainder of the gate start
     (``u_start.state_q`` to ``u_start.rem_q``) missed by 462.7 ps, where the
     state's select fans out to about 35 loads ahead of a 32-bit carry chain.
