@@ -405,6 +405,13 @@ lines that begin with ``MEASURED`` and the test name.
        frames are flushed under a reset, with the exact balance of every
        port, refusals read from the shortfall of ``RX_BYTES``, and no frame
        queued before the reset leaving port 0
+   * - ``top_short_reset_flush``
+     - Resets of port 0 for 1, 8 and 64 port cycles while its queues hold
+       long frames from every other port, then frames sent to it once
+       ``PORT_STATUS`` shows it up. Every frame queued before the reset that
+       had not left is counted once under reason 7 and never leaves after
+       it, every later frame leaves once in order per ingress port, and the
+       balance of every port is exact
    * - ``top_reset_no_underrun``
      - Resets of every port at five points under traffic in both classes,
        with ``irq_o`` watched while only the underrun source is enabled

@@ -338,6 +338,28 @@ virtual class sl_tb_test_balance extends sl_tb_test;
                                   delta[p].tx_frames, delta[p].port_down, delta[p].queue_full));
   endtask
 
+  // Until RX_FRAMES of every port has taken the frames of the round so far
+  task automatic wait_counted(realtime timeout_ns = 50000.0);
+    realtime from = $realtime;
+    forever begin
+      bit done = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        bit [31:0]   value;
+        int unsigned sent = 0;
+        for (int i = round_first; i < ledger.size(); i++) if (ledger[i].ingress == p) sent++;
+        env.read_into(reg_counter(p, CntRxFrames), value);
+        if (value - start_counts[p].rx_frames < sent) done = 1'b0;
+      end
+      if (done) return;
+      if ($realtime - from > timeout_ns) begin
+        sl_tb_log::error($sformatf("%s: RX_FRAMES has not taken every long frame %0.0f ns after the last ended",
+                                   round_name, timeout_ns));
+        return;
+      end
+      env.axi.cycles(40);
+    end
+  endtask
+
   // ===========================================================================
   // Interrupts
   // ===========================================================================
@@ -584,28 +606,6 @@ class sl_tb_test_rx_overflow extends sl_tb_test_balance;
     end_round(from);
     count_overflow(at_start);
     count_refused(what, bytes_at_start);
-  endtask
-
-  // Until RX_FRAMES of every port has taken the frames of the round so far
-  task automatic wait_counted(realtime timeout_ns = 50000.0);
-    realtime from = $realtime;
-    forever begin
-      bit done = 1'b1;
-      for (int p = 0; p < NumPorts; p++) begin
-        bit [31:0]   value;
-        int unsigned sent = 0;
-        for (int i = round_first; i < ledger.size(); i++) if (ledger[i].ingress == p) sent++;
-        env.read_into(reg_counter(p, CntRxFrames), value);
-        if (value - start_counts[p].rx_frames < sent) done = 1'b0;
-      end
-      if (done) return;
-      if ($realtime - from > timeout_ns) begin
-        sl_tb_log::error($sformatf("%s: RX_FRAMES has not taken every long frame %0.0f ns after the last ended",
-                                   round_name, timeout_ns));
-        return;
-      end
-      env.axi.cycles(40);
-    end
   endtask
 
   // Until every queue of port is empty, with the time it took
@@ -863,6 +863,206 @@ class sl_tb_test_reset_no_underrun extends sl_tb_test_balance;
 endclass
 
 // =============================================================================
+// top_short_reset_flush: short egress resets flush every queued frame
+// =============================================================================
+
+// Port 0's queues are filled with long frames from every other port and
+// port 0 is reset for 1, 8 and 64 port cycles while they are queued. Once
+// PORT_STATUS shows it up again, every other port sends it a few frames.
+class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
+  localparam int Target = 0;
+  localparam int AfterFrames = 4;
+
+  // A port down for a few core cycles can fall between two PORT_STATUS
+  // reads, so a read that shows it up and began this long after the reset
+  // also counts as up
+  localparam realtime UpMarginNs = 1000.0;
+
+  int unsigned queued_total;
+  int unsigned flushed_total;
+  int unsigned left_after_total;
+  int unsigned sent_after_total;
+
+  function new(sl_tb_env env);
+    super.new(env, "top_short_reset_flush", 8);
+  endfunction
+
+  task automatic queue_depth(int port, output int unsigned depth);
+    depth = 0;
+    for (int q = 0; q < NumQueues; q++) begin
+      bit [31:0] value;
+      env.read_into(reg_queue_depth(port, q), value);
+      depth += value;
+    end
+  endtask
+
+  // Until a PORT_STATUS read that began after the port was seen down shows
+  // it up again
+  task automatic wait_up(int port, output realtime up_at, output bit down_seen);
+    bit [31:0] status;
+    realtime   from = $realtime;
+    down_seen = 1'b0;
+    forever begin
+      realtime started = $realtime;
+      env.read_into(RegPortStatus, status);
+      up_at = $realtime;
+      if (!status[port]) down_seen = 1'b1;
+      else if (down_seen || started - env.drivers[port].reset_start > UpMarginNs) return;
+      if (up_at - from > 100000.0) begin
+        sl_tb_log::error($sformatf("port %0d not up again 100 us after its reset", port));
+        return;
+      end
+    end
+  endtask
+
+  // Frames of the round on the transmit line of the target. Those queued
+  // before the reset either left before it or are counted under reason 7,
+  // and those sent after the port showed up leave once each, in order per
+  // ingress port.
+  task check_flush(string what, int unsigned split, realtime reset_at, realtime up_at,
+                   int unsigned depth);
+    sl_tb_xgmii_monitor monitor = env.monitors[Target];
+    realtime            period = env.port_vif[Target].period_ns;
+    realtime            release_at = env.sb.release_time[Target];
+    realtime            first_after = -1.0;
+    int unsigned        index[int unsigned];
+    int unsigned        order[NumPorts][$];
+    int unsigned        queued = split - round_first;
+    int unsigned        left_before = 0;
+    int unsigned        left_after = 0;
+    int unsigned        race = 0;
+    int unsigned        late = 0;
+    int unsigned        repeated = 0;
+    int unsigned        missing = 0;
+    counts_t            now;
+    longint             down;
+
+    for (int i = round_first; i < ledger.size(); i++) index[ledger[i].id] = i;
+    for (int i = split; i < ledger.size(); i++) order[ledger[i].ingress].push_back(ledger[i].id);
+
+    foreach (monitor.packets[k]) begin
+      sl_tb_packet packet = monitor.packets[k];
+      realtime     driven = packet.t_end - period;
+      int unsigned i;
+      int          ingress;
+      int          found;
+      if (!packet.last || packet.is_stop || !index.exists(packet.id)) continue;
+      i = index[packet.id];
+
+      // Queued before the reset
+      if (i < split) begin
+        if (driven < reset_at) begin
+          left_before++;
+          if (driven > reset_at - race_window_ns) race++;
+        end else begin
+          left_after++;
+          if (first_after < 0.0) first_after = packet.t_start;
+        end
+        continue;
+      end
+
+      // Sent after the port showed up
+      ingress = ledger[i].ingress;
+      found = -1;
+      for (int n = 0; n < order[ingress].size(); n++) if (order[ingress][n] == packet.id) begin
+        found = n;
+        break;
+      end
+      if (found < 0) repeated++;
+      else begin
+        if (found > 0) late++;
+        order[ingress].delete(found);
+      end
+    end
+    foreach (order[p]) missing += order[p].size();
+
+    if (depth == 0)
+      sl_tb_log::error($sformatf("%s: the queues of port %0d were empty before the reset, so the case was not reached",
+                                 what, Target));
+    if (left_after != 0)
+      sl_tb_log::error($sformatf("%s: %0d of the %0d frames queued before the reset left port %0d after it, the first %0.1f ns after the release",
+                                 what, left_after, queued, Target, first_after - release_at));
+    if (missing != 0)
+      sl_tb_log::error($sformatf("%s: %0d of the frames sent to port %0d after PORT_STATUS showed it up never left it",
+                                 what, missing, Target));
+    if (repeated != 0)
+      sl_tb_log::error($sformatf("%s: %0d frames sent to port %0d after it showed up left it more than once",
+                                 what, repeated, Target));
+    if (late != 0)
+      sl_tb_log::error($sformatf("%s: %0d frames sent to port %0d after it showed up left it ahead of an earlier frame of their ingress port and queue",
+                                 what, late, Target));
+
+    // Reason 7 once per queued copy that had not left, and a frame in the
+    // race window in TX_FRAMES or under reason 7
+    read_counts(Target, now);
+    down = now.port_down - start_counts[Target].port_down;
+    if (down < queued - left_before || down > queued - left_before + race)
+      sl_tb_log::error($sformatf("%s: %0d frames were owed to port %0d before the reset and %0d left before it, but DROP_PORT_DOWN rose by %0d, expected %0d%s",
+                                 what, queued, Target, left_before, down, queued - left_before,
+                                 race > 0 ? $sformatf(" to %0d", queued - left_before + race) : ""));
+
+    queued_total += queued - left_before;
+    flushed_total += down;
+    left_after_total += left_after;
+    sent_after_total += ledger.size() - split;
+    $display("MEASURED %s: %s, %0d frames in the queues before the reset, %0d owed, %0d left before it, %0d counted under reason 7, %0d left after it, up %0.1f ns after the release",
+             name, what, depth, queued, left_before, down, left_after, up_at - release_at);
+  endtask
+
+  task round(int cycles);
+    string       what = $sformatf("a reset of port %0d for %0d port cycles", Target, cycles);
+    int unsigned split;
+    int unsigned depth;
+    realtime     reset_at;
+    realtime     up_at;
+    bit          down_seen;
+
+    begin_round(what);
+    for (int p = 0; p < NumPorts; p++)
+      set_route(p, p == Target ? NumPorts'(1) << (Target + 1) : NumPorts'(1) << Target);
+
+    // Long frames into every queue of the target
+    for (int i = 0; i < frames_per_port; i++)
+      for (int p = 0; p < NumPorts; p++)
+        if (p != Target) send_counted(p, queued_frame(1518, i % NumQueues));
+    while (env.drivers_busy()) env.axi.cycles(40);
+    wait_counted();
+    split = ledger.size();
+
+    // Short reset while they are queued
+    queue_depth(Target, depth);
+    env.drivers[Target].request_reset(cycles, 1'b1, null);
+    wait (env.drivers[Target].reset_active);
+    reset_at = env.drivers[Target].reset_start;
+    egress_resets[Target].push_back(reset_at);
+    wait_up(Target, up_at, down_seen);
+    if (!down_seen)
+      sl_tb_log::info($sformatf("%s: PORT_STATUS never read port %0d down, up taken %0.0f ns after the reset",
+                                what, Target, UpMarginNs));
+    env.model.egress_unsure[Target]  = 1'b0;
+    env.model.ingress_unsure[Target] = 1'b0;
+
+    // Frames sent once the port shows up, one queue per ingress port
+    for (int i = 0; i < AfterFrames; i++)
+      for (int p = 0; p < NumPorts; p++)
+        if (p != Target)
+          send_counted(p, queued_frame(i % 2 == 0 ? MinFrameBytes : $urandom_range(1518, MinFrameBytes),
+                                       p % NumQueues));
+    env.drain();
+    end_round(reset_at - 1.0);
+    check_flush(what, split, reset_at, up_at, depth);
+  endtask
+
+  virtual task body();
+    int lengths[3] = '{1, 8, 64};
+    foreach (lengths[i]) round(lengths[i]);
+    $display("MEASURED %s: %0d rounds, %0d with a balance error, %0d frames owed at the resets, %0d counted under reason 7, %0d queued frames left after a reset, %0d frames sent after the port showed up",
+             name, rounds, rounds_failed, queued_total, flushed_total, left_after_total,
+             sent_after_total);
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
@@ -870,6 +1070,7 @@ function automatic sl_tb_test sl_tb_make_balance_test(string name, sl_tb_env env
   sl_tb_test_reset_tx_balance  reset_tx_balance;
   sl_tb_test_reset_no_underrun reset_no_underrun;
   sl_tb_test_rx_overflow       rx_overflow;
+  sl_tb_test_short_reset_flush short_reset_flush;
   case (name)
     "top_rx_overflow": begin
       rx_overflow = new(env);
@@ -878,6 +1079,10 @@ function automatic sl_tb_test sl_tb_make_balance_test(string name, sl_tb_env env
     "top_reset_tx_balance": begin
       reset_tx_balance = new(env);
       return reset_tx_balance;
+    end
+    "top_short_reset_flush": begin
+      short_reset_flush = new(env);
+      return short_reset_flush;
     end
     "top_reset_no_underrun": begin
       reset_no_underrun = new(env);
