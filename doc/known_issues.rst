@@ -17,15 +17,16 @@ which the test runner reads::
 The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS.
 
-* Test ``top_short_reset_flush_large_s2511``: a reset of port 0 for 1, 8 or
-  64 port cycles flushes only part of its queues. About 15 of the 49 frames
-  owed to it are counted under reason 7, and the rest leave the port from
-  128 ns after the release. The buffer writer's assertion
-  ``a_last_ok_match`` also fails while the queues of port 0 are filled.
-* Test ``top_short_reset_flush_small_s2512``: a reset of port 0 for 1, 8 or
-  64 port cycles flushes only part of its queues. Of the 17 frames owed to
-  it, 15 or 16 are counted under reason 7 and the rest leave the port from
-  128 ns after the release.
+* Test ``top_short_reset_flush_large_s2511``: the buffer writer's assertion
+  ``a_last_ok_match`` fails in every round, from about 200 ns after the
+  reset of port 0 for about 3 us, while its queues of long frames are
+  flushed and the other seven ports send it new frames. Every check of the
+  test itself passes.
+* Test ``top_short_reset_flush_small_s2512``: the buffer writer's assertion
+  ``a_last_ok_match`` fails for 50 ns, about 450 ns after the reset of port 0
+  for 8 port cycles, while its queues of long frames are flushed and the
+  other three ports send it new frames. Every check of the test itself
+  passes.
 
 2. Features not finished
 ========================

@@ -882,9 +882,16 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
   int unsigned flushed_total;
   int unsigned left_after_total;
   int unsigned sent_after_total;
+  int unsigned refused_total;
 
   function new(sl_tb_env env);
     super.new(env, "top_short_reset_flush", 8);
+  endfunction
+
+  // Only the frames sent while the flush runs may be refused, and those
+  // drops are read back per round
+  virtual function bit overflow_allowed(int port);
+    return port != Target;
   endfunction
 
   task automatic queue_depth(int port, output int unsigned depth);
@@ -893,6 +900,15 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
       bit [31:0] value;
       env.read_into(reg_queue_depth(port, q), value);
       depth += value;
+    end
+  endtask
+
+  task automatic overflow_sum(output longint total);
+    bit [31:0] value;
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      env.read_into(reg_counter(p, CntOverflow), value);
+      total += value - start_counts[p].overflow;
     end
   endtask
 
@@ -915,30 +931,42 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
     end
   endtask
 
+  // Frames of every other port toward the target, one queue per ingress port
+  function void send_after();
+    for (int i = 0; i < AfterFrames; i++)
+      for (int p = 0; p < NumPorts; p++)
+        if (p != Target)
+          send_counted(p, queued_frame(i % 2 == 0 ? MinFrameBytes : $urandom_range(1518, MinFrameBytes),
+                                       p % NumQueues));
+  endfunction
+
   // Frames of the round on the transmit line of the target. Those queued
-  // before the reset either left before it or are counted under reason 7,
-  // and those sent after the port showed up leave once each, in order per
-  // ingress port.
-  task check_flush(string what, int unsigned split, realtime reset_at, realtime up_at,
-                   int unsigned depth);
+  // before the reset either left before it or are counted under reason 7.
+  // Those sent after the port showed up leave once each, in order per
+  // ingress port, unless a receive crossing refused them during the flush.
+  task check_flush(string what, int unsigned split, int unsigned settled, realtime reset_at,
+                   realtime up_at, int unsigned depth, longint refused);
     sl_tb_xgmii_monitor monitor = env.monitors[Target];
     realtime            period = env.port_vif[Target].period_ns;
     realtime            release_at = env.sb.release_time[Target];
     realtime            first_after = -1.0;
     int unsigned        index[int unsigned];
     int unsigned        order[NumPorts][$];
+    int unsigned        last_out[NumPorts];
     int unsigned        queued = split - round_first;
     int unsigned        left_before = 0;
     int unsigned        left_after = 0;
     int unsigned        race = 0;
     int unsigned        late = 0;
     int unsigned        repeated = 0;
-    int unsigned        missing = 0;
+    int unsigned        missing_flush = 0;
+    int unsigned        missing_settled = 0;
     counts_t            now;
     longint             down;
 
     for (int i = round_first; i < ledger.size(); i++) index[ledger[i].id] = i;
     for (int i = split; i < ledger.size(); i++) order[ledger[i].ingress].push_back(ledger[i].id);
+    foreach (last_out[p]) last_out[p] = split;
 
     foreach (monitor.packets[k]) begin
       sl_tb_packet packet = monitor.packets[k];
@@ -969,12 +997,15 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
         break;
       end
       if (found < 0) repeated++;
-      else begin
-        if (found > 0) late++;
-        order[ingress].delete(found);
-      end
+      else order[ingress].delete(found);
+      if (i < last_out[ingress]) late++;
+      else last_out[ingress] = i;
     end
-    foreach (order[p]) missing += order[p].size();
+    foreach (order[p])
+      foreach (order[p][n]) begin
+        if (index[order[p][n]] < settled) missing_flush++;
+        else missing_settled++;
+      end
 
     if (depth == 0)
       sl_tb_log::error($sformatf("%s: the queues of port %0d were empty before the reset, so the case was not reached",
@@ -982,14 +1013,17 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
     if (left_after != 0)
       sl_tb_log::error($sformatf("%s: %0d of the %0d frames queued before the reset left port %0d after it, the first %0.1f ns after the release",
                                  what, left_after, queued, Target, first_after - release_at));
-    if (missing != 0)
-      sl_tb_log::error($sformatf("%s: %0d of the frames sent to port %0d after PORT_STATUS showed it up never left it",
-                                 what, missing, Target));
+    if (missing_flush != refused)
+      sl_tb_log::error($sformatf("%s: %0d of the frames sent to port %0d after PORT_STATUS showed it up never left it, and %0d were refused under reason 2",
+                                 what, missing_flush, Target, refused));
+    if (missing_settled != 0)
+      sl_tb_log::error($sformatf("%s: %0d of the frames sent to port %0d after its flush had ended never left it",
+                                 what, missing_settled, Target));
     if (repeated != 0)
       sl_tb_log::error($sformatf("%s: %0d frames sent to port %0d after it showed up left it more than once",
                                  what, repeated, Target));
     if (late != 0)
-      sl_tb_log::error($sformatf("%s: %0d frames sent to port %0d after it showed up left it ahead of an earlier frame of their ingress port and queue",
+      sl_tb_log::error($sformatf("%s: %0d frames sent to port %0d after it showed up left it after a later frame of their ingress port and queue",
                                  what, late, Target));
 
     // Reason 7 once per queued copy that had not left, and a frame in the
@@ -1000,22 +1034,30 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
       sl_tb_log::error($sformatf("%s: %0d frames were owed to port %0d before the reset and %0d left before it, but DROP_PORT_DOWN rose by %0d, expected %0d%s",
                                  what, queued, Target, left_before, down, queued - left_before,
                                  race > 0 ? $sformatf(" to %0d", queued - left_before + race) : ""));
+    if (now.queue_full != start_counts[Target].queue_full)
+      sl_tb_log::error($sformatf("%s: DROP_QUEUE_FULL of port %0d rose by %0d, expected none",
+                                 what, Target, now.queue_full - start_counts[Target].queue_full));
 
     queued_total += queued - left_before;
     flushed_total += down;
     left_after_total += left_after;
     sent_after_total += ledger.size() - split;
-    $display("MEASURED %s: %s, %0d frames in the queues before the reset, %0d owed, %0d left before it, %0d counted under reason 7, %0d left after it, up %0.1f ns after the release",
-             name, what, depth, queued, left_before, down, left_after, up_at - release_at);
+    refused_total += refused;
+    $display("MEASURED %s: %s at %0.1f ns, %0d frames in the queues before the reset, %0d owed, %0d left before it, %0d counted under reason 7, %0d left after it, up %0.1f ns after the release, %0d of %0d frames refused during the flush",
+             name, what, reset_at, depth, queued, left_before, down, left_after, up_at - release_at, refused,
+             settled - split);
   endtask
 
   task round(int cycles);
     string       what = $sformatf("a reset of port %0d for %0d port cycles", Target, cycles);
     int unsigned split;
+    int unsigned settled;
     int unsigned depth;
     realtime     reset_at;
     realtime     up_at;
     bit          down_seen;
+    longint      refused;
+    longint      refused_late;
 
     begin_round(what);
     for (int p = 0; p < NumPorts; p++)
@@ -1028,6 +1070,10 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
     while (env.drivers_busy()) env.axi.cycles(40);
     wait_counted();
     split = ledger.size();
+    overflow_sum(refused);
+    if (refused != 0)
+      sl_tb_log::error($sformatf("%s: %0d long frames were counted under reason 2 with no flush running",
+                                 what, refused));
 
     // Short reset while they are queued
     queue_depth(Target, depth);
@@ -1042,23 +1088,40 @@ class sl_tb_test_short_reset_flush extends sl_tb_test_balance;
     env.model.egress_unsure[Target]  = 1'b0;
     env.model.ingress_unsure[Target] = 1'b0;
 
-    // Frames sent once the port shows up, one queue per ingress port
-    for (int i = 0; i < AfterFrames; i++)
-      for (int p = 0; p < NumPorts; p++)
-        if (p != Target)
-          send_counted(p, queued_frame(i % 2 == 0 ? MinFrameBytes : $urandom_range(1518, MinFrameBytes),
-                                       p % NumQueues));
+    // Frames sent as soon as the port shows up. The flush still runs, and
+    // while it lasts a receive crossing can fill and refuse frames under
+    // reason 2, which the model takes as a buffer that may run out.
+    env.model.exhausted = 1'b1;
+    for (int p = 0; p < NumPorts; p++) if (p != Target) env.model.rx_bytes_known[p] = 1'b0;
+    send_after();
+    while (env.drivers_busy()) env.axi.cycles(40);
+    env.model.exhausted = 1'b0;
     env.drain();
+    overflow_sum(refused);
+    settled = ledger.size();
+
+    // Frames sent once the flush has ended
+    send_after();
+    env.drain();
+    overflow_sum(refused_late);
+    if (refused_late != refused)
+      sl_tb_log::error($sformatf("%s: %0d frames sent after the flush had ended were counted under reason 2",
+                                 what, refused_late - refused));
+
+    // Every drop under reason 2 removes the target
+    known_removed = 1'b1;
+    for (int p = 0; p < NumPorts; p++) removed[p] = 0;
+    removed[Target] = refused_late;
     end_round(reset_at - 1.0);
-    check_flush(what, split, reset_at, up_at, depth);
+    check_flush(what, split, settled, reset_at, up_at, depth, refused);
   endtask
 
   virtual task body();
     int lengths[3] = '{1, 8, 64};
     foreach (lengths[i]) round(lengths[i]);
-    $display("MEASURED %s: %0d rounds, %0d with a balance error, %0d frames owed at the resets, %0d counted under reason 7, %0d queued frames left after a reset, %0d frames sent after the port showed up",
+    $display("MEASURED %s: %0d rounds, %0d with a balance error, %0d frames owed at the resets, %0d counted under reason 7, %0d queued frames left after a reset, %0d frames sent after the port showed up, %0d refused during a flush",
              name, rounds, rounds_failed, queued_total, flushed_total, left_after_total,
-             sent_after_total);
+             sent_after_total, refused_total);
   endtask
 endclass
 
