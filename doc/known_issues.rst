@@ -41,8 +41,7 @@ in this release.
 
   * Time core alone (``make synth-sl_time_core``): the upper part of the
     offset, ``dep_cy_q`` to ``off_q``, misses by 36.5 ps after two changes
-    to that path. In the whole switch it misses by 151.5 ps, and the
-    departure carry behind it (``ptp_q`` to ``dep_cy_q``) by 140.4 ps.
+    to that path.
   * Watchdog alone (``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``):
     misses by 53.2 ps at 79 endpoints. Engine time into the held interval of
     the time unit (``u_time.engine_q`` to ``u_time.amb_hi_q``) misses by
@@ -55,17 +54,14 @@ in this release.
     of picoseconds.
     The best run of the watchdog alone met the clock with 4.5 ps to spare,
     before the verdict lane and the counters were changed.
-  * Scheduler, in the whole switch only: the remainder of the gate start
-    (``u_start.state_q`` to ``u_start.rem_q``) missed by 462.7 ps, where the
-    state's select fans out to about 35 loads ahead of a 32-bit carry chain.
-    The remainder now takes a registered divide select for each group of
-    eight bits. The scheduler alone meets the clock with 21.0 ps
-    (``make synth-sl_egress_sched``), and the whole switch has not been run
-    again since that change.
-  * Whole switch (``make synth-sl_tsn_switch``): worst slack -462.7 ps,
-    with 4,389 failing endpoints, 4,338 of them in the watchdog. This run
-    was made before the latest changes of the watchdog, the receive MAC and
-    the ports.
+  * Whole switch (``make synth-sl_tsn_switch``): worst slack -193.2 ps at
+    617 endpoints. The time core's offset and departure carry miss by up to
+    193.2 ps, the watchdog's wheel links from the close RAM's bank select by
+    up to 148.1 ps and its lane fit compare by 151.5 ps, and the stop path's
+    lane words by 56.6 ps (``doc/synthesis.rst`` section 4). The scheduler's
+    remainder, which missed by 462.7 ps in an earlier run, now meets the
+    clock. The run was made before the last change of the watchdog's
+    counters and service engine.
 * Placement and routing (``make pnr``), hold timing, the fast corner and the
   equivalence check of the netlists have not been run.
 * Coverage does not run in CI yet. ``make coverage`` runs outside CI with

@@ -75,8 +75,7 @@ u_queue_mgr.g_port[0..7].u_rings.u_desc_ram      1r1w        512     63     fake
 u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        128     48     fakeregfile_128x64  1 x 1             8 
 ===============================================  ==========  ======  =====  ==================  ================  ======
 
-The whole switch held 269 macros in its run (``make synth-sl_tsn_switch``),
-made before the length RAMs were packed, which takes 24 macros off. The
+The whole switch holds 245 macros (``make synth-sl_tsn_switch``). The
 classifier's ``u_fwd_stage`` (256 x 8) and ``u_install.u_slot`` (256 x 10)
 stay flop arrays. In the small build the data
 banks, link RAMs, key RAMs, lookup tables (16 x 264, on ten fakeram7_64x28),
@@ -177,61 +176,53 @@ sl_estop           130,081   18,104.8       0      89       -      486        18
 sl_watchdog        240,215   49,945.5      56   -53.2       -    1,280       5.8  ``make synth-sl_watchdog``
 sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
 sl_queue_mgr       110,907   30,798.5      50     245       -        -         -  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,271,127  335,238.5     269  -462.7     403    1,412         9  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,277,079  330,629.3     245  -193.2     466    1,415         2  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock. The core clock
 is met by eleven of the thirteen units alone. The watchdog misses it by
-53.2 ps, the time core by 36.5 ps, and the whole switch by 462.7 ps at
-4,389 endpoints, 4,338 of them in the watchdog. The row of the queue manager
-was measured on its latest RTL, where the output and estimate slacks were not
-recorded. The whole switch was run before the latest changes of the watchdog,
-the receive MAC, the ports and the queue manager's length RAMs.
+53.2 ps and the time core by 36.5 ps. The whole switch misses it by 193.2 ps
+at 617 endpoints, 590 of them in the watchdog's wheel. The row of the queue
+manager was measured on its latest RTL, where the output and estimate slacks
+were not recorded. The whole switch was run on the RTL of this release except
+the last change of the watchdog's counters and service engine, whose paths
+it shows met or not at all. An earlier run of the whole switch, before the
+scheduler's remainder and the watchdog's arm unit, lane and service engine
+were changed, gave -462.7 ps at 4,389 endpoints.
 
-The paths that still miss the core clock are listed in the following table,
-with the worst slack in ps of each group of endpoints, for the unit alone and
-in the whole switch. The column of the unit alone gives its latest run, and
-that of the whole switch the one run of the switch, made before the latest
-watchdog changes. A dash marks a path whose slack in that run is not known.
-They are kept as known issues (``doc/known_issues.rst``).
+The paths that miss the core clock are listed in the following table, with
+the worst slack in ps of each group of endpoints, for the unit alone in its
+latest run and in the whole switch. "Met" marks a path that does not fail in
+that run.
 
-===========  ========================================================  ========  =======
-Unit         Path (start to end)                                       Alone     Switch
-===========  ========================================================  ========  =======
-scheduler    ``u_start.state_q`` to ``u_start.rem_q``                  met       -462.7
-watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``     met       -277.0
-watchdog     ``u_service.stage_stream`` to ``u_due.passed_q``          met       -239.7
-watchdog     ``u_service.stage_stream`` to ``u_due.count_q``           met       -182.8
-time core    ``dep_cy_q`` to ``off_q``                                 -36.5     -151.5
-time core    ``ptp_q`` to ``dep_cy_q``                                 met       -140.4
-watchdog     ``u_service.stage_stream`` to ``u_due.wait_q``            met       -124.3
-watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                      -0.6      -81.0
-watchdog     ``u_service.stage_stream`` to ``u_wheel.prev_q``          met       -78.4
-watchdog     ``u_arm.carry_q`` to ``u_arm.open_q``                     met       -76.1
-watchdog     ``u_service.pick_stream_q`` to itself                     met       -76.0
-watchdog     ``u_wheel.walk_q`` to itself                              -5.4      -53.6
-watchdog     ``u_time.engine_q`` to ``u_time.amb_hi_q``                -53.2     -
-time core    ``ptp_q`` to ``dep_lo_q``                                 met       -47.4
-watchdog     ``u_arm.state_q`` to ``u_arm.open_q``, ``age_q``          met       -39.7
-watchdog     ``s2_sum_hi_q``, ``s2_open_hi_q`` to ``s3_fits_q``        met       -19.7
-time core    ``copy_lo_q`` to ``smp_lo_q``, ``smp_cy_q``               met       -26.3
-time core    ``next_rate_q`` to ``conv1_q``                            met       -20.5
-watchdog     ``u_service.pick_stream_q`` to ``u_service.pick_op_q``    met       -14.3
-watchdog     ``u_counters`` bank register to ``last_new_q``            met       -14.3
-watchdog     ``u_service.stage_stream`` to ``u_wheel.head_q``          met       -0.8
-===========  ========================================================  ========  =======
+===========  ==========================================================  ========  =======
+Unit         Path (start to end)                                         Alone     Switch
+===========  ==========================================================  ========  =======
+time core    ``dep_cy_q`` to ``off_q``                                   -36.5     -193.2
+time core    ``ptp_q`` to ``dep_cy_q``                                   met       -164.9
+watchdog     lane ``s2_sum_lo_q`` to ``s3_fits_q``                       met       -151.5
+watchdog     wheel RAM bank select to ``u_wheel.prev_q``                 met       -148.1
+watchdog     wheel RAM bank select to ``u_wheel.next_q``                 met       -94.6
+time core    ``next_rate_q`` to ``conv1_q``                              met       -75.1
+time core    ``ptp_q`` to ``dep_lo_q``                                   met       -71.1
+stop path    ``u_entries.older_q`` to a lane's ``word_q``                met       -56.6
+watchdog     ``u_time.engine_q`` to ``u_time.amb_hi_q``                  -53.2     met
+time core    scheduler's ``now_q`` to ``diff_hi_q``                      met       -45.9
+watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``       met       -37.6
+time core    ``land_q`` to ``copy_cy_q``, ``copy_hi_q``                  met       -30.1
+watchdog     wheel RAM bank select to ``u_wheel.cursor_q``               met       -24.1
+watchdog     ``u_wheel.walk_q`` to itself                                -5.4      met
+watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                        -0.6      met
+===========  ==========================================================  ========  =======
 
-In the whole switch the scheduler's remainder path started at a state flop
-that fans out to about 35 loads, through two more such nets, ahead of a
-32-bit carry chain. Each group of eight remainder bits now takes its own
-registered divide select, and the switch figure above was measured before
-that change. In the netlist of ``make synth-sl_egress_sched`` the widest net
-from the state to the remainder fell from 41 loads to 23, and the
-scheduler's worst path is now in the gate window (21.0 ps). The watchdog's paths from the service stream run through
-row selects of the due set with fan-outs up to 65. The time core's offset
+The scheduler's remainder path, which missed by 462.7 ps in the earlier run
+of the whole switch, now meets the clock there. Each group of eight remainder
+bits takes its own registered divide select, so the state's select no longer
+fans out to about 35 loads ahead of the carry chain. The time core's offset
 path adds the departure carry to the upper part of the offset in the cycle
-after it is formed.
+after it is formed. The wheel's paths start at the bank select of the close
+RAM's read data, which feeds the link registers of every stream.
 
 Synthesis does not buffer nets of high fan-out, so the register copies that
 keep such nets short in the queue manager and the buffer are written in the
