@@ -15,18 +15,8 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS.
-
-* Test ``top_short_reset_flush_large_s2511``: the buffer writer's assertion
-  ``a_last_ok_match`` fails in every round, from about 200 ns after the
-  reset of port 0 for about 3 us, while its queues of long frames are
-  flushed and the other seven ports send it new frames. Every check of the
-  test itself passes.
-* Test ``top_short_reset_flush_small_s2512``: the buffer writer's assertion
-  ``a_last_ok_match`` fails for 50 ns, about 450 ns after the reset of port 0
-  for 8 port cycles, while its queues of long frames are flushed and the
-  other three ports send it new frames. Every check of the test itself
-  passes.
+A listed test that passes is reported as XPASS. No test is listed in this
+release.
 
 2. Features not finished
 ========================

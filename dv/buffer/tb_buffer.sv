@@ -81,6 +81,7 @@ module tb_buffer;
   bit                            alternate_class;
   int                            preempt_pct;
   bit                            hold_done;
+  bit                            idle_unknown;
   int                            rounds;
   longint                        max_cycles;
 
@@ -206,6 +207,8 @@ module tb_buffer;
   longint     n_overflow;
   longint     n_abort;
   longint     n_abandoned;
+  longint     n_held_last;
+  longint     n_held_unknown;
   longint     n_preempted;
   longint     n_mc;
   longint     n_setdec;
@@ -819,6 +822,7 @@ module tb_buffer;
         in_left[p]--;
       end
       cell_valid[p] <= 1'b0;
+      if (idle_unknown && !(cell_valid[p] && !cell_ready[p])) rx_cell[p] <= 'x;
       if (in_fid[p] >= 0 && port_up[p] && down_until[p] == 0) begin
         f = frames[in_fid[p]];
         if (cell_valid[p] && !cell_ready[p]) begin
@@ -1081,6 +1085,36 @@ module tb_buffer;
     end
   endtask
 
+  // Port 0 never sends, and every port drives an unknown cell while it offers
+  // none, as a receive crossing does before its first cell. Completions are
+  // held back in stretches, so the completion path fills while heads of
+  // other contexts are last cells and port 0's contexts hold unknown flags.
+  task automatic idle_hold();
+    fork
+      begin
+        for (int p = 1; p < NumPorts; p++) in_left[p] = frames_per_port;
+        traffic_on = 1'b1;
+        while (!quiet()) @(posedge clk);
+        traffic_on = 1'b0;
+      end
+      while (traffic_on || cycle < 100) begin
+        hold_done = !hold_done;
+        repeat (rand_range(hold_done ? 20 : 5, hold_done ? 200 : 60)) @(posedge clk);
+      end
+      while (traffic_on || cycle < 100) begin
+        @(posedge clk);
+        if (!dut.u_writer.can_complete_q) begin
+          for (int k = 0; k < NumCtx; k++) begin
+            if (dut.u_writer.has[k] && dut.u_writer.head_last_q[k] === 1'b1) n_held_last++;
+          end
+          if ($isunknown(dut.u_writer.head_last_q)) n_held_unknown++;
+        end
+      end
+    join
+    hold_done = 1'b0;
+    settle_cells();
+  endtask
+
   task automatic configure();
     frames_per_port = 60;
     len_min = 60;
@@ -1107,6 +1141,7 @@ module tb_buffer;
     alternate_class = 1'b0;
     preempt_pct = 0;
     hold_done = 1'b0;
+    idle_unknown = 1'b0;
     rounds = 0;
     max_cycles = 400000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -1176,6 +1211,11 @@ module tb_buffer;
         len_max = 12 * CellBytes;
         short_pct = 0;
         rounds = 6;
+      end
+      "idle_hold": begin
+        idle_unknown = 1'b1;
+        frames_per_port = 40;
+        mc_pct = 0;
       end
       "linerate": begin
         line_rate = 1'b1;
@@ -1284,6 +1324,7 @@ module tb_buffer;
       end
       "abort_two": abort_two();
       "resync": resync();
+      "idle_hold": idle_hold();
       default: run_phase(frames_per_port);
     endcase
 
@@ -1305,6 +1346,10 @@ module tb_buffer;
     if (test_name == "abort_two" && n_abort != 2 * rounds)
       fail("not every round aborted two frames");
     if (test_name == "resync" && n_preempted == 0) fail("no frame was preempted");
+    if (test_name == "idle_hold" && (n_held_last == 0 || n_held_unknown == 0)) begin
+      fail($sformatf("completions held with a last head cell in %0d cycles, with unknown flags in %0d",
+                     n_held_last, n_held_unknown));
+    end
     if (test_name == "linerate") begin
       real wr_rate;
       real rd_rate;

@@ -645,6 +645,12 @@ module sl_buf_writer
     `SL_ASSERT_NEVER(a_ready_abort, push[c] && abort_q[c], clk_i, rst_n_i)
     `SL_ASSERT(a_head_last, skid_cnt_q[c] != '0 |-> head_last_q[c] == head_cell[c].last, clk_i,
                rst_n_i)
+    // Checked only where last_ok_q is read, for a context with a staged cell.
+    // An empty context loads its flag from the cell input in every cycle, and
+    // that input is unknown while the port offers no cell.
+    `SL_ASSERT(a_last_ok_match,
+               skid_cnt_q[c] != '0 |-> last_ok_q[c] == (!head_last_q[c] || can_complete_q), clk_i,
+               rst_n_i)
   end
 
   // Frame numbers counted here must match the number on every last cell
@@ -685,8 +691,6 @@ module sl_buf_writer
                    ) == rd_busy_bank_i, clk_i, rst_n_i)
   `SL_ASSERT(a_complete_match, can_complete_q == ((batch_q == '0) || ($onehot(batch_q) && drain)),
              clk_i, rst_n_i)
-  `SL_ASSERT(a_last_ok_match, last_ok_q == (~head_last_q | {NumCtx{can_complete_q}}), clk_i,
-             rst_n_i)
   `SL_ASSERT(a_complete_allowed, complete != '0 |-> can_complete_q, clk_i, rst_n_i)
   `SL_ASSERT(a_early_done, complete == ((wr_hot & head_last_q) | early_done), clk_i, rst_n_i)
   `SL_ASSERT(a_done_bound, done_cnt_q <= DoneCntW'(DoneDepth), clk_i, rst_n_i)
