@@ -322,22 +322,10 @@ module tb_port;
   // Frames of whole words with a made-up FCS, which the crossing counts like
   // any other frame
   task automatic send_rx_frame(int words);
+    send_rx_frame_cut(words, 0.0);
     @(posedge clk_port);
-    rxd <= StartWord;
-    rxc <= 8'h01;
-    for (int w = 0; w < words; w++) begin
-      @(posedge clk_port);
-      rxd <= {$urandom(), $urandom()};
-      rxc <= '0;
-    end
-    @(posedge clk_port);
-    rxd <= {{7{XgmiiIdle}}, XgmiiTerminate};
+    rxd <= IdleWord;
     rxc <= '1;
-    repeat (2) begin
-      @(posedge clk_port);
-      rxd <= IdleWord;
-      rxc <= '1;
-    end
   endtask
 
   // The same frame, returning a given time after its Terminate is on the line
