@@ -163,7 +163,7 @@ package sl_pkg;
   typedef struct packed {
     logic              strobe;
     logic              valid;
-    sl_time_t          sample;
+    sl_time_t sample;
     logic [RateW-1:0]  rate;
     logic              rate_step;
     logic [TimeW-1:0]  offset;
@@ -173,9 +173,9 @@ package sl_pkg;
   // Correction of a stamp of epoch (epoch - age) to the current epoch, in
   // 2^-16 ns, two's complement, for age 1 to EpochHist
   typedef struct packed {
-    logic [EpochW-1:0]                  epoch;
-    logic [EpochHist-1:0]               hist_valid;
-    logic [EpochHist-1:0][TimeW-1:0]    corr;
+    logic [EpochW-1:0]               epoch;
+    logic [EpochHist-1:0]            hist_valid;
+    logic [EpochHist-1:0][TimeW-1:0] corr;
   } sl_time_epochs_t;
 
   // ===========================================================================
