@@ -683,7 +683,7 @@ module tb_buffer;
       in_fid[p] = -1;
     end
     in_susp_fid[p] = -1;
-    in_preempt[p]  = 1'b0;
+    in_preempt[p] = 1'b0;
 
     // the port reset restarts the frame numbers of the receive MAC
     in_fnum[p] = 0;
@@ -728,7 +728,7 @@ module tb_buffer;
                 in_susp_idx[p] = in_idx[p];
                 in_preempt[p]  = 1'b1;
                 n_preempted++;
-                in_fid[p]      = -1;
+                in_fid[p] = -1;
               end
             end
           end else begin
@@ -808,7 +808,7 @@ module tb_buffer;
         else f.cls = int'($urandom_range(1));
         in_cls[p]     = f.cls;
         in_preempt[p] = 1'b0;
-        f.fnum = in_fnum[p]++;
+        f.fnum        = in_fnum[p]++;
         if (chance(short_pct)) f.len = rand_range(1, 64);
         else f.len = rand_range(len_min, len_max);
         f.ncells = (f.len + CellBytes - 1) / CellBytes;
@@ -1070,8 +1070,10 @@ module tb_buffer;
       traffic_on = 1'b0;
       settle_cells();
       if (n_abort - aborts < NumPorts) begin
-        fail($sformatf("round %0d: %0d abort completions, expected at least %0d", r,
-                       n_abort - aborts, NumPorts));
+        fail(
+            $sformatf(
+            "round %0d: %0d abort completions, expected at least %0d", r, n_abort - aborts, NumPorts
+            ));
       end
 
       // core reset alone
@@ -1347,8 +1349,11 @@ module tb_buffer;
       fail("not every round aborted two frames");
     if (test_name == "resync" && n_preempted == 0) fail("no frame was preempted");
     if (test_name == "idle_hold" && (n_held_last == 0 || n_held_unknown == 0)) begin
-      fail($sformatf("completions held with a last head cell in %0d cycles, with unknown flags in %0d",
-                     n_held_last, n_held_unknown));
+      fail($sformatf(
+           "completions held with a last head cell in %0d cycles, with unknown flags in %0d",
+           n_held_last,
+           n_held_unknown
+           ));
     end
     if (test_name == "linerate") begin
       real wr_rate;

@@ -112,8 +112,8 @@ module tb_regs;
   logic         [         1:0] rresp;
   logic                        rvalid;
   logic                        rready;
-  sl_cfg_req_t                 cfg_req       [NumCfgTargets];
-  sl_cfg_rsp_t                 cfg_rsp       [NumCfgTargets];
+  sl_cfg_req_t                 cfg_req        [NumCfgTargets];
+  sl_cfg_rsp_t                 cfg_rsp        [NumCfgTargets];
   sl_port_cfg_t                port_cfg;
   logic         [NumPorts-1:0] estop_mask;
   logic         [CellCntW-1:0] free_count;
@@ -594,13 +594,13 @@ module tb_regs;
   endtask
 
   task automatic apply_reset();
-    rst_n         = 1'b0;
-    awvalid       = 1'b0;
-    wvalid        = 1'b0;
-    arvalid       = 1'b0;
-    bready        = 1'b0;
-    rready        = 1'b0;
-    irq_event     = '0;
+    rst_n          = 1'b0;
+    awvalid        = 1'b0;
+    wvalid         = 1'b0;
+    arvalid        = 1'b0;
+    bready         = 1'b0;
+    rready         = 1'b0;
+    irq_event      = '0;
     estop_received = 1'b0;
     repeat (4) @(negedge clk);
     model_reset();
@@ -935,14 +935,14 @@ module tb_regs;
 
   // A late answer is dropped and never completes the next access to its unit
   task automatic test_late_answer();
-    logic [ 1:0] resp;
-    logic [31:0] data;
-    addr_t       first;
-    addr_t       second;
-    int          issued;
+    logic  [ 1:0] resp;
+    logic  [31:0] data;
+    addr_t        first;
+    addr_t        second;
+    int           issued;
 
-    first  = 20'h10040;
-    second = 20'h10044;
+    first         = 20'h10040;
+    second        = 20'h10044;
 
     // The next access waits for the late answer, then gets its own
     silent_target = int'(CfgTgtSched);
@@ -954,8 +954,10 @@ module tb_regs;
     axi_read(second, data, resp);
     check(resp == Okay, "late answer: second access refused");
     check(data == last_rdata[CfgTgtSched] && last_req[CfgTgtSched].addr == second, $sformatf(
-          "late answer: second access read 0x%08h, its own answer 0x%08h", data,
-          last_rdata[CfgTgtSched]));
+          "late answer: second access read 0x%08h, its own answer 0x%08h",
+          data,
+          last_rdata[CfgTgtSched]
+          ));
     check(data != stub_late(int'(CfgTgtSched), first), "late answer taken by the next access");
     check(req_count[CfgTgtSched] == issued + 2, "late answer: requests not issued once each");
 
@@ -1164,22 +1166,22 @@ module tb_regs;
   // ===========================================================================
 
   initial begin
-    rst_n         = 1'b0;
-    awvalid       = 1'b0;
-    awaddr        = '0;
-    wvalid        = 1'b0;
-    wdata         = '0;
-    wstrb         = '0;
-    arvalid       = 1'b0;
-    araddr        = '0;
-    bready        = 1'b0;
-    rready        = 1'b0;
-    irq_event     = '0;
+    rst_n          = 1'b0;
+    awvalid        = 1'b0;
+    awaddr         = '0;
+    wvalid         = 1'b0;
+    wdata          = '0;
+    wstrb          = '0;
+    arvalid        = 1'b0;
+    araddr         = '0;
+    bready         = 1'b0;
+    rready         = 1'b0;
+    irq_event      = '0;
     estop_received = 1'b0;
-    free_count    = '0;
-    port_up       = '0;
-    time_locked   = '0;
-    time_epoch    = '0;
+    free_count     = '0;
+    port_up        = '0;
+    time_locked    = '0;
+    time_epoch     = '0;
 
     apply_reset();
     test_first_cycle();

@@ -12,16 +12,16 @@ module tb_regs_top;
   // Interfaces and design
   // ===========================================================================
 
-  sl_tb_axil_if          core_if ();
-  sl_tb_xgmii_if         port_if  [NumPorts] ();
-  virtual sl_tb_xgmii_if port_vif [NumPorts];
+  sl_tb_axil_if core_if ();
+  sl_tb_xgmii_if port_if[NumPorts] ();
+  virtual sl_tb_xgmii_if port_vif[NumPorts];
 
-  logic [  NumPorts-1:0] port_clk;
-  logic [  NumPorts-1:0] port_rst_n;
+  logic [NumPorts-1:0] port_clk;
+  logic [NumPorts-1:0] port_rst_n;
   logic [XgmiiDataW-1:0] xgmii_rxd[NumPorts];
-  logic [ XgmiiCtlW-1:0] xgmii_rxc[NumPorts];
+  logic [XgmiiCtlW-1:0] xgmii_rxc[NumPorts];
   logic [XgmiiDataW-1:0] xgmii_txd[NumPorts];
-  logic [ XgmiiCtlW-1:0] xgmii_txc[NumPorts];
+  logic [XgmiiCtlW-1:0] xgmii_txc[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign port_clk[p]    = port_if[p].clk;
@@ -33,12 +33,12 @@ module tb_regs_top;
     initial port_vif[p] = port_if[p];
   end
 
-  sl_time_t              ptp_time;
-  logic                  ptp_time_valid;
-  logic                  wd_event_valid;
-  sl_wd_event_t          wd_event;
-  logic                  wd_alarm;
-  logic [NumStreams-1:0] wd_missing;
+  sl_time_t                      ptp_time;
+  logic                          ptp_time_valid;
+  logic                          wd_event_valid;
+  sl_wd_event_t                  wd_event;
+  logic                          wd_alarm;
+  logic         [NumStreams-1:0] wd_missing;
 
   sl_tsn_switch u_dut (
       .clk_core_i      (core_if.clk),
@@ -85,11 +85,11 @@ module tb_regs_top;
   // raising time_steps_wanted, which only the test writes.
   localparam sl_time_t TimeStep = '{ns: 64'd2, frac: 16'h8000};
 
-  bit                  time_valid_wanted;
-  longint              time_step_ns;
-  int                  time_steps_wanted;
-  int                  time_steps_done;
-  bit                  time_started;
+  bit     time_valid_wanted;
+  longint time_step_ns;
+  int     time_steps_wanted;
+  int     time_steps_done;
+  bit     time_started;
 
   always @(posedge core_if.clk) begin
     if (!time_started) begin
@@ -108,10 +108,10 @@ module tb_regs_top;
   // Output monitors
   // ===========================================================================
 
-  longint unsigned     missing_pulses;
-  int unsigned         missing_by_stream[NumStreams];
-  longint unsigned     wd_events;
-  int unsigned         unknown_outputs;
+  longint unsigned missing_pulses;
+  int unsigned     missing_by_stream[NumStreams];
+  longint unsigned wd_events;
+  int unsigned     unknown_outputs;
 
   always @(posedge core_if.clk) begin
     if (core_if.rst_n === 1'b1) begin
@@ -121,7 +121,7 @@ module tb_regs_top;
       if (|wd_missing) begin
         missing_pulses <= missing_pulses + $countones(wd_missing);
         for (int s = 0; s < NumStreams; s++)
-          if (wd_missing[s] === 1'b1) missing_by_stream[s] <= missing_by_stream[s] + 1;
+        if (wd_missing[s] === 1'b1) missing_by_stream[s] <= missing_by_stream[s] + 1;
       end
     end
   end
@@ -136,19 +136,19 @@ module tb_regs_top;
   localparam int UnitCycles = 64;
   localparam int ResponseBound = UnitCycles + 4;
 
-  longint              cycle;
-  longint              aw_at;
-  longint              w_at;
-  longint              ar_at;
-  longint              b_done_at;
-  longint              key_done_at;
-  addr_t               aw_address;
-  addr_t               ar_address;
-  bit                  b_timed;
-  bit                  r_timed;
-  int                  longest_response;
-  int unsigned         late_responses;
-  int unsigned         reset_activity;
+  longint      cycle;
+  longint      aw_at;
+  longint      w_at;
+  longint      ar_at;
+  longint      b_done_at;
+  longint      key_done_at;
+  addr_t       aw_address;
+  addr_t       ar_address;
+  bit          b_timed;
+  bit          r_timed;
+  int          longest_response;
+  int unsigned late_responses;
+  int unsigned reset_activity;
 
   function automatic bit key_command(addr_t addr);
     int unsigned offset = 32'(addr) % StreamStride;
@@ -157,8 +157,7 @@ module tb_regs_top;
   endfunction
 
   function automatic longint start_of(longint accepted, addr_t addr);
-    if (key_command(addr) && key_done_at + UnitCycles > accepted)
-      return key_done_at + UnitCycles;
+    if (key_command(addr) && key_done_at + UnitCycles > accepted) return key_done_at + UnitCycles;
     return accepted;
   endfunction
 
@@ -168,8 +167,14 @@ module tb_regs_top;
     if (taken > ResponseBound) begin
       late_responses++;
       if (late_responses <= 10)
-        $display("ERROR: [%0.1f ns] axi: %s %05h answered after %0d core cycles, bound %0d",
-                 $realtime, kind, addr, taken, ResponseBound);
+        $display(
+            "ERROR: [%0.1f ns] axi: %s %05h answered after %0d core cycles, bound %0d",
+            $realtime,
+            kind,
+            addr,
+            taken,
+            ResponseBound
+        );
     end
   endfunction
 
@@ -211,8 +216,8 @@ module tb_regs_top;
       end
 
       if (core_if.rvalid === 1'b1 && !r_timed && ar_at >= 0) begin
-        time_response("read", ar_address, start_of(b_done_at > ar_at ? b_done_at : ar_at,
-                                                   ar_address));
+        time_response("read", ar_address, start_of(b_done_at > ar_at ? b_done_at : ar_at, ar_address
+                      ));
         r_timed = 1'b1;
       end
       if (core_if.rvalid && core_if.rready) begin
@@ -226,15 +231,15 @@ module tb_regs_top;
   // Checks
   // ===========================================================================
 
-  regs_top_map         map;
-  regs_top_axil        axi;
-  regs_top_port        ports            [NumPorts];
+  regs_top_map  map;
+  regs_top_axil axi;
+  regs_top_port ports             [NumPorts];
 
-  int unsigned         checks_by_unit   [string];
-  int unsigned         fails_by_unit    [string];
-  int unsigned         total_fails;
-  string               first_fail;
-  int unsigned         max_messages = 20;
+  int unsigned  checks_by_unit    [string];
+  int unsigned  fails_by_unit     [string];
+  int unsigned  total_fails;
+  string        first_fail;
+  int unsigned  max_messages = 20;
 
   function automatic void check(bit ok, string unit, string message);
     if (!checks_by_unit.exists(unit)) begin
@@ -249,8 +254,9 @@ module tb_regs_top;
     if (fails_by_unit[unit] <= max_messages)
       $display("ERROR: [%0.1f ns] %s: %s", $realtime, unit, message);
     else if (fails_by_unit[unit] == max_messages + 1)
-      $display("ERROR: [%0.1f ns] %s: later failures of this unit are only counted", $realtime,
-               unit);
+      $display(
+          "ERROR: [%0.1f ns] %s: later failures of this unit are only counted", $realtime, unit
+      );
   endfunction
 
   function automatic string resp_name(bit [1:0] resp);
@@ -269,24 +275,23 @@ module tb_regs_top;
 
   // Read checked against the model, with the unit named by the register
   task automatic rd(addr_t addr, output bit [31:0] data, input string unit = "");
-    bit   [ 1:0] want;
-    bit   [ 1:0] resp;
-    bit   [31:0] expected;
-    bit   [31:0] mask;
-    int unsigned range;
-    reg_t        r;
+    bit          [ 1:0] want;
+    bit          [ 1:0] resp;
+    bit          [31:0] expected;
+    bit          [31:0] mask;
+    int unsigned        range;
+    reg_t               r;
 
     r = map.decode(addr);
     if (unit == "") unit = unit_of(addr);
     map.expect_read(addr, want, expected, mask, range);
     axi.read(addr, data, resp);
-    check(resp == want, unit, $sformatf("read %s answered %s, expected %s", r.name,
-                                        resp_name(resp), resp_name(want)));
+    check(resp == want, unit, $sformatf(
+          "read %s answered %s, expected %s", r.name, resp_name(resp), resp_name(want)));
     if (resp != Okay || want != Okay) return;
     if (range != 0) begin
       check(data - expected <= range, unit, $sformatf(
-            "read %s returned %0d, expected %0d to %0d", r.name, data, expected,
-            expected + range));
+            "read %s returned %0d, expected %0d to %0d", r.name, data, expected, expected + range));
     end else begin
       check(((data ^ expected) & mask) == 0, unit, $sformatf(
             "read %s returned %08h, expected %08h (bits %08h)", r.name, data, expected, mask));
@@ -310,8 +315,18 @@ module tb_regs_top;
     if (r.mapped && strb == 4'hF && r.access == Ro) unit = "read-only writes";
     want = map.write(addr, data, strb);
     axi.write(addr, data, strb, resp);
-    check(resp == want || want == Either && resp inside {Okay, SlvErr}, unit, $sformatf("write %s = %08h (strobes %b) answered %s, expected %s",
-                                        r.name, data, strb, resp_name(resp), resp_name(want)));
+    check(resp == want || want == Either && resp inside {Okay, SlvErr}, unit, $sformatf(
+          "write %s = %08h (strobes %b) answered %s, expected %s",
+          r.name,
+          data,
+          strb,
+          resp_name(
+              resp
+          ),
+          resp_name(
+              want
+          )
+          ));
   endtask
 
   // Read of a value the test judges itself
@@ -336,8 +351,8 @@ module tb_regs_top;
   // Read until (value & mask) == want, or give up after timeout_ns
   task automatic poll(addr_t addr, bit [31:0] mask, bit [31:0] want, int timeout_ns, string unit,
                       string what, output bit [31:0] data);
-    bit [ 1:0] resp;
-    realtime   limit = $realtime + timeout_ns;
+    bit [1:0] resp;
+    realtime limit = $realtime + timeout_ns;
     do begin
       axi.read(addr, data, resp);
       if (resp == Okay && (data & mask) == want) begin
@@ -345,8 +360,9 @@ module tb_regs_top;
         return;
       end
     end while ($realtime < limit);
-    check(1'b0, unit, $sformatf("%s: %08h after %0d ns, waiting for %08h in bits %08h", what,
-                                data, timeout_ns, want, mask));
+    check(1'b0, unit, $sformatf(
+          "%s: %08h after %0d ns, waiting for %08h in bits %08h", what, data, timeout_ns, want, mask
+          ));
   endtask
 
   task automatic check_irq(string when);
@@ -357,8 +373,8 @@ module tb_regs_top;
     axi.read(IrqEnable, enable, resp);
     axi.cycles(4);
     check(core_if.irq === |(status & enable & IrqBits), "regs", $sformatf(
-          "%s: irq_o %b with IRQ_STATUS %02h and IRQ_ENABLE %02h", when, core_if.irq, status,
-          enable));
+          "%s: irq_o %b with IRQ_STATUS %02h and IRQ_ENABLE %02h", when, core_if.irq, status, enable
+          ));
   endtask
 
   // ===========================================================================
@@ -385,7 +401,7 @@ module tb_regs_top;
 
   task automatic wait_lines_idle(int timeout_ns = 100_000);
     realtime limit = $realtime + timeout_ns;
-    bit     busy;
+    bit      busy;
     do begin
       busy = 1'b0;
       for (int p = 0; p < Ports; p++) busy |= ports[p].busy();
@@ -398,7 +414,7 @@ module tb_regs_top;
   endtask
 
   task automatic wait_tx(int port, int unsigned target, int timeout_ns = 20_000,
-                        string unit = "counters");
+                         string unit = "counters");
     realtime limit = $realtime + timeout_ns;
     while (ports[port].tx_frames < target && $realtime < limit) @(negedge core_if.clk);
     check(ports[port].tx_frames == target, unit, $sformatf(
@@ -431,10 +447,10 @@ module tb_regs_top;
   // Samples of the large tables
   // ===========================================================================
 
-  int                  stream_sample[$];
-  int                  entry_sample [$];
-  int                  log_sample   [$];
-  addr_t               listed       [$];
+  int    stream_sample[$];
+  int    entry_sample [$];
+  int    log_sample   [$];
+  addr_t listed       [$];
 
   function automatic void add_sample(ref int sample[$], input int limit, input int count);
     sample.delete();
@@ -451,7 +467,8 @@ module tb_regs_top;
 
   function automatic int other_stream(int avoid_a, int avoid_b = -1, int avoid_c = -1);
     int pick;
-    do pick = $urandom_range(Streams - 1, 0);
+    do
+    pick = $urandom_range(Streams - 1, 0);
     while (pick == avoid_a || pick == avoid_b || pick == avoid_c);
     return pick;
   endfunction

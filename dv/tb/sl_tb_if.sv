@@ -8,9 +8,9 @@ interface sl_tb_xgmii_if;
   logic                  clk;
   logic                  rst_n;
   logic [XgmiiDataW-1:0] rxd;
-  logic [XgmiiCtlW-1:0]  rxc;
+  logic [ XgmiiCtlW-1:0] rxc;
   logic [XgmiiDataW-1:0] txd;
-  logic [XgmiiCtlW-1:0]  txc;
+  logic [ XgmiiCtlW-1:0] txc;
 
   real                   period_ns = 6.4;
   real                   phase_ns = 0.0;
@@ -43,22 +43,22 @@ interface sl_tb_axil_if;
   logic                clk;
   logic                rst_n;
   logic [AxiAddrW-1:0] awaddr;
-  logic [2:0]          awprot;
+  logic [         2:0] awprot;
   logic                awvalid;
   logic                awready;
-  logic [31:0]         wdata;
-  logic [3:0]          wstrb;
+  logic [        31:0] wdata;
+  logic [         3:0] wstrb;
   logic                wvalid;
   logic                wready;
-  logic [1:0]          bresp;
+  logic [         1:0] bresp;
   logic                bvalid;
   logic                bready;
   logic [AxiAddrW-1:0] araddr;
-  logic [2:0]          arprot;
+  logic [         2:0] arprot;
   logic                arvalid;
   logic                arready;
-  logic [31:0]         rdata;
-  logic [1:0]          rresp;
+  logic [        31:0] rdata;
+  logic [         1:0] rresp;
   logic                rvalid;
   logic                rready;
   logic                irq;
@@ -85,29 +85,35 @@ interface sl_tb_axil_if;
 
   // Slave side of the handshakes
   property p_hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
   endproperty
 
-  a_bvalid_hold : assert property (p_hold(bvalid, bready, bresp))
+  a_bvalid_hold :
+  assert property (p_hold(bvalid, bready, bresp))
   else $error("AXI: bvalid or bresp changed before bready");
 
-  a_rvalid_hold : assert property (p_hold(rvalid, rready, {rdata, rresp}))
+  a_rvalid_hold :
+  assert property (p_hold(rvalid, rready, {rdata, rresp}))
   else $error("AXI: rvalid, rdata or rresp changed before rready");
 
-  a_known : assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({awready, wready, bvalid, arready, rvalid}))
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {awready, wready, bvalid, arready, rvalid}
+  ))
   else $error("AXI: unknown value on a slave handshake output");
 endinterface
 
 interface sl_tb_time_if;
   import sl_pkg::*;
 
-  logic                  clk;
-  logic                  rst_n;
-  sl_time_t              ptp_time;
-  logic                  ptp_time_valid;
-  logic                  wd_event_valid;
-  sl_wd_event_t          wd_event;
-  logic                  wd_alarm;
-  logic [NumStreams-1:0] wd_missing;
+  logic                          clk;
+  logic                          rst_n;
+  sl_time_t                      ptp_time;
+  logic                          ptp_time_valid;
+  logic                          wd_event_valid;
+  sl_wd_event_t                  wd_event;
+  logic                          wd_alarm;
+  logic         [NumStreams-1:0] wd_missing;
 endinterface

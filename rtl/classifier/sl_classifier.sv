@@ -6,21 +6,21 @@ module sl_classifier
   import sl_pkg::*;
   import sl_cls_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_n_i,
-    input  logic        [NumPorts-1:0] port_up_i,
-    input  logic        [NumPorts-1:0] hdr_valid_i,
-    input  sl_hdr_rec_t                hdr_i        [NumPorts],
-    output logic        [NumPorts-1:0] hdr_ready_o,
-    output logic        [         1:0] res_valid_o,
-    output sl_cls_out_t                res_o        [       2],
-    input  logic        [         1:0] res_ready_i,
-    input  sl_cfg_req_t                cfg_req_i,
-    output sl_cfg_rsp_t                cfg_rsp_o,
-    output logic                       install_err_o,
-    output logic        [         1:0] jq_valid_o,
-    output sl_wd_judge_t               jq_o         [       2],
-    input  sl_wd_verdict_t             jv_i         [       2]
+    input  logic                          clk_i,
+    input  logic                          rst_n_i,
+    input  logic           [NumPorts-1:0] port_up_i,
+    input  logic           [NumPorts-1:0] hdr_valid_i,
+    input  sl_hdr_rec_t                   hdr_i        [NumPorts],
+    output logic           [NumPorts-1:0] hdr_ready_o,
+    output logic           [         1:0] res_valid_o,
+    output sl_cls_out_t                   res_o        [       2],
+    input  logic           [         1:0] res_ready_i,
+    input  sl_cfg_req_t                   cfg_req_i,
+    output sl_cfg_rsp_t                   cfg_rsp_o,
+    output logic                          install_err_o,
+    output logic           [         1:0] jq_valid_o,
+    output sl_wd_judge_t                  jq_o         [       2],
+    input  sl_wd_verdict_t                jv_i         [       2]
 );
 
   // ===========================================================================

@@ -79,7 +79,7 @@ module sl_gate_engine
   logic                   jump_q;
   logic                   swap_near_q;
 
-  assign begin_change  = enable_i && (phase_q == PhIdle) && (change_i || waiting_q);
+  assign begin_change = enable_i && (phase_q == PhIdle) && (change_i || waiting_q);
   assign begin_restart = enable_i && (phase_q == PhIdle) && !begin_change && active_q
                          && (step || jump_q);
 

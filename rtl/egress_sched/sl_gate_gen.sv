@@ -33,14 +33,14 @@ module sl_gate_gen
   // Walk state
   // ===========================================================================
 
-  logic                walk_q;
-  logic                half_q;
-  logic [  EntryW-1:0] index_q;
-  logic [  CycleW-1:0] offset_q;
-  logic [    EndW-1:0] start_q;
-  logic [ListLenW-1:0] len_q;
-  logic [  CycleW-1:0] cycle_q;
-  logic                first_q;
+  logic                 walk_q;
+  logic                 half_q;
+  logic [   EntryW-1:0] index_q;
+  logic [   CycleW-1:0] offset_q;
+  logic [     EndW-1:0] start_q;
+  logic [ ListLenW-1:0] len_q;
+  logic [   CycleW-1:0] cycle_q;
+  logic                 first_q;
 
   // ===========================================================================
   // Entry pipeline
@@ -68,8 +68,8 @@ module sl_gate_gen
   assign rd_req_o = issue;
   assign rd_addr_o = {half_q, index_q};
 
-  logic              last_entry;
-  logic              past_cycle;
+  logic last_entry;
+  logic past_cycle;
 
   // An entry ends at the cycle end when it is the last one or runs past it
   assign last_entry = ({1'b0, index_q} == ListLenW'(len_q - ListLenW'(1)));
@@ -186,8 +186,9 @@ module sl_gate_gen
   `SL_ASSERT(a_offset_in_cycle, walk_q |-> offset_q < cycle_q, clk_i, rst_n_i)
   `SL_ASSERT(a_index_in_list, walk_q |-> {1'b0, index_q} < len_q, clk_i, rst_n_i)
   `SL_ASSERT(a_read_known, read_q |-> !$isunknown(rd_data_i), clk_i, rst_n_i)
-  `SL_ASSERT(a_last_at_cycle_end, low_valid_q && last_q |-> sum_q[CycleW-1:0] ==
-             CycleW'(start_q[LowW-1:0] + cycle_q), clk_i, rst_n_i)
+  `SL_ASSERT(a_last_at_cycle_end,
+             low_valid_q && last_q |-> sum_q[CycleW-1:0] == CycleW'(start_q[LowW-1:0] + cycle_q),
+             clk_i, rst_n_i)
   `SL_ASSERT(a_one_in_flight, $onehot0({read_q, sum_valid_q, clamp_valid_q, low_valid_q}), clk_i,
              rst_n_i)
 `endif

@@ -171,11 +171,11 @@ module sl_gate_window
         pipe_next[k].ahead  = 1'b0;
         pipe_next[k].behind = 1'b0;
       end
-      pipe_next[k].avail = clamp_avail(pipe_q[k].rem, latency_comp_i);
+      pipe_next[k].avail   = clamp_avail(pipe_q[k].rem, latency_comp_i);
 
       // Stage D
       pipe_next[k].valid_d = pipe_live[k] && pipe_q[k].valid_c;
-      pipe_next[k].avail5 = {pipe_q[k].avail, 2'b00} + Avail5W'(pipe_q[k].avail);
+      pipe_next[k].avail5  = {pipe_q[k].avail, 2'b00} + Avail5W'(pipe_q[k].avail);
     end
   end
 
