@@ -13,7 +13,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import judge, parse_test_lists, select  # noqa: E402
+from run_tests import judge, parse_known_issues, parse_test_lists, select  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -24,6 +24,11 @@ BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--cover
                  "-Wno-fatal", "--timescale", "1ns/1ps", "--x-initial", "unique"]
 RANDOM_RESET  = "+verilator+rand+reset+2"
 BUILD_WORD    = re.compile(r"^(-G|-D|\+define\+|-pvalue\+)")
+
+# The models are built unoptimized. The top-level model is about 50 MB of C++
+# in two units, and optimizing the first of them alone outlasted a whole
+# unoptimized build.
+BUILD_OPTIONS += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 # lcov filters only the languages it knows, so the sources are declared as C.
 # Its region filter then drops every point from `ifndef SYNTHESIS up to the
@@ -126,10 +131,16 @@ def main():
             passed, reason = judge(status, log.read().split("\n", 1)[-1])
         if passed and not os.path.isfile(data):
             return "no coverage data"
+        if not passed and os.path.isfile(data):
+            os.remove(data)
         return reason
 
+    # A test listed in doc/known_issues.rst that fails is reported and not
+    # counted as failed, as in make test. The data of a failing test is dropped.
+    known = parse_known_issues(os.path.join(ROOT, "doc", "known_issues.rst"))
+    failures, expected = {}, {}
+
     # Builds and runs, the top-level models first as they take longest
-    failures = {}
     print(f"coverage: {len(models)} models, {len(tests)} tests, {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {pool.submit(build, name): (name, models[name][1])
@@ -138,25 +149,37 @@ def main():
             done, _ = concurrent.futures.wait(pending, return_when="FIRST_COMPLETED")
             for future in done:
                 (name, members), reason = pending.pop(future), future.result()
-                print(f"{'FAIL' if reason else 'ok  '}  {name} {reason}", flush=True)
+                label = "KNOWN" if reason and name in known else "FAIL " if reason else "ok   "
+                print(f"{label} {name} {reason}".rstrip(), flush=True)
+                if not members and reason:
+                    (expected if name in known else failures)[name] = reason
                 for test in members:
                     if reason:
                         failures[test.name] = reason
                     else:
                         pending[pool.submit(simulate, test, name)] = (test.name, [])
-                if reason and not members:
-                    failures[name] = reason
 
-    # Merge, export and exclusions
-    data = sorted(os.path.join(work, "data", name)
-                  for name in os.listdir(os.path.join(work, "data")))
-    merged, exported, traced = (os.path.join(work, name)
-                                for name in ("merged.dat", "all.info", "rtl.info"))
-    if not data:
+    # Verilator merges the tests of each model, and lcov merges the models,
+    # which adds up the records of one source line and branch across
+    # testbenches. Verilator alone would keep one record per testbench.
+    exports = []
+    for name, (_, members) in sorted(models.items()):
+        data = [os.path.join(work, "data", f"{test.name}.dat") for test in members]
+        data = [path for path in data if os.path.isfile(path)]
+        if data:
+            exports.append(os.path.join(work, "data", f"{name}.info"))
+            status, text = tool([merger, "--write-info", exports[-1]] + data)
+            if status != 0 or not os.path.isfile(exports[-1]):
+                sys.exit(text + f"error: {merger} could not export the data of {name}")
+    if not exports:
         sys.exit(f"error: no coverage data was written, {len(failures)} builds or tests failed")
-    status, text = tool([merger, "--write", merged, "--write-info", exported] + data)
+    exported, traced = (os.path.join(work, name) for name in ("all.info", "rtl.info"))
+    status, text = tool([lcov, "--branch-coverage", "--output-file", exported]
+                        + [word for path in exports for word in ("--add-tracefile", path)])
     if status != 0 or not os.path.isfile(exported):
-        sys.exit(text + f"error: {merger} could not merge the data")
+        sys.exit(text + "error: lcov could not merge the models")
+
+    # Exclusions
     status, text = tool([lcov, "--branch-coverage"] + EXCLUDE
                         + ["--extract", exported, "rtl/*", "--output-file", traced])
     odd = [line for line in text.splitlines()
@@ -204,6 +227,8 @@ def main():
         sys.exit(text + "error: genhtml could not annotate the sources")
 
     # Verdict
+    if expected:
+        print(f"coverage: {len(expected)} known failures left out: " + " ".join(sorted(expected)))
     if failures:
         sys.exit(f"error: {len(failures)} of {len(tests)} tests failed: "
                  + " ".join(sorted(failures)))
