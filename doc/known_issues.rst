@@ -58,8 +58,15 @@ in this release.
   ``doc/synthesis.rst`` holds the figures of each unit alone. Placement and
   routing (``make pnr``), hold timing, the fast corner and the equivalence
   check have not been run.
-* Coverage, formal proofs and the remaining mutants do not run in CI yet.
-  ``make coverage`` runs outside CI with the coverage tool's own summary.
+* Formal proofs and the remaining mutants do not run in CI yet.
+* Line and branch coverage misses its 90 % target in branches. The best
+  figure, from ``make coverage BUILD=large`` over the whole list of the
+  large build, is 98.7 % of lines and 88.1 % of branches, and every unit
+  but common meets the target. The common unit reaches 78.3 % of lines and
+  59.3 % of branches, because the tiling function of the RAM macro wrappers
+  runs at elaboration only. Six tests fail under Verilator and the small
+  build was not measured, so coverage does not run in CI
+  (``doc/coverage.rst``).
 * Six mutants of the new units survive the tests tried for them and
   have not joined CI (``doc/mutants.rst``).
 * No top-level test makes a transmit crossing run empty, so the underrun
