@@ -54,8 +54,14 @@ in this release.
     counters and service engine.
 * Placement and routing (``make pnr``), hold timing, the fast corner and the
   equivalence check of the netlists have not been run.
-* Coverage does not run in CI yet. ``make coverage`` runs outside CI with
-  the coverage tool's own summary.
+* Line and branch coverage misses its 90 % target in branches. The best
+  figure, from ``make coverage BUILD=large`` over the whole list of the
+  large build on an earlier state of this release, is 98.7 % of lines and
+  88.1 % of branches, and every unit but common meets the target. The common
+  unit reaches 78.3 % of lines and 59.3 % of branches, because the tiling
+  function of the RAM macro wrappers runs at elaboration only. Six tests
+  fail under Verilator alone and the small build was not measured, so
+  coverage does not run in CI (``doc/coverage.rst``).
 * Mutant M38 of the replica loop survives and has not joined CI. Its fault
   stays inside the specification's locked error (``doc/mutants.rst``).
 * The two-clock FIFO and the free list are checked formally only to a bound,
