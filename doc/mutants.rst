@@ -65,7 +65,9 @@ Rows M54 to M58 were not drawn. They were chosen by hand for the frame
 counts that cross from the ports into the core, after the port testbench
 was written, and are killed by the tests in their rows. M57 survived its
 first run and was killed once the port testbench checked that no frame is
-refused while none is received.
+refused while none is received. M57 moved with its line when refused frames
+and underruns came to share one event crossing (``sl_port_event_sync``), and
+M56 left the table because the underrun's own gating was removed then.
 
 Rows M59 and M60 were not drawn either. They were chosen by hand for the
 count of frames that a port reset discards from the receive crossing, after

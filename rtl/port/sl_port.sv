@@ -60,7 +60,6 @@ module sl_port
   localparam int unsigned TxCntW = $clog2(TxCellFifoDepth) + 1;
   localparam int unsigned EstopCntW = $clog2(EstopFifoDepth) + 1;
   localparam int unsigned EventCntW = 4;
-  localparam int unsigned UnderrunStages = 3;
 
   // The entry count's synchronizer is two stages deeper than the link's, so
   // the core still holds the count from before a port reset in the cycle that
@@ -123,8 +122,6 @@ module sl_port
 
   // Frame counts into the core
   logic                            rx_refused;
-  logic           [ EventCntW-1:0] refused_count;
-  logic           [ EventCntW-1:0] refused_ref_q;
   logic           [NumClasses-1:0] tx_sent;
   logic           [ EventCntW-1:0] tx_sent_count         [NumClasses];
   logic           [NumClasses-1:0] rx_start_q;
@@ -412,31 +409,17 @@ module sl_port
   // Refused frames into the core
   // ===========================================================================
 
-  // The count steps at most once per frame. The core takes one step a cycle
-  // while the port is up, and follows the count while it is down, when the
-  // port's reset clears it.
-  sl_port_count_sync #(
+  sl_port_event_sync #(
       .Width(EventCntW)
   ) u_refused_sync (
       .src_clk_i  (clk_port_i),
       .src_rst_n_i(rst_port_n),
-      .inc_i      (rx_refused),
+      .event_i    (rx_refused),
       .dst_clk_i  (clk_core_i),
       .dst_rst_n_i(rst_core_n_i),
-      .count_o    (refused_count)
+      .port_up_i  (port_up_o),
+      .event_o    (rx_refused_o)
   );
-
-  assign rx_refused_o = port_up_o && (refused_count != refused_ref_q);
-
-  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
-    if (!rst_core_n_i) begin
-      refused_ref_q <= '0;
-    end else if (!port_up_o) begin
-      refused_ref_q <= refused_count;
-    end else if (rx_refused_o) begin
-      refused_ref_q <= refused_ref_q + 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Frames lost in the receive crossing
@@ -517,50 +500,19 @@ module sl_port
   // Underrun event into the core
   // ===========================================================================
 
-  // Each underrun flips a level that the core watches for changes. Underruns
-  // are at least one port cycle apart, longer than the synchronizer needs, so
-  // the core sees every one while the port stays up.
-  //
-  // A port reset clears the level, and the core can see that before it sees
-  // the port go down when a synchronizer resolves late. A change is therefore
-  // taken one cycle after it is seen, and only when the port has been up for
-  // the synchronizer's depth before and is still up then.
-  logic                      underrun_toggle_q;
-  logic                      underrun_core;
-  logic                      underrun_core_q;
-  logic                      underrun_seen_q;
-  logic [UnderrunStages-1:0] up_hist_q;
-
-  always_ff @(posedge clk_port_i or negedge rst_port_n) begin
-    if (!rst_port_n) begin
-      underrun_toggle_q <= 1'b0;
-    end else if (tx_underrun) begin
-      underrun_toggle_q <= !underrun_toggle_q;
-    end
-  end
-
-  sl_sync #(
-      .Stages(UnderrunStages)
+  // Underruns are at least one port cycle apart, so the core, taking one a
+  // cycle, never falls behind
+  sl_port_event_sync #(
+      .Width(EventCntW)
   ) u_underrun_sync (
-      .clk_i  (clk_core_i),
-      .rst_n_i(rst_core_n_i),
-      .d_i    (underrun_toggle_q),
-      .q_o    (underrun_core)
+      .src_clk_i  (clk_port_i),
+      .src_rst_n_i(rst_port_n),
+      .event_i    (tx_underrun),
+      .dst_clk_i  (clk_core_i),
+      .dst_rst_n_i(rst_core_n_i),
+      .port_up_i  (port_up_o),
+      .event_o    (underrun_o)
   );
-
-  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
-    if (!rst_core_n_i) begin
-      underrun_core_q <= 1'b0;
-      underrun_seen_q <= 1'b0;
-      up_hist_q       <= '0;
-    end else begin
-      underrun_core_q <= underrun_core;
-      underrun_seen_q <= (underrun_core != underrun_core_q) && port_up_o && (&up_hist_q);
-      up_hist_q       <= {up_hist_q[UnderrunStages-2:0], port_up_o};
-    end
-  end
-
-  assign underrun_o = underrun_seen_q && port_up_o;
 
   // ===========================================================================
   // Assertions
@@ -570,12 +522,6 @@ module sl_port
   `SL_ASSERT(PortUpNeedsCrossings, port_up_o |-> crossings_up, clk_core_i, rst_core_n_i)
   `SL_ASSERT(LinkUpNeedsCrossings, rx_link_up |-> (hdr_wr_connected && cell_wr_connected),
              clk_port_i, rst_port_n)
-  `SL_ASSERT(RefusedWhileUp, rx_refused_o |-> port_up_o, clk_core_i, rst_core_n_i)
-
-  // An underrun event needs the port up through the synchronizer's depth and
-  // the cycle after
-  `SL_ASSERT(UnderrunOnlyWhileUp, underrun_o |-> port_up_o && $past(port_up_o) && $past(&up_hist_q),
-             clk_core_i, rst_core_n_i)
 
 `ifndef SYNTHESIS
   // The receive count takes the port's count as its reference until the port
