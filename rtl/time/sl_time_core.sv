@@ -25,6 +25,10 @@ module sl_time_core
   localparam int unsigned SwitchW = $clog2(SwitchLag + 3);
   localparam int unsigned FineLoW = TimeFineW - 16;
   localparam int unsigned DepLoW = HalfW - FineLoW;
+  localparam int unsigned DepW = AccW - FineLoW;
+  localparam int unsigned DepBlockW = 16;
+  localparam int unsigned DepBlocks = DepW / DepBlockW;
+  localparam logic [DepBlockW-1:0] SmallLimit = DepBlockW'(DepartLimit);
   localparam int unsigned AddPieceW = 16;
   localparam int unsigned StagedPieceW = 20;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
@@ -46,8 +50,13 @@ module sl_time_core
       ptp_q       <= '0;
       ptp_valid_q <= 1'b0;
     end else begin
-      ptp_q       <= {ptp_time_i, 16'h0000};
       ptp_valid_q <= ptp_time_valid_i;
+      // Loaded only while valid, which keeps it apart from the other blocks'
+      // registers of the same input in synthesis, whose loads would
+      // otherwise join its own
+      if (ptp_time_valid_i) begin
+        ptp_q <= {ptp_time_i, 16'h0000};
+      end
     end
   end
 
@@ -133,9 +142,37 @@ module sl_time_core
 
   assign next_wide = ConvW'(next_rate_q);
 
-  // The four terms are reduced to two in carry-save form, which has no carry
-  // chain. The last sum takes two edges, its lower half first; the rounding of
-  // the extra fraction bits rides on the smallest term.
+  // The eight shifted rates are reduced to four in carry-save form, so the
+  // first stage has no carry chain. A difference a - b is taken as a + ~b + 1,
+  // and the three ones and the rounding of the extra fraction bits make up
+  // one constant term.
+  localparam logic [ConvW-1:0] ConvConst = ConvW'(3 + (1 << (ConvFracW - 1)));
+
+  logic [5:0][ConvW-1:0] conv_term;
+  logic [2:0][ConvW-1:0] term_sum;
+  logic [2:0][ConvW-1:0] term_carry;
+
+  assign conv_term[0] = next_wide << (ConvFracW + 1);
+  assign conv_term[1] = next_wide << (ConvFracW - 1);
+  assign conv_term[2] = next_wide << (ConvFracW - 4);
+  assign conv_term[3] = next_wide >> (19 - ConvFracW);
+  assign conv_term[4] = next_wide >> (21 - ConvFracW);
+  assign conv_term[5] = ~(next_wide >> (9 - ConvFracW));
+
+  assign term_sum[0] = conv_term[0] ^ conv_term[1] ^ conv_term[2];
+  assign term_carry[0] = ((conv_term[0] & conv_term[1]) | (conv_term[0] & conv_term[2]) |
+                          (conv_term[1] & conv_term[2])) << 1;
+  assign term_sum[1] = conv_term[3] ^ conv_term[4] ^ conv_term[5];
+  assign term_carry[1] = ((conv_term[3] & conv_term[4]) | (conv_term[3] & conv_term[5]) |
+                          (conv_term[4] & conv_term[5])) << 1;
+  assign term_sum[2] = ~(next_wide >> (11 - ConvFracW)) ^ ~(next_wide >> (14 - ConvFracW)) ^
+      ConvConst;
+  assign term_carry[2] = ((~(next_wide >> (11 - ConvFracW)) & ~(next_wide >> (14 - ConvFracW))) |
+                          (~(next_wide >> (11 - ConvFracW)) & ConvConst) |
+                          (~(next_wide >> (14 - ConvFracW)) & ConvConst)) << 1;
+
+  // The four terms are reduced to two in the same way. The last sum takes two
+  // edges, its lower half first.
   logic [ConvW-1:0] save1_sum;
   logic [ConvW-1:0] save1_carry;
   logic [ConvW-1:0] save2_sum;
@@ -167,11 +204,12 @@ module sl_time_core
       conv_ok_q    <= '0;
       port_next_q  <= RatePortNominal;
     end else begin
-      conv1_q[0] <= (next_wide << (ConvFracW + 1)) + (next_wide << (ConvFracW - 1));
-      conv1_q[1] <= (next_wide << (ConvFracW - 4)) - (next_wide >> (9 - ConvFracW));
-      conv1_q[2] <= (next_wide >> (19 - ConvFracW)) - (next_wide >> (11 - ConvFracW));
-      conv1_q[3]   <= (next_wide >> (21 - ConvFracW)) - (next_wide >> (14 - ConvFracW)) +
-          ConvW'(1 << (ConvFracW - 1));
+      conv1_q[0] <= term_sum[0] ^ term_carry[0] ^ term_sum[1];
+      conv1_q[1] <= ((term_sum[0] & term_carry[0]) | (term_sum[0] & term_sum[1]) |
+                     (term_carry[0] & term_sum[1])) << 1;
+      conv1_q[2] <= term_carry[1] ^ term_sum[2] ^ term_carry[2];
+      conv1_q[3] <= ((term_carry[1] & term_sum[2]) | (term_carry[1] & term_carry[2]) |
+                     (term_sum[2] & term_carry[2])) << 1;
       conv2_q[0] <= save2_sum;
       conv2_q[1] <= save2_carry;
       conv3_lo_q <= {1'b0, conv2_q[0][ConvHalfW-1:0]} + {1'b0, conv2_q[1][ConvHalfW-1:0]};
@@ -255,14 +293,16 @@ module sl_time_core
 
   // The copy is {hi, lo} plus a carry of lo that hi takes at the next edge.
   // After edge k it stands for ptp time at edge k-1, as the input register.
-  logic [HalfW-1:0] copy_lo_q;
-  logic [      1:0] copy_cy_q;
-  logic [HalfW-1:0] copy_hi_q;
-  logic             seeded_q;
-  logic             seed;
-  logic             land_q;
-  logic [ AccW-1:0] off_q;
-  logic [HalfW+1:0] lo_sum;
+  logic [    HalfW-1:0] copy_lo_q;
+  logic [          1:0] copy_cy_q;
+  logic [    HalfW-1:0] copy_hi_q;
+  logic                 seeded_q;
+  logic                 seed;
+  logic                 land_q;
+  logic [DepBlocks-1:0] land_block_q;
+  logic [     AccW-1:0] off_q;
+  logic [     AccW-1:0] off_in;
+  logic [    HalfW+1:0] lo_sum;
 
   assign seed = ptp_valid_q && !seeded_q;
 
@@ -274,8 +314,18 @@ module sl_time_core
   logic [HalfW-1:0] lo_add;
   logic [      1:0] lo_add_cy;
 
+  // Offset, each block of it gated by its own landing flag
+  always_comb begin
+    off_in = '0;
+    for (int b = 0; b < DepBlocks; b++) begin
+      if (land_block_q[b]) begin
+        off_in[FineLoW+b*DepBlockW+:DepBlockW] = off_q[FineLoW+b*DepBlockW+:DepBlockW];
+      end
+    end
+  end
+
   assign rate_in = HalfW'(rate_q);
-  assign off_lo_in = land_q ? off_q[HalfW-1:0] : '0;
+  assign off_lo_in = off_in[HalfW-1:0];
   assign lo_save_sum = copy_lo_q ^ rate_in ^ off_lo_in;
   assign lo_save_carry = (copy_lo_q & rate_in) | (copy_lo_q & off_lo_in) | (rate_in & off_lo_in);
 
@@ -299,7 +349,7 @@ module sl_time_core
   logic [      1:0] hi_sum_cy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign off_hi_in = land_q ? off_q[AccW-1:HalfW] : '0;
+  assign off_hi_in = off_in[AccW-1:HalfW];
 
   sl_time_add #(
       .Width (HalfW),
@@ -366,54 +416,91 @@ module sl_time_core
     end
   end
 
-  // Lower half with the prediction, whose carry into the high half lies in
-  // -2 to 1, and the high half of the copy with its own carry
-  logic [DepLoW+1:0] dep_lo;
-  logic [DepLoW-1:0] dep_lo_q;
-  logic [       2:0] dep_cy_q;
-  logic [ HalfW-1:0] copy_al_hi_q;
-  logic [ HalfW-1:0] diff_hi_q;
-  logic              dep_ok_q;
+  // The departure is ptp time less the copy plus the prediction, over bits
+  // FineLoW and up. It leaves out the copy's fraction below 2^-16 ns, which
+  // ptp time lacks; the offsets are whole 2^-16 ns anyway, and the copy keeps
+  // less than 2^-15 ns of residue. The copy's carry and the prediction's sign
+  // are folded into one short term and a constant, as -b = ~b + 1 and
+  // sext(p) = (p ^ s) - s for the sign bit s, so that nothing fans out along
+  // the upper bits.
+  localparam logic [DepW-1:0] DepConst = DepW'(1) - (DepW'(1) << (DepLoW - 1)) -
+      (DepW'(3) << DepLoW);
 
-  // The departure leaves out the copy's fraction below 2^-16 ns, which ptp
-  // time lacks, so that its carry chain is 32 bits long; the offsets are whole
-  // 2^-16 ns anyway, and the copy keeps less than 2^-15 ns of residue.
-  assign dep_lo = {2'b00, ptp_q[HalfW-1:FineLoW]} - {2'b00, copy_lo_q[HalfW-1:FineLoW]} +
-      {2'b00, pred_q[HalfW-1:FineLoW]};
+  logic [DepW-1:0] dep_ptp;
+  logic [DepW-1:0] dep_copy;
+  logic [DepW-1:0] dep_term;
+  logic [DepW-1:0] dep_save1_sum;
+  logic [DepW-1:0] dep_save1_carry;
+  logic [DepW-1:0] dep_save2_sum;
+  logic [DepW-1:0] dep_save2_carry;
 
-  // Difference of the high halves by the carry-select adder, as
-  // a - b - c = ~(~a + b + c)
-  logic [HalfW-1:0] diff_hi;
-  logic [HalfW-1:0] diff_hi_inv;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [      1:0] diff_hi_cy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign dep_ptp = ptp_q[AccW-1:FineLoW];
+  assign dep_copy = ~{copy_hi_q, copy_lo_q[HalfW-1:FineLoW]};
+  assign dep_term = DepW'({~copy_cy_q, ~pred_q[HalfW-1], pred_q[HalfW-2:FineLoW]});
 
-  sl_time_add #(
-      .Width (HalfW),
-      .PieceW(AddPieceW)
-  ) u_diff_add (
-      .a_i    (~ptp_q[AccW-1:HalfW]),
-      .b_i    (copy_hi_q),
-      .carry_i(copy_cy_q),
-      .sum_o  (diff_hi_inv),
-      .carry_o(diff_hi_cy)
-  );
+  assign dep_save1_sum = dep_ptp ^ dep_copy ^ dep_term;
+  assign dep_save1_carry = ((dep_ptp & dep_copy) | (dep_ptp & dep_term) |
+                            (dep_copy & dep_term)) << 1;
+  assign dep_save2_sum = dep_save1_sum ^ dep_save1_carry ^ DepConst;
+  assign dep_save2_carry = ((dep_save1_sum & dep_save1_carry) | (dep_save1_sum & DepConst) |
+                            (dep_save1_carry & DepConst)) << 1;
 
-  assign diff_hi = ~diff_hi_inv;
+  // Sum of the two by blocks. The first block is summed outright, and every
+  // other block for both carries into it, with flags of each result. The next
+  // stage picks them by the carries. The picks cannot be made here, because
+  // synthesis would fold them back into one carry chain.
+  logic [DepBlockW:0] dep_first;
+  logic [DepBlocks-1:1][1:0][DepBlockW:0] dep_block;
+
+  assign dep_first = {1'b0, dep_save2_sum[DepBlockW-1:0]} + {1'b0, dep_save2_carry[DepBlockW-1:0]};
+
+  for (genvar b = 1; b < DepBlocks; b++) begin : g_dep_block
+    for (genvar c = 0; c < 2; c++) begin : g_carry
+      assign dep_block[b][c] = {1'b0, dep_save2_sum[b*DepBlockW+:DepBlockW]} +
+          {1'b0, dep_save2_carry[b*DepBlockW+:DepBlockW]} + (DepBlockW + 1)'(c);
+    end
+  end
+
+  logic [DepBlockW-1:0]                     dep_first_q;
+  logic                                     dep_first_cy_q;
+  logic                                     dep_first_small_q;
+  logic                                     dep_first_large_q;
+  logic                                     dep_first_nonzero_q;
+  logic [DepBlocks-1:1][1:0][DepBlockW-1:0] dep_block_q;
+  logic [DepBlocks-1:1][1:0]                dep_block_cy_q;
+  logic [DepBlocks-1:1][1:0]                dep_block_zero_q;
+  logic [DepBlocks-1:1][1:0]                dep_block_ones_q;
+  logic [    HalfW-1:0]                     copy_al_hi_q;
+  logic                                     dep_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      dep_lo_q     <= '0;
-      dep_cy_q     <= '0;
-      copy_al_hi_q <= '0;
-      diff_hi_q    <= '0;
-      dep_ok_q     <= 1'b0;
+      dep_first_q         <= '0;
+      dep_first_cy_q      <= 1'b0;
+      dep_first_small_q   <= 1'b0;
+      dep_first_large_q   <= 1'b0;
+      dep_first_nonzero_q <= 1'b0;
+      dep_block_q         <= '0;
+      dep_block_cy_q      <= '0;
+      dep_block_zero_q    <= '0;
+      dep_block_ones_q    <= '0;
+      copy_al_hi_q        <= '0;
+      dep_ok_q            <= 1'b0;
     end else begin
-      dep_lo_q     <= dep_lo[DepLoW-1:0];
-      dep_cy_q     <= {dep_lo[DepLoW+1], dep_lo[DepLoW+1:DepLoW]} - {2'b00, pred_q[HalfW-1]};
+      dep_first_q         <= dep_first[DepBlockW-1:0];
+      dep_first_cy_q      <= dep_first[DepBlockW];
+      dep_first_small_q   <= (dep_first[DepBlockW-1:0] <= SmallLimit);
+      dep_first_large_q   <= (dep_first[DepBlockW-1:0] >= -SmallLimit);
+      dep_first_nonzero_q <= (dep_first[DepBlockW-1:0] != '0);
+      for (int b = 1; b < DepBlocks; b++) begin
+        for (int c = 0; c < 2; c++) begin
+          dep_block_q[b][c]      <= dep_block[b][c][DepBlockW-1:0];
+          dep_block_cy_q[b][c]   <= dep_block[b][c][DepBlockW];
+          dep_block_zero_q[b][c] <= (dep_block[b][c][DepBlockW-1:0] == '0);
+          dep_block_ones_q[b][c] <= (dep_block[b][c][DepBlockW-1:0] == '1);
+        end
+      end
       copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
-      diff_hi_q    <= diff_hi;
       dep_ok_q     <= ptp_valid_q && seeded_q;
     end
   end
@@ -421,52 +508,49 @@ module sl_time_core
   // Decision on the full departure. An offset lands in the copy at the next
   // edge, and the two decisions after it still see the copy without it, so
   // they are skipped.
-  logic        [HalfW-1:0] dep_hi;
-  logic                    dep_small;
-  logic                    issue;
-  logic        [      1:0] hold_q;
-
-  // The high half is zero or all ones when the difference of the high halves
-  // equals minus the carry, or minus one minus the carry, so the decision
-  // needs no adder
-  logic signed [      2:0] neg_cy;
-  logic                    hi_zero;
-  logic                    hi_ones;
-
-  assign neg_cy  = -signed'(dep_cy_q);
-  assign hi_zero = (diff_hi_q == HalfW'(neg_cy));
-  assign hi_ones = (diff_hi_q == HalfW'(neg_cy - 3'sd1));
-
-  // The offset's high half in two parts: the lower part's carry, -1 to 1,
-  // picks one of three upper parts made from the register alone
-  logic [      AddPieceW+1:0] dep_p0;
-  logic [HalfW-AddPieceW-1:0] dep_p1;
-
-  assign dep_p0 = {2'b00, diff_hi_q[AddPieceW-1:0]} + (AddPieceW + 2)'(signed'(dep_cy_q));
+  logic [DepBlocks-1:0][DepBlockW-1:0] dep_word;
+  logic [DepBlocks-1:1]                block_zero;
+  logic [DepBlocks-1:1]                block_ones;
+  logic                                dep_small;
+  logic                                issue;
+  logic [          1:0]                hold_q;
 
   always_comb begin
-    unique case (dep_p0[AddPieceW+1:AddPieceW])
-      2'b01:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] + 1'b1;
-      2'b11:   dep_p1 = diff_hi_q[HalfW-1:AddPieceW] - 1'b1;
-      default: dep_p1 = diff_hi_q[HalfW-1:AddPieceW];
-    endcase
+    logic carry;
+    carry       = dep_first_cy_q;
+    dep_word[0] = dep_first_q;
+    for (int b = 1; b < DepBlocks; b++) begin
+      dep_word[b]   = dep_block_q[b][carry];
+      block_zero[b] = dep_block_zero_q[b][carry];
+      block_ones[b] = dep_block_ones_q[b][carry];
+      carry         = dep_block_cy_q[b][carry];
+    end
   end
 
-  assign dep_hi = {dep_p1, dep_p0[AddPieceW-1:0]};
-  assign dep_small = (hi_zero && (dep_lo_q <= DepartLimit)) ||
-      (hi_ones && (dep_lo_q >= -DepartLimit));
+  // Small is within the limit either side of zero, so every block above the
+  // first is zero or every one is all ones
+  assign dep_small = (dep_first_small_q && (block_zero == '1)) ||
+      (dep_first_large_q && (block_ones == '1));
   assign issue = dep_ok_q && !dep_small && (hold_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      land_q <= 1'b0;
-      off_q  <= '0;
-      hold_q <= '0;
+      land_q       <= 1'b0;
+      land_block_q <= '0;
+      off_q        <= '0;
+      hold_q       <= '0;
     end else begin
-      land_q <= issue;
+      land_q          <= issue;
+      // A block that is zero adds nothing, so its flag may stay low. The
+      // flags then differ from land_q and from each other, which keeps them
+      // apart in synthesis, and each drives the gates of one block only.
+      land_block_q[0] <= issue && dep_first_nonzero_q;
+      for (int b = 1; b < DepBlocks; b++) begin
+        land_block_q[b] <= issue && !block_zero[b];
+      end
       // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact.
       // The offset register loads every cycle and counts only with land_q.
-      off_q  <= {dep_hi, dep_lo_q, FineLoW'(0)};
+      off_q <= {dep_word, FineLoW'(0)};
       if (issue) begin
         hold_q <= 2'd2;
       end else if (hold_q != '0) begin
@@ -474,6 +558,14 @@ module sl_time_core
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Departure by plain subtraction, for the assertion
+  logic [DepW-1:0] dep_check;
+
+  assign dep_check = ptp_q[AccW-1:FineLoW] - {copy_hi_q, copy_lo_q[HalfW-1:FineLoW]} -
+      (DepW'(copy_cy_q) << DepLoW) + DepW'(signed'(pred_q[HalfW-1:FineLoW]));
+`endif
 
   // ===========================================================================
   // Epoch and offset sum
@@ -489,13 +581,16 @@ module sl_time_core
 
   assign off_time = off_q[AccW-1:16];
 
+  // The staged sums load in every cycle and are read only at the edge after
+  // an offset, which keeps land_q off several hundred enables
+
   sl_time_add_staged #(
       .Width (TimeW),
       .PieceW(StagedPieceW)
   ) u_tot_add (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .load_i (land_q),
+      .load_i (1'b1),
       .a_i    (tot_q),
       .b_i    (off_time),
       .sum_o  (tot_sum)
@@ -613,7 +708,7 @@ module sl_time_core
     ) u_add (
         .clk_i  (clk_i),
         .rst_n_i(rst_n_i),
-        .load_i (land_q),
+        .load_i (1'b1),
         .a_i    (corr_q[age-1]),
         .b_i    (off_time),
         .sum_o  (corr_sum[age])
@@ -631,9 +726,7 @@ module sl_time_core
     end else begin
       hist_add_q   <= land_q;
       hist_clear_q <= seed;
-      if (land_q) begin
-        hist_off_q <= off_time;
-      end
+      hist_off_q   <= off_time;
       if (hist_add_q) begin
         corr_q[0] <= hist_off_q;
         for (int age = 1; age < EpochHist; age++) begin
@@ -660,6 +753,8 @@ module sl_time_core
 
   `SL_ASSERT(OffsetSpacing, land_q |=> !land_q ##1 !land_q, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(SeedWithOffset, seed && land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(BlockWithoutOffset, (land_block_q != '0) && !land_q, clk_i, rst_n_i)
+  `SL_ASSERT(OffsetExact, off_q[AccW-1:FineLoW] == $past(dep_check, 2), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
   `SL_ASSERT(CtlKnown, ctl_o.strobe |-> !$isunknown(ctl_o), clk_i, rst_n_i)
