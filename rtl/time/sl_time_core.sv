@@ -29,7 +29,8 @@ module sl_time_core
   localparam int unsigned DepBlockW = 16;
   localparam int unsigned DepBlocks = DepW / DepBlockW;
   localparam logic [DepBlockW-1:0] SmallLimit = DepBlockW'(DepartLimit);
-  localparam int unsigned AddPieceW = 16;
+  localparam int unsigned PartW = 32;
+  localparam int unsigned Parts = AccW / PartW;
   localparam int unsigned StagedPieceW = 20;
   localparam logic [AccHalfW-1:0] SlopeLimit = AccHalfW'(1) << (TimeFineW - 2);
 
@@ -291,28 +292,22 @@ module sl_time_core
   // Copy of replica time
   // ===========================================================================
 
-  // The copy is {hi, lo} plus a carry of lo that hi takes at the next edge.
-  // After edge k it stands for ptp time at edge k-1, as the input register.
-  logic [    HalfW-1:0] copy_lo_q;
-  logic [          1:0] copy_cy_q;
-  logic [    HalfW-1:0] copy_hi_q;
-  logic                 seeded_q;
-  logic                 seed;
-  logic                 land_q;
-  logic [DepBlocks-1:0] land_block_q;
-  logic [     AccW-1:0] off_q;
-  logic [     AccW-1:0] off_in;
-  logic [    HalfW+1:0] lo_sum;
+  // The copy is held in three parts, and the carry out of each lower part is
+  // added to the part above at the next edge, so that no carry chain is longer
+  // than a part. After edge k it stands for ptp time at edge k-1, as the input
+  // register.
+  logic [    Parts-1:0][PartW-1:0] copy_part_q;
+  logic [    Parts-1:1][      1:0] copy_cy_q;
+  logic                            seeded_q;
+  logic                            seed;
+  logic                            land_q;
+  logic [DepBlocks-1:0]            land_block_q;
+  logic [     AccW-1:0]            off_q;
+  logic [     AccW-1:0]            off_in;
+  logic [     AccW-1:0]            rate_in;
+  logic [    Parts-1:0][PartW+1:0] part_sum;
 
   assign seed = ptp_valid_q && !seeded_q;
-
-  // Lower half: the three terms in carry-save form, then a carry-select sum
-  logic [HalfW-1:0] rate_in;
-  logic [HalfW-1:0] off_lo_in;
-  logic [HalfW-1:0] lo_save_sum;
-  logic [HalfW-1:0] lo_save_carry;
-  logic [HalfW-1:0] lo_add;
-  logic [      1:0] lo_add_cy;
 
   // Offset, each block of it gated by its own landing flag
   always_comb begin
@@ -324,60 +319,46 @@ module sl_time_core
     end
   end
 
-  assign rate_in = HalfW'(rate_q);
-  assign off_lo_in = off_in[HalfW-1:0];
-  assign lo_save_sum = copy_lo_q ^ rate_in ^ off_lo_in;
-  assign lo_save_carry = (copy_lo_q & rate_in) | (copy_lo_q & off_lo_in) | (rate_in & off_lo_in);
+  assign rate_in = AccW'(rate_q);
 
-  sl_time_add #(
-      .Width (HalfW),
-      .PieceW(AddPieceW)
-  ) u_lo_add (
-      .a_i    (lo_save_sum),
-      .b_i    ({lo_save_carry[HalfW-2:0], 1'b0}),
-      .carry_i(2'd0),
-      .sum_o  (lo_add),
-      .carry_o(lo_add_cy)
-  );
+  // Each part sums the copy, the rate and the offset in carry-save form, and
+  // the carry held for it, 0 to 2
+  for (genvar k = 0; k < Parts; k++) begin : g_part
+    logic [PartW-1:0] save_sum;
+    logic [PartW-1:0] save_carry;
+    logic [      1:0] carry_in;
 
-  assign lo_sum = {lo_add_cy + {1'b0, lo_save_carry[HalfW-1]}, lo_add};
+    assign save_sum = copy_part_q[k] ^ rate_in[k*PartW+:PartW] ^ off_in[k*PartW+:PartW];
+    assign save_carry = (copy_part_q[k] & rate_in[k*PartW+:PartW]) |
+        (copy_part_q[k] & off_in[k*PartW+:PartW]) |
+        (rate_in[k*PartW+:PartW] & off_in[k*PartW+:PartW]);
 
-  // High half with the offset and the carry of the lower, 0 to 2
-  logic [HalfW-1:0] off_hi_in;
-  logic [HalfW-1:0] hi_sum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [      1:0] hi_sum_cy;
-  /* verilator lint_on UNUSEDSIGNAL */
+    if (k == 0) begin : g_first
+      assign carry_in = 2'd0;
+    end else begin : g_upper
+      assign carry_in = copy_cy_q[k];
+    end
 
-  assign off_hi_in = off_in[AccW-1:HalfW];
-
-  sl_time_add #(
-      .Width (HalfW),
-      .PieceW(AddPieceW)
-  ) u_hi_add (
-      .a_i    (copy_hi_q),
-      .b_i    (off_hi_in),
-      .carry_i(copy_cy_q),
-      .sum_o  (hi_sum),
-      .carry_o(hi_sum_cy)
-  );
+    assign part_sum[k] = {2'b00, save_sum} + {1'b0, save_carry, 1'b0} + (PartW + 2)'(carry_in);
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      copy_lo_q <= '0;
-      copy_cy_q <= '0;
-      copy_hi_q <= '0;
-      seeded_q  <= 1'b0;
+      copy_part_q <= '0;
+      copy_cy_q   <= '0;
+      seeded_q    <= 1'b0;
     end else if (seed) begin
-      copy_lo_q <= ptp_q[HalfW-1:0];
-      copy_cy_q <= '0;
-      copy_hi_q <= ptp_q[AccW-1:HalfW];
-      seeded_q  <= 1'b1;
+      copy_part_q <= ptp_q;
+      copy_cy_q   <= '0;
+      seeded_q    <= 1'b1;
     end else begin
-      copy_lo_q <= lo_sum[HalfW-1:0];
-      copy_cy_q <= lo_sum[HalfW+1:HalfW];
-      copy_hi_q <= hi_sum;
-      seeded_q  <= ptp_valid_q;
+      for (int k = 0; k < Parts; k++) begin
+        copy_part_q[k] <= part_sum[k][PartW-1:0];
+      end
+      for (int k = 1; k < Parts; k++) begin
+        copy_cy_q[k] <= part_sum[k-1][PartW+1:PartW];
+      end
+      seeded_q <= ptp_valid_q;
     end
   end
 
@@ -419,31 +400,44 @@ module sl_time_core
   // The departure is ptp time less the copy plus the prediction, over bits
   // FineLoW and up. It leaves out the copy's fraction below 2^-16 ns, which
   // ptp time lacks; the offsets are whole 2^-16 ns anyway, and the copy keeps
-  // less than 2^-15 ns of residue. The copy's carry and the prediction's sign
-  // are folded into one short term and a constant, as -b = ~b + 1 and
-  // sext(p) = (p ^ s) - s for the sign bit s, so that nothing fans out along
-  // the upper bits.
+  // less than 2^-15 ns of residue. The copy's held carries and the
+  // prediction's sign are taken as -b = ~b + 1 and sext(p) = (p ^ s) - s for
+  // the sign bit s, with all the ones in a constant, so that nothing fans out
+  // along the upper bits.
   localparam logic [DepW-1:0] DepConst = DepW'(1) - (DepW'(1) << (DepLoW - 1)) -
-      (DepW'(3) << DepLoW);
+      (DepW'(3) << (PartW - FineLoW)) - (DepW'(3) << (2 * PartW - FineLoW));
 
   logic [DepW-1:0] dep_ptp;
   logic [DepW-1:0] dep_copy;
-  logic [DepW-1:0] dep_term;
+  logic [DepW-1:0] dep_pred;
+  logic [DepW-1:0] dep_carry;
   logic [DepW-1:0] dep_save1_sum;
   logic [DepW-1:0] dep_save1_carry;
   logic [DepW-1:0] dep_save2_sum;
   logic [DepW-1:0] dep_save2_carry;
+  logic [DepW-1:0] dep_save3_sum;
+  logic [DepW-1:0] dep_save3_carry;
 
-  assign dep_ptp = ptp_q[AccW-1:FineLoW];
-  assign dep_copy = ~{copy_hi_q, copy_lo_q[HalfW-1:FineLoW]};
-  assign dep_term = DepW'({~copy_cy_q, ~pred_q[HalfW-1], pred_q[HalfW-2:FineLoW]});
+  assign dep_ptp  = ptp_q[AccW-1:FineLoW];
+  assign dep_copy = ~{copy_part_q[2], copy_part_q[1], copy_part_q[0][PartW-1:FineLoW]};
+  assign dep_pred = DepW'({~pred_q[HalfW-1], pred_q[HalfW-2:FineLoW]});
 
-  assign dep_save1_sum = dep_ptp ^ dep_copy ^ dep_term;
-  assign dep_save1_carry = ((dep_ptp & dep_copy) | (dep_ptp & dep_term) |
-                            (dep_copy & dep_term)) << 1;
-  assign dep_save2_sum = dep_save1_sum ^ dep_save1_carry ^ DepConst;
-  assign dep_save2_carry = ((dep_save1_sum & dep_save1_carry) | (dep_save1_sum & DepConst) |
-                            (dep_save1_carry & DepConst)) << 1;
+  always_comb begin
+    dep_carry = '0;
+    for (int k = 1; k < Parts; k++) begin
+      dep_carry[k*PartW-FineLoW+:2] = ~copy_cy_q[k];
+    end
+  end
+
+  assign dep_save1_sum = dep_ptp ^ dep_copy ^ dep_pred;
+  assign dep_save1_carry = ((dep_ptp & dep_copy) | (dep_ptp & dep_pred) |
+                            (dep_copy & dep_pred)) << 1;
+  assign dep_save2_sum = dep_save1_sum ^ dep_save1_carry ^ dep_carry;
+  assign dep_save2_carry = ((dep_save1_sum & dep_save1_carry) | (dep_save1_sum & dep_carry) |
+                            (dep_save1_carry & dep_carry)) << 1;
+  assign dep_save3_sum = dep_save2_sum ^ dep_save2_carry ^ DepConst;
+  assign dep_save3_carry = ((dep_save2_sum & dep_save2_carry) | (dep_save2_sum & DepConst) |
+                            (dep_save2_carry & DepConst)) << 1;
 
   // Sum of the two by blocks. The first block is summed outright, and every
   // other block for both carries into it, with flags of each result. The next
@@ -452,12 +446,12 @@ module sl_time_core
   logic [DepBlockW:0] dep_first;
   logic [DepBlocks-1:1][1:0][DepBlockW:0] dep_block;
 
-  assign dep_first = {1'b0, dep_save2_sum[DepBlockW-1:0]} + {1'b0, dep_save2_carry[DepBlockW-1:0]};
+  assign dep_first = {1'b0, dep_save3_sum[DepBlockW-1:0]} + {1'b0, dep_save3_carry[DepBlockW-1:0]};
 
   for (genvar b = 1; b < DepBlocks; b++) begin : g_dep_block
     for (genvar c = 0; c < 2; c++) begin : g_carry
-      assign dep_block[b][c] = {1'b0, dep_save2_sum[b*DepBlockW+:DepBlockW]} +
-          {1'b0, dep_save2_carry[b*DepBlockW+:DepBlockW]} + (DepBlockW + 1)'(c);
+      assign dep_block[b][c] = {1'b0, dep_save3_sum[b*DepBlockW+:DepBlockW]} +
+          {1'b0, dep_save3_carry[b*DepBlockW+:DepBlockW]} + (DepBlockW + 1)'(c);
     end
   end
 
@@ -470,7 +464,6 @@ module sl_time_core
   logic [DepBlocks-1:1][1:0]                dep_block_cy_q;
   logic [DepBlocks-1:1][1:0]                dep_block_zero_q;
   logic [DepBlocks-1:1][1:0]                dep_block_ones_q;
-  logic [    HalfW-1:0]                     copy_al_hi_q;
   logic                                     dep_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -484,7 +477,6 @@ module sl_time_core
       dep_block_cy_q      <= '0;
       dep_block_zero_q    <= '0;
       dep_block_ones_q    <= '0;
-      copy_al_hi_q        <= '0;
       dep_ok_q            <= 1'b0;
     end else begin
       dep_first_q         <= dep_first[DepBlockW-1:0];
@@ -500,8 +492,7 @@ module sl_time_core
           dep_block_ones_q[b][c] <= (dep_block[b][c][DepBlockW-1:0] == '1);
         end
       end
-      copy_al_hi_q <= copy_hi_q + HalfW'(copy_cy_q);
-      dep_ok_q     <= ptp_valid_q && seeded_q;
+      dep_ok_q <= ptp_valid_q && seeded_q;
     end
   end
 
@@ -562,9 +553,11 @@ module sl_time_core
 `ifndef SYNTHESIS
   // Departure by plain subtraction, for the assertion
   logic [DepW-1:0] dep_check;
+  logic [DepW-1:0] copy_check;
 
-  assign dep_check = ptp_q[AccW-1:FineLoW] - {copy_hi_q, copy_lo_q[HalfW-1:FineLoW]} -
-      (DepW'(copy_cy_q) << DepLoW) + DepW'(signed'(pred_q[HalfW-1:FineLoW]));
+  assign copy_check = {copy_part_q[2], copy_part_q[1], copy_part_q[0][PartW-1:FineLoW]} +
+      (DepW'(copy_cy_q[1]) << (PartW - FineLoW)) + (DepW'(copy_cy_q[2]) << (2 * PartW - FineLoW));
+  assign dep_check = ptp_q[AccW-1:FineLoW] - copy_check + DepW'(signed'(pred_q[HalfW-1:FineLoW]));
 `endif
 
   // ===========================================================================
@@ -636,41 +629,66 @@ module sl_time_core
   // Sample: the copy after edge k plus SampleLead rates, shown after edge k+3.
   // The copy after edge k stands for edge k-1, so the sample is ptp time of
   // edge k+4, the edge at which a replica takes the word.
-  logic [           LeadW-1:0] lead_q;
-  logic [             HalfW:0] smp_lo;
-  logic [HalfW-1:TimeFineW-16] smp_lo_q;
-  logic                        smp_cy_q;
-  logic [HalfW-1:TimeFineW-16] smp_lo_d_q;
-  logic [           HalfW-1:0] smp_hi_q;
-  logic [          EpochW-1:0] epoch_d1_q;
-  logic [          EpochW-1:0] epoch_d2_q;
-  logic [           TimeW-1:0] tot_al_q;
-  logic                        valid_d1_q;
-  logic                        valid_d2_q;
-  logic [           TimeW-1:0] smp_full;
+  // Each part takes its share of the lead and its held carry at the first
+  // edge, and the middle part the carry of the lowest at the second. The upper
+  // part is formed for both carries of the middle one, which picks it at the
+  // third.
+  logic [      LeadW-1:0]            lead_q;
+  logic [      Parts-1:0][  PartW:0] smp_sum;
+  logic [PartW-1:FineLoW]            smp_low_q;
+  logic                              smp_low_cy_q;
+  logic [      PartW-1:0]            smp_mid_q;
+  logic                              smp_mid_cy_q;
+  logic [      PartW-1:0]            smp_top_q;
+  logic [        PartW:0]            smp_mid;
+  logic [PartW-1:FineLoW]            smp_low_d_q;
+  logic [      PartW-1:0]            smp_mid_d_q;
+  logic                              smp_mid_d_cy_q;
+  logic [            1:0][PartW-1:0] smp_top_d_q;
+  logic [     EpochW-1:0]            epoch_d1_q;
+  logic [     EpochW-1:0]            epoch_d2_q;
+  logic [      TimeW-1:0]            tot_al_q;
+  logic                              valid_d1_q;
+  logic                              valid_d2_q;
+  logic [      TimeW-1:0]            smp_full;
 
-  assign smp_lo   = {1'b0, copy_lo_q} + (HalfW + 1)'(lead_q);
-  assign smp_full = {smp_hi_q, smp_lo_d_q};
+  assign smp_sum[0] = {1'b0, copy_part_q[0]} + (PartW + 1)'(lead_q[PartW-1:0]);
+  assign smp_sum[1] = {1'b0, copy_part_q[1]} + (PartW + 1)'(lead_q[LeadW-1:PartW]) +
+      (PartW + 1)'(copy_cy_q[1]);
+  assign smp_sum[2] = {1'b0, copy_part_q[2]} + (PartW + 1)'(copy_cy_q[2]);
+  assign smp_mid = {1'b0, smp_mid_q} + (PartW + 1)'(smp_low_cy_q);
+  assign smp_full = {smp_top_d_q[smp_mid_d_cy_q], smp_mid_d_q, smp_low_d_q};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      lead_q     <= '0;
-      smp_lo_q   <= '0;
-      smp_cy_q   <= 1'b0;
-      smp_lo_d_q <= '0;
-      smp_hi_q   <= '0;
-      epoch_d1_q <= '0;
-      epoch_d2_q <= '0;
-      tot_al_q   <= '0;
-      valid_d1_q <= 1'b0;
-      valid_d2_q <= 1'b0;
-      ctl_o      <= '0;
+      lead_q         <= '0;
+      smp_low_q      <= '0;
+      smp_low_cy_q   <= 1'b0;
+      smp_mid_q      <= '0;
+      smp_mid_cy_q   <= 1'b0;
+      smp_top_q      <= '0;
+      smp_low_d_q    <= '0;
+      smp_mid_d_q    <= '0;
+      smp_mid_d_cy_q <= 1'b0;
+      smp_top_d_q    <= '0;
+      epoch_d1_q     <= '0;
+      epoch_d2_q     <= '0;
+      tot_al_q       <= '0;
+      valid_d1_q     <= 1'b0;
+      valid_d2_q     <= 1'b0;
+      ctl_o          <= '0;
     end else begin
       lead_q          <= LeadW'(rate_q) * LeadW'(SampleLead);
-      smp_lo_q        <= smp_lo[HalfW-1:TimeFineW-16];
-      smp_cy_q        <= smp_lo[HalfW];
-      smp_lo_d_q      <= smp_lo_q;
-      smp_hi_q        <= copy_al_hi_q + HalfW'(smp_cy_q);
+      smp_low_q       <= smp_sum[0][PartW-1:FineLoW];
+      smp_low_cy_q    <= smp_sum[0][PartW];
+      smp_mid_q       <= smp_sum[1][PartW-1:0];
+      smp_mid_cy_q    <= smp_sum[1][PartW];
+      smp_top_q       <= smp_sum[2][PartW-1:0];
+      smp_low_d_q     <= smp_low_q;
+      smp_mid_d_q     <= smp_mid[PartW-1:0];
+      smp_mid_d_cy_q  <= smp_mid[PartW];
+      smp_top_d_q[0]  <= smp_top_q + PartW'(smp_mid_cy_q);
+      smp_top_d_q[1]  <= smp_top_q + PartW'(smp_mid_cy_q) + PartW'(1);
       epoch_d1_q      <= epoch_q;
       epoch_d2_q      <= epoch_d1_q;
       tot_al_q        <= tot_q;
@@ -746,6 +764,18 @@ module sl_time_core
   assign epochs_o.epoch      = hist_epoch_q;
   assign epochs_o.hist_valid = hist_valid_q;
   assign epochs_o.corr       = corr_q;
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (Parts != 3 || Parts * PartW != AccW) begin : g_part_check
+    $error("sl_time_core holds the copy in three parts of PartW bits");
+  end
+
+  if (DepartLimit >= (1 << DepBlockW)) begin : g_limit_check
+    $error("sl_time_core needs the departure limit within the first block");
+  end
 
   // ===========================================================================
   // Assertions

@@ -3,7 +3,6 @@
 // =============================================================================
 
 rtl/time/sl_time_pkg.sv
-rtl/time/sl_time_add.sv
 rtl/time/sl_time_add_staged.sv
 rtl/time/sl_time_rate.sv
 rtl/time/sl_time_core.sv
