@@ -28,6 +28,7 @@ module sl_time_core
   localparam int unsigned DepW = AccW - FineLoW;
   localparam int unsigned DepBlockW = 16;
   localparam int unsigned DepBlocks = DepW / DepBlockW;
+  localparam int unsigned HalfBlockW = DepBlockW / 2;
   localparam logic [DepBlockW-1:0] SmallLimit = DepBlockW'(DepartLimit);
   localparam int unsigned PartW = 32;
   localparam int unsigned Parts = AccW / PartW;
@@ -301,7 +302,7 @@ module sl_time_core
   logic                            seeded_q;
   logic                            seed;
   logic                            land_q;
-  logic [DepBlocks-1:0]            land_block_q;
+  logic [DepBlocks-1:0][      1:0] land_half_q;
   logic [     AccW-1:0]            off_q;
   logic [     AccW-1:0]            off_in;
   logic [     AccW-1:0]            rate_in;
@@ -309,12 +310,15 @@ module sl_time_core
 
   assign seed = ptp_valid_q && !seeded_q;
 
-  // Offset, each block of it gated by its own landing flag
+  // Offset, each half block of it gated by its own landing flag
   always_comb begin
     off_in = '0;
     for (int b = 0; b < DepBlocks; b++) begin
-      if (land_block_q[b]) begin
-        off_in[FineLoW+b*DepBlockW+:DepBlockW] = off_q[FineLoW+b*DepBlockW+:DepBlockW];
+      for (int h = 0; h < 2; h++) begin
+        if (land_half_q[b][h]) begin
+          off_in[FineLoW+b*DepBlockW+h*HalfBlockW+:HalfBlockW] =
+              off_q[FineLoW+b*DepBlockW+h*HalfBlockW+:HalfBlockW];
+        end
       end
     end
   end
@@ -459,10 +463,10 @@ module sl_time_core
   logic                                     dep_first_cy_q;
   logic                                     dep_first_small_q;
   logic                                     dep_first_large_q;
-  logic                                     dep_first_nonzero_q;
+  logic [          1:0]                     dep_first_nonzero_q;
   logic [DepBlocks-1:1][1:0][DepBlockW-1:0] dep_block_q;
   logic [DepBlocks-1:1][1:0]                dep_block_cy_q;
-  logic [DepBlocks-1:1][1:0]                dep_block_zero_q;
+  logic [DepBlocks-1:1][1:0][          1:0] dep_block_zero_q;
   logic [DepBlocks-1:1][1:0]                dep_block_ones_q;
   logic                                     dep_ok_q;
 
@@ -472,23 +476,27 @@ module sl_time_core
       dep_first_cy_q      <= 1'b0;
       dep_first_small_q   <= 1'b0;
       dep_first_large_q   <= 1'b0;
-      dep_first_nonzero_q <= 1'b0;
+      dep_first_nonzero_q <= '0;
       dep_block_q         <= '0;
       dep_block_cy_q      <= '0;
       dep_block_zero_q    <= '0;
       dep_block_ones_q    <= '0;
       dep_ok_q            <= 1'b0;
     end else begin
-      dep_first_q         <= dep_first[DepBlockW-1:0];
-      dep_first_cy_q      <= dep_first[DepBlockW];
-      dep_first_small_q   <= (dep_first[DepBlockW-1:0] <= SmallLimit);
-      dep_first_large_q   <= (dep_first[DepBlockW-1:0] >= -SmallLimit);
-      dep_first_nonzero_q <= (dep_first[DepBlockW-1:0] != '0);
+      dep_first_q       <= dep_first[DepBlockW-1:0];
+      dep_first_cy_q    <= dep_first[DepBlockW];
+      dep_first_small_q <= (dep_first[DepBlockW-1:0] <= SmallLimit);
+      dep_first_large_q <= (dep_first[DepBlockW-1:0] >= -SmallLimit);
+      for (int h = 0; h < 2; h++) begin
+        dep_first_nonzero_q[h] <= (dep_first[h*HalfBlockW+:HalfBlockW] != '0);
+      end
       for (int b = 1; b < DepBlocks; b++) begin
         for (int c = 0; c < 2; c++) begin
-          dep_block_q[b][c]      <= dep_block[b][c][DepBlockW-1:0];
-          dep_block_cy_q[b][c]   <= dep_block[b][c][DepBlockW];
-          dep_block_zero_q[b][c] <= (dep_block[b][c][DepBlockW-1:0] == '0);
+          dep_block_q[b][c]    <= dep_block[b][c][DepBlockW-1:0];
+          dep_block_cy_q[b][c] <= dep_block[b][c][DepBlockW];
+          for (int h = 0; h < 2; h++) begin
+            dep_block_zero_q[b][c][h] <= (dep_block[b][c][h*HalfBlockW+:HalfBlockW] == '0);
+          end
           dep_block_ones_q[b][c] <= (dep_block[b][c][DepBlockW-1:0] == '1);
         end
       end
@@ -500,6 +508,7 @@ module sl_time_core
   // edge, and the two decisions after it still see the copy without it, so
   // they are skipped.
   logic [DepBlocks-1:0][DepBlockW-1:0] dep_word;
+  logic [DepBlocks-1:1][          1:0] half_zero;
   logic [DepBlocks-1:1]                block_zero;
   logic [DepBlocks-1:1]                block_ones;
   logic                                dep_small;
@@ -512,7 +521,8 @@ module sl_time_core
     dep_word[0] = dep_first_q;
     for (int b = 1; b < DepBlocks; b++) begin
       dep_word[b]   = dep_block_q[b][carry];
-      block_zero[b] = dep_block_zero_q[b][carry];
+      half_zero[b]  = dep_block_zero_q[b][carry];
+      block_zero[b] = (half_zero[b] == '1);
       block_ones[b] = dep_block_ones_q[b][carry];
       carry         = dep_block_cy_q[b][carry];
     end
@@ -526,18 +536,22 @@ module sl_time_core
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      land_q       <= 1'b0;
-      land_block_q <= '0;
-      off_q        <= '0;
-      hold_q       <= '0;
+      land_q      <= 1'b0;
+      land_half_q <= '0;
+      off_q       <= '0;
+      hold_q      <= '0;
     end else begin
-      land_q          <= issue;
-      // A block that is zero adds nothing, so its flag may stay low. The
+      land_q <= issue;
+      // A half block that is zero adds nothing, so its flag may stay low. The
       // flags then differ from land_q and from each other, which keeps them
-      // apart in synthesis, and each drives the gates of one block only.
-      land_block_q[0] <= issue && dep_first_nonzero_q;
+      // apart in synthesis, and each drives the gates of eight bits only.
+      for (int h = 0; h < 2; h++) begin
+        land_half_q[0][h] <= issue && dep_first_nonzero_q[h];
+      end
       for (int b = 1; b < DepBlocks; b++) begin
-        land_block_q[b] <= issue && !block_zero[b];
+        for (int h = 0; h < 2; h++) begin
+          land_half_q[b][h] <= issue && !half_zero[b][h];
+        end
       end
       // Offsets are whole 2^-16 ns, so that stamps corrected by them are exact.
       // The offset register loads every cycle and counts only with land_q.
@@ -783,7 +797,7 @@ module sl_time_core
 
   `SL_ASSERT(OffsetSpacing, land_q |=> !land_q ##1 !land_q, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(SeedWithOffset, seed && land_q, clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(BlockWithoutOffset, (land_block_q != '0) && !land_q, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(BlockWithoutOffset, (land_half_q != '0) && !land_q, clk_i, rst_n_i)
   `SL_ASSERT(OffsetExact, off_q[AccW-1:FineLoW] == $past(dep_check, 2), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
