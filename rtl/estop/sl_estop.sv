@@ -58,6 +58,7 @@ module sl_estop
   logic           [   NumPorts-1:0] first;
   logic           [     EntryW-1:0] first_entry[    NumPorts];
   logic           [   NumPorts-1:0] trunc;
+  logic           [   NumPorts-1:0] claim;
   logic           [   NumPorts-1:0] want;
   logic           [       SrcW-1:0] rd_src     [    NumPorts];
   logic           [      RingW-1:0] rd_addr    [    NumPorts];
@@ -180,6 +181,7 @@ module sl_estop
         .reclaim_i    (reclaim),
         .out_free_i   (out_free_i[e]),
         .pending_i    (lane_valid[e]),
+        .claim_o      (claim[e]),
         .want_o       (want[e]),
         .src_o        (rd_src[e]),
         .addr_o       (rd_addr[e]),
@@ -205,6 +207,7 @@ module sl_estop
         .rst_n_i    (rst_n_i),
         .phase_i    (phase_q),
         .ring_i     (ring),
+        .claim_i    (claim[2*l+:2]),
         .want_i     (want[2*l+:2]),
         .src_i      (rd_src[2*l:2*l+1]),
         .addr_i     (rd_addr[2*l:2*l+1]),

@@ -23,6 +23,7 @@ module sl_estop_egress
     input  logic [  FifoCntW-1:0] out_free_i,
     input  logic                  pending_i,
     // Read lane
+    output logic                  claim_o,
     output logic                  want_o,
     output logic [      SrcW-1:0] src_o,
     output logic [     RingW-1:0] addr_o,
@@ -164,6 +165,9 @@ module sl_estop_egress
   // Outputs
   // ===========================================================================
 
+  // The lane's slot is claimed by a copy under way whether or not it can read
+  // now, so the lane picks an address from state alone
+  assign claim_o       = copying || (state_q == EgEnd);
   assign want_o        = (copying && avail) || (state_q == EgEnd);
   assign src_o         = cur_src;
   assign addr_o        = cur_rp[RingW-1:0];
@@ -181,6 +185,7 @@ module sl_estop_egress
   // ===========================================================================
 
   `SL_ASSERT(IssueGranted, issue_o |-> grant_i && want_o, clk_i, rst_n_i)
+  `SL_ASSERT(WantClaimed, want_o |-> claim_o, clk_i, rst_n_i)
   `SL_ASSERT(WithinRing, state_q == EgCopy && !from_gen |-> (src_wp - rp_q) <= RingSpan, clk_i,
              rst_n_i)
   `SL_ASSERT(ReadWritten, issue_o && copying && !from_gen |-> cur_rp != src_wp, clk_i, rst_n_i)

@@ -12,6 +12,7 @@ module sl_estop_lane
     input  logic                       rst_n_i,
     input  logic                       phase_i,
     input  sl_estop_word_t             ring_i     [NumSrc][RingWords],
+    input  logic           [      1:0] claim_i,
     input  logic           [      1:0] want_i,
     input  logic           [ SrcW-1:0] src_i      [     2],
     input  logic           [RingW-1:0] addr_i     [     2],
@@ -27,13 +28,17 @@ module sl_estop_lane
   // Grant
   // ===========================================================================
 
-  // Each egress owns every other cycle and lends it when it has nothing to read
+  // Each egress owns every other cycle and lends it when it has no copy under
+  // way. The owner is picked by the claims, which come from the egresses'
+  // state, and not by the wants, which wait on the ring's write pointer, so
+  // the ring is addressed early in the cycle. A copy that waits for its next
+  // word therefore keeps its slot.
   logic [1:0] grant;
   logic       pick;
 
-  assign grant[0] = want_i[0] && (!phase_i || !want_i[1]);
-  assign grant[1] = want_i[1] && (phase_i || !want_i[0]);
-  assign pick     = grant[1];
+  assign pick     = claim_i[1] && (phase_i || !claim_i[0]);
+  assign grant[0] = want_i[0] && !pick;
+  assign grant[1] = want_i[1] && pick;
 
   // ===========================================================================
   // Read
