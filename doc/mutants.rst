@@ -61,6 +61,13 @@ loop removes it. That stays inside the specification's locked error of
 0.188 ns without), so no test with expected values from the specification
 can catch it.
 
+M50 was drawn on the line of M11, because the draw compared recorded line
+numbers and M11's line had moved since the first draw. M11 keeps the line.
+M50 was moved by hand to the line of the receive header stage that keeps the
+route of an open preemptable frame for its continuation. The fault lets every
+word overwrite that route, so a continuation resumes with the route of the
+frame before it, and ``rx_mac_frag_s1`` kills it.
+
 Rows M54 to M58 were not drawn. They were chosen by hand for the frame
 counts that cross from the ports into the core, after the port testbench
 was written, and are killed by the tests in their rows. M57 survived its
