@@ -1465,9 +1465,10 @@ cleared by writing one to it.
    * - 5
      - A port went down
    * - 6
-     - A transmit crossing ran empty in mid-frame. A port reset never sets
-       this bit, and an underrun less than 30 ns before its port's reset
-       may leave it clear.
+     - A transmit crossing ran empty in mid-frame. For a reset of the port
+       asserted at time R, an underrun at R - 30 ns or earlier sets this
+       bit, and a later one either sets it or is lost. A port reset never
+       sets it.
 
 13.4 Port registers
 -------------------
