@@ -427,6 +427,16 @@ module tb_rx_mac;
     repeat (100) @(posedge clk);
   endtask
 
+  task automatic drain_and_check();
+    drain();
+    check_segment();
+  endtask
+
+  // Frames sent so far are drained and checked after every few rounds
+  task automatic check_every(int round, int rounds_per_check);
+    if (round % rounds_per_check == rounds_per_check - 1) drain_and_check();
+  endtask
+
   // ===========================================================================
   // Preemptable frames
   // ===========================================================================
@@ -450,29 +460,41 @@ module tb_rx_mac;
   int k_short = 0;
   int k_plant = 20;
 
-  // A whole frame of express format that the fragments are cut from
-  function automatic tb_pframe make_pframe(int len, int max_frags);
-    tb_pframe pf;
+  // A whole frame of express format that the fragments are cut from, drawn
+  // without errors
+  function automatic tb_frame whole_frame(int len);
     tb_frame whole;
-    int cuts[$];
     int saved_err;
     saved_err = k_err;
     k_err = 0;
     whole = gen();
     k_err = saved_err;
     whole.len = len;
-    whole.noise = 1'b0;
-    if (pct(k_short)) short_cuts(len, max_frags, cuts);
-    else random_cuts(len, max_frags, cuts);
-    if (pct(k_plant)) whole.plant_at = cuts;
-    whole.build();
-    pf = new(next_pframe++, whole, pre_count++);
+    return whole;
+  endfunction
+
+  // Cuts the whole frame of pf into fragments, each with its own lane and gap
+  function automatic tb_pframe cut_pframe(tb_pframe pf, int cuts[$]);
     pf.cut(cuts, next_id);
     foreach (pf.frags[i]) begin
       pf.frags[i].lane_any = pct(k_lane_any);
       pf.frags[i].gap = pct(k_gap_zero) ? 0 : $urandom_range(k_gap_max);
     end
     return pf;
+  endfunction
+
+  function automatic tb_pframe make_pframe(int len, int max_frags);
+    tb_pframe pf;
+    tb_frame whole;
+    int cuts[$];
+    whole = whole_frame(len);
+    whole.noise = 1'b0;
+    if (pct(k_short)) short_cuts(len, max_frags, cuts);
+    else random_cuts(len, max_frags, cuts);
+    if (pct(k_plant)) whole.plant_at = cuts;
+    whole.build();
+    pf = new(next_pframe++, whole, pre_count++);
+    return cut_pframe(pf, cuts);
   endfunction
 
   function automatic tb_pframe random_pframe();
@@ -772,19 +794,25 @@ module tb_rx_mac;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Checks the traffic so far, then sends a long frame and returns once it
+  // has been on the wire for the lead, with every frame still expected
+  // made uncertain
+  task automatic into_long_frame(int lead_min);
+    tb_frame f;
+    send_random(20);
+    drain_and_check();
+    f = gen();
+    f.len = 1000 + $urandom_range(500);
+    f.noise = 1'b0;
+    send(f);
+    if (f.estop_fate == FateMust) f.estop_fate = FateMaybe;
+    all_maybe();
+    wait_into(f, lead_min + $urandom_range(60));
+  endtask
+
   task automatic test_link();
     for (int round = 0; round < 8; round++) begin
-      tb_frame f;
-      send_random(20);
-      drain();
-      check_segment();
-      f = gen();
-      f.len = 1000 + $urandom_range(500);
-      f.noise = 1'b0;
-      send(f);
-      if (f.estop_fate == FateMust) f.estop_fate = FateMaybe;
-      all_maybe();
-      wait_into(f, 40 + $urandom_range(60));
+      into_long_frame(40);
       link_up = 1'b0;
       model.link_down();
       send_random(5);
@@ -797,17 +825,7 @@ module tb_rx_mac;
 
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
-      tb_frame f;
-      send_random(20);
-      drain();
-      check_segment();
-      f = gen();
-      f.len = 1000 + $urandom_range(500);
-      f.noise = 1'b0;
-      send(f);
-      if (f.estop_fate == FateMust) f.estop_fate = FateMaybe;
-      all_maybe();
-      wait_into(f, 20 + $urandom_range(60));
+      into_long_frame(20);
       dut_reset();
       drain();
     end
@@ -963,13 +981,8 @@ module tb_rx_mac;
     tb_pframe pf;
     tb_frame whole;
     int cuts[$];
-    int saved_err;
     int pos;
-    saved_err = k_err;
-    k_err = 0;
-    whole = gen();
-    k_err = saved_err;
-    whole.len = len;
+    whole = whole_frame(len);
     whole.build();
     pf  = new(next_pframe++, whole, pre_count++);
     pos = 60 + shift;
@@ -977,12 +990,7 @@ module tb_rx_mac;
       cuts.push_back(pos);
       pos += 60 + $urandom_range(shift);
     end
-    pf.cut(cuts, next_id);
-    foreach (pf.frags[i]) begin
-      pf.frags[i].lane_any = pct(k_lane_any);
-      pf.frags[i].gap = pct(k_gap_zero) ? 0 : $urandom_range(k_gap_max);
-    end
-    return pf;
+    return cut_pframe(pf, cuts);
   endfunction
 
   task automatic test_p8(int len, int shift);
@@ -1012,10 +1020,7 @@ module tb_rx_mac;
         default: ;
       endcase
       send_between();
-      if (r % 10 == 9) begin
-        drain();
-        check_segment();
-      end
+      check_every(r, 10);
     end
   endtask
 
@@ -1031,10 +1036,7 @@ module tb_rx_mac;
         send_frags(pf);
       end
       send_between();
-      if (r % 25 == 24) begin
-        drain();
-        check_segment();
-      end
+      check_every(r, 25);
     end
   endtask
 
@@ -1048,10 +1050,7 @@ module tb_rx_mac;
       if (pct(20)) tx_reset();
       send_frags(random_pframe(), 0, -1, 1'b0);
       expect_outcome(a, 1, RxErrFragment, 1'b0, "start while open");
-      if (r % 10 == 9) begin
-        drain();
-        check_segment();
-      end
+      check_every(r, 10);
     end
   endtask
 
@@ -1086,10 +1085,7 @@ module tb_rx_mac;
         expect_outcome(pf, 1, RxErrFragment, 1'b0, "other fragment count");
       end
       send_between();
-      if (r % 10 == 9) begin
-        drain();
-        check_segment();
-      end
+      check_every(r, 10);
     end
   endtask
 
@@ -1103,8 +1099,7 @@ module tb_rx_mac;
       stop = $urandom_range(pf.frags.size() - 1, 1);
       send_frags(pf, 0, stop, 1'b0);
       send_between();
-      drain();
-      check_segment();
+      drain_and_check();
       all_maybe();
       if (use_link) begin
         link_up = 1'b0;
@@ -1121,8 +1116,7 @@ module tb_rx_mac;
       send_between();
       if (model.by_frame[pf.id].size() != 1) fail("continuations after a reset were counted");
       test_frag(4, 0);
-      drain();
-      check_segment();
+      drain_and_check();
     end
   endtask
 
@@ -1257,10 +1251,7 @@ module tb_rx_mac;
           send_frags(pf, 0, -1, 1'b0);
           expect_outcome(pf, 1, RxErrCrc, 1'b0, "bad mCRC");
           send_between();
-          if (r % 10 == 9) begin
-            drain();
-            check_segment();
-          end
+          check_every(r, 10);
         end
       end
       "express_mid": begin
@@ -1347,8 +1338,7 @@ module tb_rx_mac;
       default: fail({"unknown test ", test_name});
     endcase
 
-    drain();
-    check_segment();
+    drain_and_check();
     finish_test();
   end
 
