@@ -6,6 +6,7 @@ module tb_buf_free_list;
 
   import sl_pkg::*;
   import sl_buf_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -162,13 +163,7 @@ module tb_buf_free_list;
     if (free_count != CellCntW'(NumCells)) fail($sformatf("free count %0d at the end", free_count));
 
     $display("cycles %0d", cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %s", first_error);
-      $fatal(1, "test failed");
-    end
-    $finish;
+    end_test(errors, first_error);
   end
 
 endmodule

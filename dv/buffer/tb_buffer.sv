@@ -6,6 +6,7 @@ module tb_buffer;
 
   import sl_pkg::*;
   import sl_buf_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Frame and cell list records
@@ -1369,13 +1370,7 @@ module tb_buffer;
              next_fid, n_writes, n_reads, n_mc, n_overflow, n_abort,
              "abandoned %0d, set+dec %0d, adjacent dec %0d, cycles %0d", n_abandoned, n_setdec,
              n_adjdec, cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %s", first_error);
-      $fatal(1, "test failed");
-    end
-    $finish;
+    end_test(errors, first_error);
   end
 
 endmodule

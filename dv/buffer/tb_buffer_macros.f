@@ -11,4 +11,5 @@ rtl/common/sl_ram_1r1w.sv
 rtl/common/sl_ram_macro_1rw.sv
 rtl/common/sl_ram_macro_1r1w.sv
 -f rtl/buffer/buffer.f
+dv/common/tb_verdict_pkg.sv
 dv/buffer/tb_buffer.sv

@@ -9,4 +9,5 @@ dv/classifier/tb_res_fifo_bind.sv
 dv/classifier/tb_cls_arb_wait.sv
 dv/classifier/tb_cls_arb_bind.sv
 dv/classifier/tb_cls_pkg.sv
+dv/common/tb_verdict_pkg.sv
 dv/classifier/tb_classifier.sv

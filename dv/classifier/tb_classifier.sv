@@ -6,6 +6,7 @@ module tb_classifier;
 
   import sl_pkg::*;
   import tb_cls_pkg::*;
+  import tb_verdict_pkg::*;
 
   localparam longint WatchdogCycles = 600000;
   localparam int unsigned MaxReports = 20;
@@ -884,13 +885,7 @@ module tb_classifier;
         "reached: %0d stolen cycles, %0d two-step installs, %0d forwarded entries, %0d overflow hits",
         seen_steal, seen_clear, seen_bypass, seen_ovf_hit);
     if (lane_results[0] == 0 || lane_results[1] == 0) fail("a lane gave no results");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s", first_failure);
-      $fatal(1, "%0d checks failed", errors);
-    end
+    end_test(errors, $sformatf("%s (%0d checks failed)", first_failure, errors));
   end
 
 endmodule

@@ -6,6 +6,8 @@ module tb_cdc_fifo #(
     parameter int unsigned Depth = 8
 );
 
+  import tb_verdict_pkg::*;
+
   // ===========================================================================
   // Settings
   // ===========================================================================
@@ -409,13 +411,7 @@ module tb_cdc_fifo #(
     if (reads < 1000) fail($sformatf("only %0d items read", reads));
 
     $display("tb_cdc_fifo: %0d writes, %0d reads, %0d resets", writes, reads, NumEvents);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_cdc_fifo failed");
-    end
-    $finish;
+    end_test(errors, $sformatf("%0d errors", errors));
   end
 
   // ===========================================================================

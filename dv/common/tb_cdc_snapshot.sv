@@ -4,6 +4,8 @@
 
 module tb_cdc_snapshot;
 
+  import tb_verdict_pkg::*;
+
   // ===========================================================================
   // Settings
   // ===========================================================================
@@ -220,13 +222,7 @@ module tb_cdc_snapshot;
 
     $display("tb_cdc_snapshot: %0d source values, %0d updates seen", count, updates);
     if (updates < 100) fail($sformatf("only %0d updates", updates));
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_cdc_snapshot failed");
-    end
-    $finish;
+    end_test(errors, $sformatf("%0d errors", errors));
   end
 
   // ===========================================================================

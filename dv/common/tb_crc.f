@@ -4,4 +4,5 @@
 
 dv/common/tb_timescale.sv
 rtl/common/sl_crc_pkg.sv
+dv/common/tb_verdict_pkg.sv
 dv/common/tb_crc.sv

@@ -5,6 +5,7 @@
 module tb_crc;
 
   import sl_crc_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -118,13 +119,7 @@ module tb_crc;
       if (crc == GoodResidue) fail("corrupted frame left the residue");
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_crc failed");
-    end
-    $finish;
+    end_test(errors, $sformatf("%0d errors", errors));
   end
 
   // ===========================================================================

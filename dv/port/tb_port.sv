@@ -5,6 +5,7 @@
 module tb_port;
 
   import sl_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -771,13 +772,7 @@ module tb_port;
   end
 
   task automatic finish();
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-      $fatal(1, "test failed");
-    end
+    end_test(errors, $sformatf("%s (%0d errors)", first_error, errors));
   endtask
 
   // Cycle watchdog

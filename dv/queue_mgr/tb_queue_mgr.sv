@@ -6,6 +6,7 @@ module tb_queue_mgr;
   import sl_pkg::*;
   import qm_tb_pkg::*;
   import seq_ref_pkg::*;
+  import tb_verdict_pkg::*;
 
   // Result FIFO depth per context, used only to keep the lanes from blocking
   localparam int ResDepth = 4;
@@ -1850,13 +1851,7 @@ module tb_queue_mgr;
     $display("stream outcomes %0d, recovery discards %0d, generated numbers %0d", n_outcomes,
              n_recovery, n_numbered);
     if (exp_oc.size() != 0) fail($sformatf("%0d stream outcomes missing", exp_oc.size()));
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    end_test(errors, $sformatf("%0d errors", errors));
   end
 
 endmodule

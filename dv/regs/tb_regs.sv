@@ -4,6 +4,7 @@
 
 module tb_regs;
   import sl_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Expected values from the register map
@@ -1218,14 +1219,8 @@ module tb_regs;
     test_random();
 
     repeat (5) @(negedge clk);
-    if (errors == 0) begin
-      $display("%0d checks", checks);
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
-      $fatal(1, "tb_regs failed");
-    end
+    $display("%0d checks", checks);
+    end_test(errors, $sformatf("%0d of %0d checks failed", errors, checks));
   end
 
 endmodule

@@ -1499,12 +1499,7 @@ task automatic finish();
   foreach (units[i])
     $display("UNIT %s: %0d checks, %0d failed", units[i], checks_by_unit[units[i]],
              fails_by_unit[units[i]]);
-  if (total_fails == 0) begin
-    $display("TEST PASSED");
-    $finish;
-  end
-  $display("TEST FAILED: %0d checks failed, first: %s", total_fails, first_fail);
-  $fatal(1, "tb_regs_top failed");
+  end_test(total_fails, $sformatf("%0d checks failed, first: %s", total_fails, first_fail));
 endtask
 
 initial begin

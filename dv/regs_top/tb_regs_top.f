@@ -7,4 +7,5 @@
 +incdir+dv/regs_top
 dv/tb/sl_tb_if.sv
 dv/regs_top/tb_regs_top_pkg.sv
+dv/common/tb_verdict_pkg.sv
 dv/regs_top/tb_regs_top.sv

@@ -7,6 +7,7 @@
 module tb_regs_top;
   import sl_pkg::*;
   import tb_regs_top_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Interfaces and design

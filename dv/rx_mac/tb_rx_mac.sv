@@ -6,6 +6,7 @@ module tb_rx_mac;
 
   import sl_pkg::*;
   import tb_rx_mac_pkg::*;
+  import tb_verdict_pkg::*;
 
   localparam longint WatchdogCycles = 600_000;
   localparam int unsigned MaxErrorsShown = 20;
@@ -1420,13 +1421,7 @@ module tb_rx_mac;
              checked_cells, checked_pre, checked_hdrs, checked_estops);
     if (checked_cells == 0) fail("no frame was checked");
     if (count_checks == 0) fail("the delimiter count was never checked");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "test %s failed", test_name);
-    end
+    end_test(errors, $sformatf("%0d errors", errors));
   endtask
 
   always @(posedge clk) begin

@@ -5,6 +5,7 @@
 module tb_seq_unit;
   import sl_pkg::*;
   import seq_ref_pkg::*;
+  import tb_verdict_pkg::*;
 
   localparam int CfgTimeout = 64;
   localparam int MaxErrors = 100;
@@ -1263,13 +1264,7 @@ module tb_seq_unit;
       cls = ref_cls_e'(c);
       $display("  %-12s %0d", cls.name(), n_cls[cls]);
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    end_test(errors, $sformatf("%0d errors", errors));
   end
 
 endmodule

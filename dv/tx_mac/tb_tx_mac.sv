@@ -5,6 +5,7 @@
 module tb_tx_mac;
 
   import sl_pkg::*;
+  import tb_verdict_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -617,13 +618,7 @@ module tb_tx_mac;
     for (int c = 0; c < NumClasses; c++) begin
       $display("class %0d: %0d frames counted as sent", c, sent_count[c]);
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-      $fatal(1, "test %s failed", test);
-    end
+    end_test(errors, $sformatf("%s (%0d errors)", first_error, errors));
   end
 
   // Cycle watchdog
