@@ -11,4 +11,5 @@ rtl/common/sl_cdc_fifo.sv
 dv/common/tb_fifo_track.sv
 dv/common/tb_cdc_fifo_bind.sv
 dv/common/tb_verdict_pkg.sv
+dv/common/tb_clock_reset.sv
 dv/common/tb_cdc_fifo.sv

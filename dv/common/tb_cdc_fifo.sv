@@ -36,10 +36,10 @@ module tb_cdc_fifo #(
   // Signals
   // ===========================================================================
 
-  logic                   wr_clk = 1'b0;
-  logic                   rd_clk = 1'b0;
-  logic                   wr_rst_n = 1'b1;
-  logic                   rd_rst_n = 1'b1;
+  logic                   wr_clk;
+  logic                   rd_clk;
+  logic                   wr_rst_n;
+  logic                   rd_rst_n;
   logic                   wr_valid;
   data_t                  wr_data;
   logic                   wr_ready;
@@ -121,7 +121,7 @@ module tb_cdc_fifo #(
   endfunction
 
   // ===========================================================================
-  // Clocks
+  // Clocks and resets
   // ===========================================================================
 
   initial begin
@@ -136,17 +136,17 @@ module tb_cdc_fifo #(
              Depth, wr_half, rd_half);
   end
 
-  initial begin
-    #0.001;
-    #($urandom_range(1000) / 100.0);
-    forever #(wr_half) wr_clk = ~wr_clk;
-  end
+  tb_clock_reset u_wr_side (
+      .half_period_i(wr_half),
+      .clk_o        (wr_clk),
+      .rst_n_o      (wr_rst_n)
+  );
 
-  initial begin
-    #0.001;
-    #($urandom_range(1000) / 100.0);
-    forever #(rd_half) rd_clk = ~rd_clk;
-  end
+  tb_clock_reset u_rd_side (
+      .half_period_i(rd_half),
+      .clk_o        (rd_clk),
+      .rst_n_o      (rd_rst_n)
+  );
 
   // ===========================================================================
   // Writer
@@ -275,36 +275,6 @@ module tb_cdc_fifo #(
     end
   end
 
-  // ===========================================================================
-  // Resets
-  // ===========================================================================
-
-  task automatic assert_wr_reset();
-    @(posedge wr_clk);
-    #(wr_half * ($urandom_range(20, 80) / 50.0));
-    wr_rst_n = 1'b0;
-  endtask
-
-  task automatic assert_rd_reset();
-    @(posedge rd_clk);
-    #(rd_half * ($urandom_range(20, 80) / 50.0));
-    rd_rst_n = 1'b0;
-  endtask
-
-  // Release as a reset synchronizer would, just after an edge of its own clock
-  // and never before the reset has covered one edge
-  task automatic release_wr_reset(int unsigned cycles);
-    repeat (cycles + 1) @(posedge wr_clk);
-    @(negedge wr_clk);
-    wr_rst_n = 1'b1;
-  endtask
-
-  task automatic release_rd_reset(int unsigned cycles);
-    repeat (cycles + 1) @(posedge rd_clk);
-    @(negedge rd_clk);
-    rd_rst_n = 1'b1;
-  endtask
-
   task automatic start_event();
     epoch++;
     in_event = 1'b1;
@@ -344,13 +314,13 @@ module tb_cdc_fifo #(
   initial begin
     int unsigned kind;
     #0.5;
-    wr_rst_n = 1'b0;
-    rd_rst_n = 1'b0;
+    u_wr_side.assert_now();
+    u_rd_side.assert_now();
     #0.5;
     // Both sides leave reset in either order
     fork
-      release_wr_reset($urandom_range(2, 20));
-      release_rd_reset($urandom_range(2, 20));
+      u_wr_side.release_after($urandom_range(2, 20));
+      u_rd_side.release_after($urandom_range(2, 20));
     join
     wait_connected();
     run_traffic(2000);
@@ -359,43 +329,43 @@ module tb_cdc_fifo #(
       kind = $urandom_range(4);
       case (kind)
         0: begin
-          assert_wr_reset();
+          u_wr_side.assert_in_cycle();
           start_event();
-          release_wr_reset($urandom_range(0, 30));
+          u_wr_side.release_after($urandom_range(0, 30));
         end
         1: begin
-          assert_rd_reset();
+          u_rd_side.assert_in_cycle();
           start_event();
-          release_rd_reset($urandom_range(0, 30));
+          u_rd_side.release_after($urandom_range(0, 30));
         end
         2: begin
           // Overlapping resets
           fork
             begin
-              assert_wr_reset();
+              u_wr_side.assert_in_cycle();
               start_event();
-              release_wr_reset($urandom_range(0, 30));
+              u_wr_side.release_after($urandom_range(0, 30));
             end
             begin
               #($urandom_range(0, 40));
-              assert_rd_reset();
+              u_rd_side.assert_in_cycle();
               start_event();
-              release_rd_reset($urandom_range(0, 30));
+              u_rd_side.release_after($urandom_range(0, 30));
             end
           join
         end
         3: begin
           // Shortest pulse on the write side, released at the next edge
-          assert_wr_reset();
+          u_wr_side.assert_in_cycle();
           start_event();
           @(posedge wr_clk);
-          #0.05 wr_rst_n = 1'b1;
+          #0.05 u_wr_side.release_now();
         end
         default: begin
-          assert_rd_reset();
+          u_rd_side.assert_in_cycle();
           start_event();
           @(posedge rd_clk);
-          #0.05 rd_rst_n = 1'b1;
+          #0.05 u_rd_side.release_now();
         end
       endcase
       wait_connected();

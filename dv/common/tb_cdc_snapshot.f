@@ -9,4 +9,5 @@ rtl/common/sl_reset_sync.sv
 rtl/common/sl_cdc_link.sv
 rtl/common/sl_cdc_snapshot.sv
 dv/common/tb_verdict_pkg.sv
+dv/common/tb_clock_reset.sv
 dv/common/tb_cdc_snapshot.sv

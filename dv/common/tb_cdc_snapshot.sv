@@ -21,10 +21,10 @@ module tb_cdc_snapshot;
   // Signals
   // ===========================================================================
 
-  logic        src_clk = 1'b0;
-  logic        dst_clk = 1'b0;
-  logic        src_rst_n = 1'b1;
-  logic        dst_rst_n = 1'b1;
+  logic        src_clk;
+  logic        dst_clk;
+  logic        src_rst_n;
+  logic        dst_rst_n;
   data_t       src_data;
   data_t       dst_data;
   logic        dst_update;
@@ -68,7 +68,7 @@ module tb_cdc_snapshot;
   endfunction
 
   // ===========================================================================
-  // Clocks
+  // Clocks and resets
   // ===========================================================================
 
   initial begin
@@ -80,17 +80,17 @@ module tb_cdc_snapshot;
     dst_half = (dst_period_ps + $urandom_range(3)) / 2000.0;
   end
 
-  initial begin
-    #0.001;
-    #($urandom_range(1000) / 100.0);
-    forever #(src_half) src_clk = ~src_clk;
-  end
+  tb_clock_reset u_src_side (
+      .half_period_i(src_half),
+      .clk_o        (src_clk),
+      .rst_n_o      (src_rst_n)
+  );
 
-  initial begin
-    #0.001;
-    #($urandom_range(1000) / 100.0);
-    forever #(dst_half) dst_clk = ~dst_clk;
-  end
+  tb_clock_reset u_dst_side (
+      .half_period_i(dst_half),
+      .clk_o        (dst_clk),
+      .rst_n_o      (dst_rst_n)
+  );
 
   // ===========================================================================
   // Source values
@@ -150,28 +150,6 @@ module tb_cdc_snapshot;
   end
 
   // ===========================================================================
-  // Resets
-  // ===========================================================================
-
-  task automatic pulse_src_reset(int unsigned cycles);
-    @(posedge src_clk);
-    #(src_half * ($urandom_range(20, 80) / 50.0));
-    src_rst_n = 1'b0;
-    repeat (cycles + 1) @(posedge src_clk);
-    @(negedge src_clk);
-    src_rst_n = 1'b1;
-  endtask
-
-  task automatic pulse_dst_reset(int unsigned cycles);
-    @(posedge dst_clk);
-    #(dst_half * ($urandom_range(20, 80) / 50.0));
-    dst_rst_n = 1'b0;
-    repeat (cycles + 1) @(posedge dst_clk);
-    @(negedge dst_clk);
-    dst_rst_n = 1'b1;
-  endtask
-
-  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -187,12 +165,12 @@ module tb_cdc_snapshot;
   // Resets start released and assert at once, so that every flop sees an edge
   initial begin
     #0.5;
-    src_rst_n = 1'b0;
-    dst_rst_n = 1'b0;
+    u_src_side.assert_now();
+    u_dst_side.assert_now();
     #0.5;
     fork
-      pulse_src_reset($urandom_range(1, 10));
-      pulse_dst_reset($urandom_range(1, 10));
+      u_src_side.pulse($urandom_range(1, 10));
+      u_dst_side.pulse($urandom_range(1, 10));
     join
     #($urandom_range(1000, 4000));
     check_converged("after the first reset");
@@ -201,16 +179,16 @@ module tb_cdc_snapshot;
       case ($urandom_range(
           2
       ))
-        0: pulse_src_reset($urandom_range(0, 20));
+        0: u_src_side.pulse($urandom_range(0, 20));
         1: begin
-          pulse_dst_reset($urandom_range(0, 20));
+          u_dst_side.pulse($urandom_range(0, 20));
           // The destination starts again from zero
           last_index = -1;
         end
         default: begin
           fork
-            pulse_src_reset($urandom_range(0, 20));
-            pulse_dst_reset($urandom_range(0, 20));
+            u_src_side.pulse($urandom_range(0, 20));
+            u_dst_side.pulse($urandom_range(0, 20));
           join
           last_index = -1;
         end
