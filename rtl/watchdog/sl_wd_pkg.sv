@@ -140,4 +140,26 @@ package sl_wd_pkg;
     return {|bits, index};
   endfunction
 
+  // Unsigned a < b over the width of time. Synthesis builds a comparison as
+  // one carry chain, so each of four blocks is compared alone and the blocks
+  // are combined by a tree. Narrower values are zero-extended.
+  localparam int unsigned CmpBlocks = 4;
+  localparam int unsigned CmpBlockW = TimeNsW / CmpBlocks;
+
+  function automatic logic time_below(logic [TimeNsW-1:0] a, logic [TimeNsW-1:0] b);
+    logic [CmpBlocks-1:0] block_lt;
+    logic [CmpBlocks-1:1] block_eq;
+    logic                 low_lt;
+    logic                 high_lt;
+    for (int unsigned k = 0; k < CmpBlocks; k++) begin
+      block_lt[k] = a[k*CmpBlockW+:CmpBlockW] < b[k*CmpBlockW+:CmpBlockW];
+    end
+    for (int unsigned k = 1; k < CmpBlocks; k++) begin
+      block_eq[k] = a[k*CmpBlockW+:CmpBlockW] == b[k*CmpBlockW+:CmpBlockW];
+    end
+    low_lt  = block_lt[1] || (block_eq[1] && block_lt[0]);
+    high_lt = block_lt[3] || (block_eq[3] && block_lt[2]);
+    return high_lt || (block_eq[3] && block_eq[2] && low_lt);
+  endfunction
+
 endpackage

@@ -49,6 +49,8 @@ module sl_wd_time
   logic [       31:0] engine_hi_q;
   logic [TimeNsW-1:0] upper_q;
   logic [TimeNsW-1:0] lower_q;
+  logic               above_upper;
+  logic               below_lower;
   logic               step_d;
   logic               step_q;
 
@@ -56,8 +58,9 @@ module sl_wd_time
   // taken in the three cycles after a step or after the first time is loaded
   logic [        1:0] settle_q;
 
-  assign step_d = valid_q && started_q && !step_q && (settle_q == '0) &&
-      (time_q > upper_q || time_q < lower_q);
+  assign above_upper = time_below(upper_q, time_q);
+  assign below_lower = time_below(time_q, lower_q);
+  assign step_d = valid_q && started_q && !step_q && (settle_q == '0) && (above_upper || below_lower);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -101,31 +104,37 @@ module sl_wd_time
 
   logic               forward;
   logic               backward;
+  logic [TimeNsW-1:0] engine_test_q;
   logic               holding_q;
   logic               amb_valid_q;
   logic [TimeNsW-1:0] amb_lo_q;
   logic [TimeNsW-1:0] amb_hi_q;
 
-  assign forward  = valid_q && time_q > engine_q;
-  assign backward = valid_q && time_q < engine_q;
+  assign forward  = valid_q && time_below(engine_test_q, time_q);
+  assign backward = valid_q && time_below(time_q, engine_test_q);
 
   // The first valid time is loaded a cycle before started rises, so a unit
   // that takes engine time while the engine has not started holds the start
-  // time when it starts. A step and a forward move both load the time.
+  // time when it starts. A step and a forward move both load the time. The
+  // engine's own tests and the held interval take a register copy of engine
+  // time, because engine time itself fans out to every unit of the watchdog.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      loaded_q  <= 1'b0;
-      started_q <= 1'b0;
-      engine_q  <= '0;
+      loaded_q      <= 1'b0;
+      started_q     <= 1'b0;
+      engine_q      <= '0;
+      engine_test_q <= '0;
     end else begin
       started_q <= loaded_q;
       if (!loaded_q) begin
         if (valid_q) begin
-          loaded_q <= 1'b1;
-          engine_q <= time_q;
+          loaded_q      <= 1'b1;
+          engine_q      <= time_q;
+          engine_test_q <= time_q;
         end
       end else if (step_d || forward) begin
-        engine_q <= time_q;
+        engine_q      <= time_q;
+        engine_test_q <= time_q;
       end
     end
   end
@@ -152,8 +161,8 @@ module sl_wd_time
         if (!holding_q) begin
           amb_valid_q <= 1'b1;
           amb_lo_q    <= time_q;
-          amb_hi_q    <= engine_q;
-        end else if (time_q < amb_lo_q) begin
+          amb_hi_q    <= engine_test_q;
+        end else if (time_below(time_q, amb_lo_q)) begin
           amb_lo_q <= time_q;
         end
       end else if (valid_q) begin
@@ -198,5 +207,6 @@ module sl_wd_time
   `SL_ASSERT(a_engine_monotonic, loaded_q && !step_d |=> engine_q >= $past(engine_q), clk_i,
              rst_n_i)
   `SL_ASSERT(a_started_loaded, started_q |-> loaded_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_engine_copy, engine_test_q == engine_q, clk_i, rst_n_i)
 
 endmodule
