@@ -50,10 +50,16 @@ module sl_wd_wheel
   back_t                  prev_q         [NumStreams];
   logic  [NumStreams-1:0] linked_q;
   logic  [  SlotNumW-1:0] walk_q;
+  logic  [  SlotNumW-1:0] walk_next_q;
+  logic                   behind_q;
   logic                   walking_q;
   ptr_t                   cursor_q;
+  logic                   read_valid_q;
+  logic  [   StreamW-1:0] read_stream_q;
   logic                   look_valid_q;
   logic  [   StreamW-1:0] look_stream_q;
+  logic  [   TimeNsW-1:0] look_close_q;
+  logic                   look_due_q;
 
   // ===========================================================================
   // List operation of this cycle
@@ -69,6 +75,7 @@ module sl_wd_wheel
   logic  [   StreamW-1:0] unlink_id;
   logic  [   TimeNsW-1:0] close_rdata;
   logic  [  SlotNumW-1:0] close_slot;
+  logic                   read_cut;
   logic                   look_due;
   logic                   look_cut;
   logic                   look_hold;
@@ -76,19 +83,23 @@ module sl_wd_wheel
   logic                   due_free;
 
   assign link_slot = link_close_i[TimeNsW-1:SlotShift];
-  assign link_direct = link_slot <= walk_q;
+  assign link_direct = !time_below(TimeNsW'(walk_q), TimeNsW'(link_slot));
   assign op_unlink_cfg = unlink_valid_i && linked_q[unlink_stream_i] && !restart_i;
   assign op_push = link_valid_i && !link_direct && !unlink_valid_i && !restart_i;
   assign link_ready_o = !restart_i && (link_direct ? due_free : !unlink_valid_i);
   assign direct_ins = link_valid_i && link_direct && !restart_i;
 
-  // The stream looked at has its close from the RAM. A due one leaves its
-  // slot for the due set when the list and the due port are free, else the
-  // walker holds. The walker yields to a close that is offered, taken or not,
-  // to keep the link handshake off the cursor.
+  // The stream read has its close on the RAM's read port, and the close and
+  // its test against the walker's slot are registered before the stream is
+  // looked at. The RAM's bank select then stays off the link registers of
+  // every stream. A due stream leaves its slot for the due set when the list
+  // and the due port are free, else the walker holds. The walker yields to a
+  // close that is offered, taken or not, to keep the link handshake off the
+  // cursor.
   assign close_slot = close_rdata[TimeNsW-1:SlotShift];
+  assign read_cut = op_unlink_cfg && (unlink_stream_i == read_stream_q);
   assign look_cut = op_unlink_cfg && (unlink_stream_i == look_stream_q);
-  assign look_due = look_valid_q && !look_cut && (close_slot <= walk_q);
+  assign look_due = look_valid_q && !look_cut && look_due_q;
   assign op_unlink_walk = look_due && !unlink_valid_i && !link_req_i && due_free && !restart_i;
   assign look_hold = look_due && !op_unlink_walk;
   assign unlink_id = op_unlink_cfg ? unlink_stream_i : look_stream_q;
@@ -126,7 +137,7 @@ module sl_wd_wheel
       due_close_q  <= link_close_i;
     end else if (op_unlink_walk) begin
       due_stream_q <= look_stream_q;
-      due_close_q  <= close_rdata;
+      due_close_q  <= look_close_q;
     end
   end
 
@@ -196,14 +207,16 @@ module sl_wd_wheel
 
   // While engine time lies in slot s, the walker goes through the list of slot
   // s + 1, one stream a cycle: the close of the stream at the cursor is read
-  // while the cursor moves on, and the stream is looked at in the next cycle.
+  // while the cursor moves on, and the stream is looked at two cycles later.
   // Streams of later laps stay where they are. A slot is started only in a
   // cycle without a new close, so a close pushed into it is never missed.
+  // The test of the walker's slot against engine time is registered, which
+  // starts a slot a cycle later than the time allows.
   logic walk_step;
   logic walk_start;
   ptr_t cursor_next;
   assign walk_step = walking_q && cursor_q.valid && !look_hold;
-  assign walk_start = !walking_q && !look_valid_q && (walk_q <= now_slot_i) && !link_req_i &&
+  assign walk_start = !walking_q && !read_valid_q && !look_valid_q && behind_q && !link_req_i &&
       !unlink_valid_i;
 
   // The cursor steps past a stream that a new configuration takes out of the
@@ -234,22 +247,34 @@ module sl_wd_wheel
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       walk_q       <= '0;
+      walk_next_q  <= SlotNumW'(1);
+      behind_q     <= 1'b0;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
+      read_valid_q <= 1'b0;
       look_valid_q <= 1'b0;
     end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
+      walk_next_q  <= now_slot_i + SlotNumW'(1);
+      behind_q     <= 1'b0;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
+      read_valid_q <= 1'b0;
       look_valid_q <= 1'b0;
     end else begin
+      behind_q <= !time_below(TimeNsW'(now_slot_i), TimeNsW'(walk_q));
       if (!look_hold) begin
-        look_valid_q <= walk_step && !(op_unlink_cfg && unlink_stream_i == cursor_q.stream);
+        read_valid_q <= walk_step && !(op_unlink_cfg && unlink_stream_i == cursor_q.stream);
+        look_valid_q <= read_valid_q && !read_cut;
+      end else if (read_cut) begin
+        read_valid_q <= 1'b0;
       end
       if (walk_start) begin
-        walk_q    <= walk_q + SlotNumW'(1);
-        walking_q <= 1'b1;
-        cursor_q  <= head_q[SlotIdxW'(walk_q + SlotNumW'(1))];
+        walk_q      <= walk_next_q;
+        walk_next_q <= walk_next_q + SlotNumW'(1);
+        behind_q    <= 1'b0;
+        walking_q   <= 1'b1;
+        cursor_q    <= head_q[walk_next_q[SlotIdxW-1:0]];
       end else if (walking_q && !cursor_q.valid) begin
         walking_q <= 1'b0;
       end else if (walk_step) begin
@@ -262,7 +287,12 @@ module sl_wd_wheel
 
   always_ff @(posedge clk_i) begin
     if (walk_step) begin
-      look_stream_q <= cursor_q.stream;
+      read_stream_q <= cursor_q.stream;
+    end
+    if (!look_hold) begin
+      look_stream_q <= read_stream_q;
+      look_close_q  <= close_rdata;
+      look_due_q    <= !time_below(TimeNsW'(walk_q), TimeNsW'(close_slot));
     end
   end
 
@@ -271,7 +301,9 @@ module sl_wd_wheel
   // ===========================================================================
 
   `SL_ASSERT_NEVER(a_push_linked, op_push && linked_q[link_stream_i], clk_i, rst_n_i)
+  `SL_ASSERT(a_read_linked, !read_valid_q || linked_q[read_stream_q], clk_i, rst_n_i)
   `SL_ASSERT(a_look_linked, !look_valid_q || linked_q[look_stream_q], clk_i, rst_n_i)
+  `SL_ASSERT(a_walk_next, walk_next_q == walk_q + SlotNumW'(1), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_inserts, direct_ins && op_unlink_walk, clk_i, rst_n_i)
   `SL_ASSERT(a_link_req, !link_valid_i || link_req_i, clk_i, rst_n_i)
