@@ -149,6 +149,15 @@ module sl_wd_lane
   localparam int unsigned SumLoW = HiW / 2;
   localparam int unsigned SumUpW = HiW - SumLoW;
 
+  // The high half's offset base is stamp plus correction plus the open's
+  // complement, its three operands reduced to two by one row of full adders
+  logic [    HiW-1:0] open_hi_n;
+  logic [    HiW-1:0] base_sum;
+  logic [    HiW-1:0] base_carry;
+  logic [   SumLoW:0] base_lo;
+  logic [ SumUpW-1:0] base_up_0;
+  logic [ SumUpW-1:0] base_up_1;
+
   logic [TimeFracW:0] frac_sum;
   logic [     MidW:0] stamp_mid_0;
   logic [     MidW:0] stamp_mid_1;
@@ -170,6 +179,18 @@ module sl_wd_lane
     sum_lo = {1'b0, s1_stamp_q[LoW+SumLoW-1:LoW]} + {1'b0, s1_corr_q[LoW+SumLoW-1:LoW]};
     sum_up_0 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW];
     sum_up_1 = s1_stamp_q[TimeW-1:LoW+SumLoW] + s1_corr_q[TimeW-1:LoW+SumLoW] + SumUpW'(1);
+
+    open_hi_n = ~win.open[TimeNsW-1:MidW];
+    base_sum = s1_stamp_q[TimeW-1:LoW] ^ s1_corr_q[TimeW-1:LoW] ^ open_hi_n;
+    base_carry = {
+      (s1_stamp_q[TimeW-2:LoW] & s1_corr_q[TimeW-2:LoW]) |
+          (s1_stamp_q[TimeW-2:LoW] & open_hi_n[HiW-2:0]) |
+          (s1_corr_q[TimeW-2:LoW] & open_hi_n[HiW-2:0]),
+      1'b0
+    };
+    base_lo = {1'b0, base_sum[SumLoW-1:0]} + {1'b0, base_carry[SumLoW-1:0]};
+    base_up_0 = base_sum[HiW-1:SumLoW] + base_carry[HiW-1:SumLoW];
+    base_up_1 = base_sum[HiW-1:SumLoW] + base_carry[HiW-1:SumLoW] + SumUpW'(1);
   end
 
   logic                 s2_valid_q;
@@ -191,7 +212,10 @@ module sl_wd_lane
   logic                 s2_sum_carry_q;
   logic [   SumUpW-1:0] s2_sum_up_0_q;
   logic [   SumUpW-1:0] s2_sum_up_1_q;
-  logic [      HiW-1:0] s2_open_hi_q;
+  logic [   SumLoW-1:0] s2_base_lo_q;
+  logic                 s2_base_carry_q;
+  logic [   SumUpW-1:0] s2_base_up_0_q;
+  logic [   SumUpW-1:0] s2_base_up_1_q;
   logic [   WdWinW-1:0] s2_tag_q;
   logic                 s2_quiet_q;
   logic                 s2_quiet_before_q;
@@ -230,7 +254,10 @@ module sl_wd_lane
       s2_sum_carry_q <= sum_lo[SumLoW];
       s2_sum_up_0_q <= sum_up_0;
       s2_sum_up_1_q <= sum_up_1;
-      s2_open_hi_q <= win.open[TimeNsW-1:MidW];
+      s2_base_lo_q <= base_lo[SumLoW-1:0];
+      s2_base_carry_q <= base_lo[SumLoW];
+      s2_base_up_0_q <= base_up_0;
+      s2_base_up_1_q <= base_up_1;
       s2_tag_q <= win.tag;
       s2_quiet_q <= win.quiet;
       s2_quiet_before_q <= win.quiet_before;
@@ -256,42 +283,33 @@ module sl_wd_lane
   // Second half of the arithmetic
   // ===========================================================================
 
-  // The high halves of stamp and correction were added in the first half.
+  // The high halves of stamp and correction were added in the first half,
+  // and so was the offset base, stamp plus correction less the open less one.
   // The low half's carry is 0 or 1 for the stamp and -1, 0 or 1 for the
-  // offset, taken from the top two bits of its sum; the offset subtracts the
-  // open as its complement plus one plus that carry. Only the offset's low
-  // eleven high bits are formed in full; the rest are only tested for being
-  // all equal, from the sum without that carry and the carry into bit 10.
+  // offset, taken from the top two bits of its sum; the offset adds one plus
+  // that carry to the base. Only the offset's low eleven high bits are formed
+  // in full; the rest are only tested for being all equal, from the base and
+  // the carry into bit 10. That carry needs bits 2 to 9 of the base all set,
+  // so it is formed without a carry chain.
   localparam int unsigned KeepW = TimeFracW + DiffW + 1 - LoW;
 
-  // The open is subtracted in two halves, the upper one formed for both
-  // carries and selected, which keeps a 40-bit carry chain out of this stage
-  localparam int unsigned BaseLoW = HiW / 2;
-
-  logic [        HiW-1:0] stamp_hi;
-  logic [        HiW-1:0] open_base;
-  logic [      BaseLoW:0] base_lo;
-  logic [HiW-BaseLoW-1:0] base_hi_0;
-  logic [HiW-BaseLoW-1:0] base_hi_1;
-  logic [            1:0] carry_in;
-  logic [      KeepW-1:0] keep;
-  logic [      KeepW-1:0] low_carry;
-  logic                   fits;
-  logic [      TimeW-1:0] stamp_now;
+  logic [  HiW-1:0] stamp_hi;
+  logic [  HiW-1:0] open_base;
+  logic [      1:0] carry_in;
+  logic [KeepW-1:0] keep;
+  logic             low_carry;
+  logic             fits;
+  logic [TimeW-1:0] stamp_now;
 
   always_comb begin
     stamp_hi = sum_hi + HiW'(stamp_lo[LoW]);
     stamp_now = {stamp_hi, stamp_lo[LoW-1:0]};
-    base_lo = {1'b0, sum_hi[BaseLoW-1:0]} + {1'b0, ~s2_open_hi_q[BaseLoW-1:0]};
-    base_hi_0 = sum_hi[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW];
-    base_hi_1 = sum_hi[HiW-1:BaseLoW] + ~s2_open_hi_q[HiW-1:BaseLoW] + (HiW - BaseLoW)'(1);
-    open_base = {base_lo[BaseLoW] ? base_hi_1 : base_hi_0, base_lo[BaseLoW-1:0]};
+    open_base = {s2_base_carry_q ? s2_base_up_1_q : s2_base_up_0_q, s2_base_lo_q};
     carry_in = 2'(diff_lo[LoW+1:LoW] + 2'd1);
     keep = open_base[KeepW-1:0] + KeepW'(carry_in);
-    low_carry = {1'b0, open_base[KeepW-2:0]} + KeepW'(carry_in);
-    fits = (open_base[HiW-1:KeepW-1] == '0 && !low_carry[KeepW-1]) ||
-        (open_base[HiW-1:KeepW-1] == '1) ||
-        (open_base[HiW-1:KeepW-1] == {{(HiW - KeepW) {1'b1}}, 1'b0} && low_carry[KeepW-1]);
+    low_carry = (&open_base[KeepW-2:2]) && (3'(open_base[1:0]) + 3'(carry_in) > 3'd3);
+    fits = (open_base[HiW-1:KeepW-1] == '0 && !low_carry) || (open_base[HiW-1:KeepW-1] == '1) ||
+        (open_base[HiW-1:KeepW-1] == {{(HiW - KeepW) {1'b1}}, 1'b0} && low_carry);
   end
 
   // Offsets of the zone edges from the open, in ns, formed from the window as
