@@ -189,13 +189,13 @@ module sl_wd_service
     end
   end
 
-  op_e                      op_q           [   Stages];
-  sl_wd_end_e               end_q          [   Stages];
-  logic       [ WdWinW-1:0] late_tag_q     [   Stages];
-  sl_wd_win_t               win_q          [   Stages];
+  op_e                      op_q         [   Stages];
+  sl_wd_end_e               end_q        [   Stages];
+  logic       [ WdWinW-1:0] late_tag_q   [   Stages];
+  sl_wd_win_t               win_q        [   Stages];
 
-  logic       [   OffW-1:0] off_back_q     [        4];
-  logic       [        3:0] back_hot_q     [OffSlices];
+  logic       [   OffW-1:0] off_back_q   [        4];
+  logic       [        3:0] back_hot_q   [OffSlices];
   logic       [   OffW-1:0] off_close;
   logic       [   OffW-1:0] off_next_q;
   logic       [       32:0] close_lo_q;
@@ -205,8 +205,9 @@ module sl_wd_service
   logic       [TimeNsW-1:0] open_next_q;
   logic       [TimeNsW-1:0] close_next_q;
 
-  logic       [        2:0] off_close_hi_q;
-  logic       [        2:0] off_next_hi_q;
+  logic       [       31:0] off_close_hi;
+  logic       [       31:0] close_hi_q   [        2];
+  logic       [       31:0] next_hi_q    [        2];
   logic       [        1:0] back_q;
   sl_wd_win_t               win_read;
 
@@ -226,6 +227,8 @@ module sl_wd_service
       end
     end
   end
+
+  assign off_close_hi = {{(TimeNsW - OffW) {off_close[OffW-1]}}, off_close[OffW-1:32]};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -272,22 +275,20 @@ module sl_wd_service
       end
       off_next_q <= OffW'(win_q[1].width) + OffW'(win_q[1].period);
 
-      // Stage 2: low halves
-      off_close_hi_q <= off_close[OffW-1:32];
-      off_next_hi_q <= off_next_q[OffW-1:32];
+      // Stage 2: low halves, and the high halves of the closes for either
+      // carry, each into its own register
       close_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_close[31:0]};
       open_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, win_q[2].period};
       next_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_next_q[31:0]};
+      close_hi_q[0] <= win_q[2].open[63:32] + off_close_hi;
+      close_hi_q[1] <= win_q[2].open[63:32] + off_close_hi + 32'd1;
+      next_hi_q[0] <= win_q[2].open[63:32] + 32'(off_next_q[OffW-1:32]);
+      next_hi_q[1] <= win_q[2].open[63:32] + 32'(off_next_q[OffW-1:32]) + 32'd1;
 
-      // Stage 3: high halves
-      close_q <= {
-        win_q[3].open[63:32] + {{29{off_close_hi_q[2]}}, off_close_hi_q} + 32'(close_lo_q[32]),
-        close_lo_q[31:0]
-      };
+      // Stage 3: carry selects of the high halves
+      close_q <= {close_lo_q[32] ? close_hi_q[1] : close_hi_q[0], close_lo_q[31:0]};
       open_next_q <= {win_q[3].open[63:32] + 32'(open_lo_q[32]), open_lo_q[31:0]};
-      close_next_q <= {
-        win_q[3].open[63:32] + 32'(off_next_hi_q) + 32'(next_lo_q[32]), next_lo_q[31:0]
-      };
+      close_next_q <= {next_lo_q[32] ? next_hi_q[1] : next_hi_q[0], next_lo_q[31:0]};
     end
   end
 
