@@ -94,8 +94,12 @@ module sl_wd_arm
 
   // The first window is the one whose close lies after the time taken at the
   // start: close = S + W when that is still ahead, else
-  // now - ((now - S - W) mod P) + P. The remainder comes from a shift and
-  // subtract over the 64 bits of the age, one bit a cycle.
+  // now - ((now - S - W) mod P) + P. The remainder comes from a
+  // non-restoring division over the 64 bits of the age, one bit a cycle. The
+  // partial remainder lies in [-P, P) and its sign picks whether the period
+  // is added or subtracted in the next cycle, so no sum waits on the sign of
+  // its own carry chain. A negative final remainder is P short of the true
+  // one.
   state_e                     state_q;
   logic                       step_arm_q;
   logic         [TimeNsW-1:0] step_time_q;
@@ -109,12 +113,13 @@ module sl_wd_arm
   logic         [TimeNsW-1:0] open_q;
   logic                       abort;
   logic         [       32:0] rem_shift;
-  logic         [       33:0] rem_try;
+  logic         [       32:0] rem_step;
 
-  assign sched_re  = (state_q == ArmFetch);
-  assign abort     = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
+  assign sched_re = (state_q == ArmFetch);
+  assign abort = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
   assign rem_shift = {rem_q[31:0], age_q[TimeNsW-1]};
-  assign rem_try   = {1'b0, rem_shift} - {2'b00, sched_q.period};
+  assign rem_step  = rem_q[32] ? rem_shift + {1'b0, sched_q.period} :
+      rem_shift - {1'b0, sched_q.period};
 
   // Sums are registered in every cycle from operands that were settled a
   // cycle before, and each state takes the sum it needs. Each adder then has
@@ -134,7 +139,7 @@ module sl_wd_arm
     width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
     age_lo_q     <= {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
     age_hi_q     <= now_q[63:32] + ~end_q[63:32];
-    gap_q        <= sched_q.period - rem_q[31:0];
+    gap_q        <= (rem_q[32] ? 32'd0 : sched_q.period) - rem_q[31:0];
     close_lo_q   <= {1'b0, now_q[31:0]} + {1'b0, gap_q};
     open_lo_q    <= {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
     quiet_q      <= step_arm_q && (open_q < step_time_q);
@@ -205,7 +210,7 @@ module sl_wd_arm
         close_q <= end_q;
       end
       ArmDivide: begin
-        rem_q <= rem_try[33] ? rem_shift : rem_try[32:0];
+        rem_q <= rem_step;
         bit_q <= bit_q - StepW'(1);
         age_q <= age_q << 1;
       end
@@ -252,7 +257,9 @@ module sl_wd_arm
   // ===========================================================================
 
   `SL_ASSERT(a_period_valid, !(state_q == ArmDivide) || sched_q.period >= PeriodMin, clk_i, rst_n_i)
-  `SL_ASSERT(a_rem_below_period, !(state_q == ArmGap) || rem_q < {1'b0, sched_q.period}, clk_i,
-             rst_n_i)
+  `SL_ASSERT(a_rem_below_period, !(state_q == ArmGap) || $signed(rem_q) < $signed
+             ({1'b0, sched_q.period}), clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_above_period, !(state_q == ArmGap) || $signed(rem_q) >= -$signed
+             ({1'b0, sched_q.period}), clk_i, rst_n_i)
 
 endmodule
