@@ -141,25 +141,47 @@ package sl_wd_pkg;
   endfunction
 
   // Unsigned a < b over the width of time. Synthesis builds a comparison as
-  // one carry chain, so each of four blocks is compared alone and the blocks
+  // one carry chain, so each of eight blocks is compared alone and the blocks
   // are combined by a tree. Narrower values are zero-extended.
-  localparam int unsigned CmpBlocks = 4;
+  localparam int unsigned CmpBlocks = 8;
   localparam int unsigned CmpBlockW = TimeNsW / CmpBlocks;
 
   function automatic logic time_below(logic [TimeNsW-1:0] a, logic [TimeNsW-1:0] b);
     logic [CmpBlocks-1:0] block_lt;
-    logic [CmpBlocks-1:1] block_eq;
-    logic                 low_lt;
-    logic                 high_lt;
+    logic [CmpBlocks-1:0] block_eq;
     for (int unsigned k = 0; k < CmpBlocks; k++) begin
       block_lt[k] = a[k*CmpBlockW+:CmpBlockW] < b[k*CmpBlockW+:CmpBlockW];
-    end
-    for (int unsigned k = 1; k < CmpBlocks; k++) begin
       block_eq[k] = a[k*CmpBlockW+:CmpBlockW] == b[k*CmpBlockW+:CmpBlockW];
     end
-    low_lt  = block_lt[1] || (block_eq[1] && block_lt[0]);
-    high_lt = block_lt[3] || (block_eq[3] && block_lt[2]);
-    return high_lt || (block_eq[3] && block_eq[2] && low_lt);
+    for (int unsigned span = 1; span < CmpBlocks; span = span * 2) begin
+      for (int unsigned k = 0; k + span < CmpBlocks; k = k + 2 * span) begin
+        block_lt[k] = block_lt[k+span] || (block_eq[k+span] && block_lt[k]);
+        block_eq[k] = block_eq[k+span] && block_eq[k];
+      end
+    end
+    return block_lt[0];
+  endfunction
+
+  // Sum a + b + carry_in over the width of time, with the carry out on top.
+  // The carries come from a prefix tree of log2 levels, as synthesis would
+  // build a chain through every bit. Narrower sums take the low bits of
+  // zero-extended operands, and their carry out is the bit above them.
+  function automatic logic [TimeNsW:0] fast_sum(logic [TimeNsW-1:0] a, logic [TimeNsW-1:0] b,
+                                                logic carry_in);
+    logic [TimeNsW-1:0] half;
+    logic [TimeNsW-1:0] generate_bits;
+    logic [TimeNsW-1:0] propagate_bits;
+    half = a ^ b;
+    generate_bits = a & b;
+    propagate_bits = half;
+    generate_bits[0] = generate_bits[0] || (propagate_bits[0] && carry_in);
+    for (int unsigned span = 1; span < TimeNsW; span = span * 2) begin
+      for (int unsigned i = TimeNsW - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-span];
+      end
+    end
+    return {generate_bits[TimeNsW-1], half ^ {generate_bits[TimeNsW-2:0], carry_in}};
   endfunction
 
 endpackage
