@@ -60,6 +60,9 @@ module sl_wd_arm
   } state_e;
 
   localparam int unsigned StepW = $clog2(TimeNsW);
+  localparam int unsigned RemW = 33;
+  localparam int unsigned SignCopies = 3;
+  localparam int unsigned SignSpan = RemW / SignCopies;
 
   // ===========================================================================
   // Committed schedules
@@ -99,27 +102,41 @@ module sl_wd_arm
   // partial remainder lies in [-P, P) and its sign picks whether the period
   // is added or subtracted in the next cycle, so no sum waits on the sign of
   // its own carry chain. A negative final remainder is P short of the true
-  // one.
-  state_e                     state_q;
-  logic                       step_arm_q;
-  logic         [TimeNsW-1:0] step_time_q;
-  logic         [TimeNsW-1:0] now_q;
-  sl_wd_sched_t               sched_q;
-  logic         [TimeNsW-1:0] end_q;
-  logic         [TimeNsW-1:0] age_q;
-  logic         [       32:0] rem_q;
-  logic         [  StepW-1:0] bit_q;
-  logic         [TimeNsW-1:0] close_q;
-  logic         [TimeNsW-1:0] open_q;
-  logic                       abort;
-  logic         [       32:0] rem_shift;
-  logic         [       32:0] rem_step;
+  // one. The sign has a register copy for every 11 bits of the sum.
+  state_e                        state_q;
+  logic                          step_arm_q;
+  logic         [   TimeNsW-1:0] step_time_q;
+  logic         [   TimeNsW-1:0] now_q;
+  sl_wd_sched_t                  sched_q;
+  logic         [   TimeNsW-1:0] end_q;
+  logic         [   TimeNsW-1:0] age_q;
+  logic         [          32:0] rem_q;
+  logic         [     StepW-1:0] bit_q;
+  logic         [   TimeNsW-1:0] close_q;
+  logic         [   TimeNsW-1:0] open_q;
+  logic                          abort;
+  logic         [          32:0] rem_shift;
+  logic         [      RemW-1:0] period_ext;
+  logic         [      RemW-1:0] rem_operand;
+  logic         [          31:0] gap_base;
+  logic         [          31:0] gap_sum;
+  logic         [          32:0] rem_step;
+  logic         [SignCopies-1:0] rem_neg_q;
 
   assign sched_re = (state_q == ArmFetch);
   assign abort = clear_all_i || (clear_valid_i && clear_stream_i == stream_q);
   assign rem_shift = {rem_q[31:0], age_q[TimeNsW-1]};
-  assign rem_step  = rem_q[32] ? rem_shift + {1'b0, sched_q.period} :
-      rem_shift - {1'b0, sched_q.period};
+  assign period_ext = RemW'(sched_q.period);
+  assign gap_base = rem_q[32] ? 32'd0 : sched_q.period;
+  assign gap_sum = 32'(fast_sum(TimeNsW'(gap_base), TimeNsW'(~rem_q[31:0]), 1'b1));
+
+  always_comb begin
+    for (int unsigned b = 0; b < RemW; b++) begin
+      rem_operand[b] = period_ext[b] ^ !rem_neg_q[b/SignSpan];
+    end
+  end
+
+  assign rem_step = RemW'(fast_sum(TimeNsW'(rem_shift), TimeNsW'(rem_operand), !rem_neg_q[0]));
 
   // Sums are registered in every cycle from operands that were settled a
   // cycle before, and each state takes the sum it needs. Each adder then has
@@ -139,10 +156,10 @@ module sl_wd_arm
     width_late_q <= {1'b0, sched_q.width} + {1'b0, late_q};
     age_lo_q     <= {1'b0, now_q[31:0]} + {1'b0, ~end_q[31:0]} + 33'd1;
     age_hi_q     <= now_q[63:32] + ~end_q[63:32];
-    gap_q        <= (rem_q[32] ? 32'd0 : sched_q.period) - rem_q[31:0];
+    gap_q        <= gap_sum;
     close_lo_q   <= {1'b0, now_q[31:0]} + {1'b0, gap_q};
     open_lo_q    <= {1'b0, close_q[31:0]} + {1'b0, ~sched_q.width} + 33'd1;
-    quiet_q      <= step_arm_q && (open_q < step_time_q);
+    quiet_q      <= step_arm_q && time_below(open_q, step_time_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -204,15 +221,17 @@ module sl_wd_arm
         end_q <= {sched_q.start[63:32] + 32'(end_lo_q[32]), end_lo_q[31:0]};
       end
       ArmAge: begin
-        age_q   <= {age_hi_q + 32'(age_lo_q[32]), age_lo_q[31:0]};
-        rem_q   <= '0;
-        bit_q   <= StepW'(TimeNsW - 1);
-        close_q <= end_q;
+        age_q     <= {age_hi_q + 32'(age_lo_q[32]), age_lo_q[31:0]};
+        rem_q     <= '0;
+        rem_neg_q <= '0;
+        bit_q     <= StepW'(TimeNsW - 1);
+        close_q   <= end_q;
       end
       ArmDivide: begin
-        rem_q <= rem_step;
-        bit_q <= bit_q - StepW'(1);
-        age_q <= age_q << 1;
+        rem_q     <= rem_step;
+        rem_neg_q <= {SignCopies{rem_step[RemW-1]}};
+        bit_q     <= bit_q - StepW'(1);
+        age_q     <= age_q << 1;
       end
       ArmClose: begin
         close_q <= {now_q[63:32] + 32'(close_lo_q[32]), close_lo_q[31:0]};
@@ -257,6 +276,8 @@ module sl_wd_arm
   // ===========================================================================
 
   `SL_ASSERT(a_period_valid, !(state_q == ArmDivide) || sched_q.period >= PeriodMin, clk_i, rst_n_i)
+  `SL_ASSERT(a_rem_sign_copies, state_q == ArmDivide |-> rem_neg_q == {SignCopies{rem_q[RemW-1]}},
+             clk_i, rst_n_i)
   `SL_ASSERT(a_rem_below_period, !(state_q == ArmGap) || $signed(rem_q) < $signed
              ({1'b0, sched_q.period}), clk_i, rst_n_i)
   `SL_ASSERT(a_rem_above_period, !(state_q == ArmGap) || $signed(rem_q) >= -$signed
