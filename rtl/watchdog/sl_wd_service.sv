@@ -230,6 +230,49 @@ module sl_wd_service
 
   assign off_close_hi = {{(TimeNsW - OffW) {off_close[OffW-1]}}, off_close[OffW-1:32]};
 
+  // Sums of stages 1 and 2, each from a prefix adder. The third offset
+  // subtracts twice and once the period, reduced to two operands by a row of
+  // full adders, with the two ones of both complements as the free low bit and
+  // the carry in.
+  logic [OffW-1:0] off_width;
+  logic [OffW-1:0] off_period_n;
+  logic [OffW-1:0] off_double_n;
+  logic [OffW-1:0] back_three_sum;
+  logic [OffW-1:0] back_three_carry;
+  logic [OffW-1:0] off_back         [1:3];
+  logic [OffW-1:0] off_next;
+  logic [    32:0] close_lo;
+  logic [    32:0] open_lo;
+  logic [    32:0] next_lo;
+  logic [    31:0] close_hi         [  2];
+  logic [    31:0] next_hi          [  2];
+
+  always_comb begin
+    off_width = OffW'(win_q[1].width);
+    off_period_n = ~OffW'(win_q[1].period);
+    off_double_n = ~(OffW'(win_q[1].period) << 1);
+    back_three_sum = off_width ^ off_period_n ^ off_double_n;
+    back_three_carry = {
+      (off_width[OffW-2:0] & off_period_n[OffW-2:0]) |
+          (off_width[OffW-2:0] & off_double_n[OffW-2:0]) |
+          (off_period_n[OffW-2:0] & off_double_n[OffW-2:0]),
+      1'b1
+    };
+    off_back[1] = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(off_period_n), 1'b1));
+    off_back[2] = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(off_double_n), 1'b1));
+    off_back[3] = OffW'(fast_sum(TimeNsW'(back_three_sum), TimeNsW'(back_three_carry), 1'b1));
+    off_next = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(win_q[1].period), 1'b0));
+
+    close_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_close[31:0]), 1'b0));
+    open_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(win_q[2].period), 1'b0));
+    next_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_next_q[31:0]), 1'b0));
+    for (int unsigned k = 0; k < 2; k++) begin
+      close_hi[k] = 32'(fast_sum(TimeNsW'(win_q[2].open[63:32]), TimeNsW'(off_close_hi), 1'(k)));
+      next_hi[k] =
+          32'(fast_sum(TimeNsW'(win_q[2].open[63:32]), TimeNsW'(off_next_q[OffW-1:32]), 1'(k)));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       stage_valid <= '0;
@@ -265,25 +308,22 @@ module sl_wd_service
       end
 
       // Stage 1: offsets of the close and of the next close from the open
-      off_back_q[0] <= OffW'(win_q[1].width);
-      off_back_q[1] <= OffW'(win_q[1].width) - OffW'(win_q[1].period);
-      off_back_q[2] <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1);
-      off_back_q[3] <= OffW'(win_q[1].width) - (OffW'(win_q[1].period) << 1) -
-          OffW'(win_q[1].period);
+      off_back_q[0] <= off_width;
+      for (int unsigned k = 1; k < 4; k++) begin
+        off_back_q[k] <= off_back[k];
+      end
       for (int unsigned s = 0; s < OffSlices; s++) begin
         back_hot_q[s] <= (op_q[1] != OpLate) ? 4'b0001 : 4'b0001 << back_q;
       end
-      off_next_q <= OffW'(win_q[1].width) + OffW'(win_q[1].period);
+      off_next_q <= off_next;
 
       // Stage 2: low halves, and the high halves of the closes for either
       // carry, each into its own register
-      close_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_close[31:0]};
-      open_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, win_q[2].period};
-      next_lo_q <= {1'b0, win_q[2].open[31:0]} + {1'b0, off_next_q[31:0]};
-      close_hi_q[0] <= win_q[2].open[63:32] + off_close_hi;
-      close_hi_q[1] <= win_q[2].open[63:32] + off_close_hi + 32'd1;
-      next_hi_q[0] <= win_q[2].open[63:32] + 32'(off_next_q[OffW-1:32]);
-      next_hi_q[1] <= win_q[2].open[63:32] + 32'(off_next_q[OffW-1:32]) + 32'd1;
+      close_lo_q <= close_lo;
+      open_lo_q <= open_lo;
+      next_lo_q <= next_lo;
+      close_hi_q <= close_hi;
+      next_hi_q <= next_hi;
 
       // Stage 3: carry selects of the high halves
       close_q <= {close_lo_q[32] ? close_hi_q[1] : close_hi_q[0], close_lo_q[31:0]};
