@@ -302,7 +302,7 @@ module sl_wd_lane
   logic [TimeW-1:0] stamp_now;
 
   always_comb begin
-    stamp_hi = sum_hi + HiW'(stamp_lo[LoW]);
+    stamp_hi = HiW'(fast_sum(TimeNsW'(sum_hi), '0, stamp_lo[LoW]));
     stamp_now = {stamp_hi, stamp_lo[LoW-1:0]};
     open_base = {s2_base_carry_q ? s2_base_up_1_q : s2_base_up_0_q, s2_base_lo_q};
     carry_in = 2'(diff_lo[LoW+1:LoW] + 2'd1);
@@ -316,16 +316,19 @@ module sl_wd_lane
   // registered: prev_close, prev_late | early | 0, on time to width | late to
   // width_late | early to period | on time to next_close | late to next_late |
   // early to beyond
-  logic signed [DiffW:0] thr[8];
+  logic signed [DiffW:0] thr      [8];
+  logic        [DiffW:0] period_n;
+
+  assign period_n = ~(DiffW + 1)'(s2_period_q);
 
   always_comb begin
-    thr[0] = (DiffW + 1)'(s2_width_q) - (DiffW + 1)'(s2_period_q);
-    thr[1] = (DiffW + 1)'(s2_wl_q) - (DiffW + 1)'(s2_period_q);
+    thr[0] = (DiffW + 1)'(fast_sum(TimeNsW'(s2_width_q), TimeNsW'(period_n), 1'b1));
+    thr[1] = (DiffW + 1)'(fast_sum(TimeNsW'(s2_wl_q), TimeNsW'(period_n), 1'b1));
     thr[2] = (DiffW + 1)'(s2_width_q);
     thr[3] = (DiffW + 1)'(s2_wl_q);
     thr[4] = (DiffW + 1)'(s2_period_q);
-    thr[5] = (DiffW + 1)'(s2_period_q) + (DiffW + 1)'(s2_width_q);
-    thr[6] = (DiffW + 1)'(s2_wl_q) + (DiffW + 1)'(s2_period_q);
+    thr[5] = (DiffW + 1)'(fast_sum(TimeNsW'(s2_period_q), TimeNsW'(s2_width_q), 1'b0));
+    thr[6] = (DiffW + 1)'(fast_sum(TimeNsW'(s2_wl_q), TimeNsW'(s2_period_q), 1'b0));
     thr[7] = (DiffW + 1)'(s2_period_q) << 1;
   end
 
@@ -397,11 +400,27 @@ module sl_wd_lane
   assign off = s3_off_q;
   assign in_range = s3_fits_q;
   assign half_low = s3_odd_q && !s3_half_q;
-  assign amb_hit = amb_valid_i && (s3_stamp_q.ns >= amb_lo_i) && (s3_stamp_q.ns < amb_hi_i);
+  assign amb_hit = amb_valid_i && !time_below(
+      s3_stamp_q.ns, amb_lo_i
+  ) && time_below(
+      s3_stamp_q.ns, amb_hi_i
+  );
+
+  // Signed comparisons of the offset take the block compare of time with the
+  // sign bits inverted
+  logic [TimeNsW-1:0] off_key;
+  logic [TimeNsW-1:0] thr_key [8];
+
+  always_comb begin
+    off_key = TimeNsW'({~off[DiffW], off[DiffW-1:0]});
+    for (int unsigned i = 0; i < 8; i++) begin
+      thr_key[i] = TimeNsW'({~s3_thr_q[i][DiffW], s3_thr_q[i][DiffW-1:0]});
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < 8; i++) begin
-      below[i] = off < s3_thr_q[i];
+      below[i] = time_below(off_key, thr_key[i]);
     end
     // The late edges move by half a nanosecond on an odd gap
     below[1] = below[1] || (half_low && off == s3_thr_q[1]);
