@@ -244,6 +244,13 @@ module sl_wd_wheel
       .rdata_o(close_rdata)
   );
 
+  // Slot increments from prefix adders
+  logic [SlotNumW-1:0] now_slot_next;
+  logic [SlotNumW-1:0] walk_after_next;
+
+  assign now_slot_next   = SlotNumW'(fast_sum(TimeNsW'(now_slot_i), '0, 1'b1));
+  assign walk_after_next = SlotNumW'(fast_sum(TimeNsW'(walk_next_q), '0, 1'b1));
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       walk_q       <= '0;
@@ -255,7 +262,7 @@ module sl_wd_wheel
       look_valid_q <= 1'b0;
     end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
-      walk_next_q  <= now_slot_i + SlotNumW'(1);
+      walk_next_q  <= now_slot_next;
       behind_q     <= 1'b0;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
@@ -271,7 +278,7 @@ module sl_wd_wheel
       end
       if (walk_start) begin
         walk_q      <= walk_next_q;
-        walk_next_q <= walk_next_q + SlotNumW'(1);
+        walk_next_q <= walk_after_next;
         behind_q    <= 1'b0;
         walking_q   <= 1'b1;
         cursor_q    <= head_q[walk_next_q[SlotIdxW-1:0]];
