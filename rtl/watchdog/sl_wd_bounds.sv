@@ -37,6 +37,7 @@ module sl_wd_bounds
   logic   [   IndexW-1:0] wptr_q;
   logic   [   IndexW-1:0] rptr_q;
   logic   [     IndexW:0] count_q;
+  logic                   pushed_q;
   logic                   fetch_q;
   logic                   head_valid_q;
   bound_t                 head_q;
@@ -47,11 +48,15 @@ module sl_wd_bounds
   logic   [DeadlineW-1:0] late_by;
   bound_t                 wdata;
 
-  assign push_ready_o = (count_q != (IndexW + 1)'(Depth)) && !flush_i;
-  assign push         = push_valid_i && push_ready_o;
-  assign fetch        = !flush_i && !head_valid_q && !fetch_q && (count_q != '0);
-  assign late_by      = now_i - head_q.deadline;
-  assign due          = head_valid_q && !late_by[DeadlineW-1];
+  // A push is counted a cycle later, which keeps the late push handshake off
+  // the count's carry chain. Ready counts the push of the last cycle, and a
+  // bound is fetched no sooner than a cycle after its write.
+  assign push_ready_o = (count_q != (IndexW + 1)'(Depth)) &&
+      !(pushed_q && count_q == (IndexW + 1)'(Depth - 1)) && !flush_i;
+  assign push = push_valid_i && push_ready_o;
+  assign fetch = !flush_i && !head_valid_q && !fetch_q && (count_q != '0);
+  assign late_by = now_i - head_q.deadline;
+  assign due = head_valid_q && !late_by[DeadlineW-1];
 
   always_comb begin
     wdata.stream   = push_stream_i;
@@ -77,12 +82,14 @@ module sl_wd_bounds
       wptr_q       <= '0;
       rptr_q       <= '0;
       count_q      <= '0;
+      pushed_q     <= 1'b0;
       fetch_q      <= 1'b0;
       head_valid_q <= 1'b0;
     end else if (flush_i) begin
       wptr_q       <= '0;
       rptr_q       <= '0;
       count_q      <= '0;
+      pushed_q     <= 1'b0;
       fetch_q      <= 1'b0;
       head_valid_q <= 1'b0;
     end else begin
@@ -92,8 +99,9 @@ module sl_wd_bounds
       if (fetch) begin
         rptr_q <= rptr_q + IndexW'(1);
       end
-      count_q <= count_q + (IndexW + 1)'(push) - (IndexW + 1)'(fetch);
-      fetch_q <= fetch;
+      pushed_q <= push;
+      count_q  <= count_q + (IndexW + 1)'(pushed_q) - (IndexW + 1)'(fetch);
+      fetch_q  <= fetch;
       if (fetch_q) begin
         head_valid_q <= 1'b1;
       end else if (due) begin
@@ -113,5 +121,7 @@ module sl_wd_bounds
   assign expire_tag_o    = head_q.tag;
 
   `SL_ASSERT_NEVER(a_fetch_and_head, fetch_q && head_valid_q, clk_i, rst_n_i)
+  `SL_ASSERT(a_count_in_range, count_q + (IndexW + 1)'(pushed_q) <= (IndexW + 1)'(Depth), clk_i,
+             rst_n_i)
 
 endmodule
