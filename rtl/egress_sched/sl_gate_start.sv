@@ -58,17 +58,17 @@ module sl_gate_start
   logic                 carry_q;
   logic                 carry_d;
 
-  // Division selects
-  // Each group of remainder bits has its own divide select, so that no select
-  // net drives the whole remainder behind the divide adder. A group joins the
-  // division once the dividend bits shifted in can reach it, since its bits
-  // stay zero until then. The copies therefore differ, and synthesis keeps
-  // them apart.
-  localparam int unsigned RemGroupW = 8;
-  localparam int unsigned NumRemGroups = CycleW / RemGroupW;
+  // Trial subtraction
+  // Each division step subtracts the cycle time in two halves. The low half of
+  // the next step is formed alongside the high half of this one, once for each
+  // outcome, so that no carry chain spans the whole remainder.
+  localparam int unsigned TrialLowW = HalfW / 2;
+  localparam int unsigned TrialHighW = HalfW - TrialLowW;
 
-  logic [NumRemGroups-1:0] divide_q;
-  logic [NumRemGroups-1:0] divide_d;
+  logic [TrialLowW-1:0] trial_low_q;
+  logic [TrialLowW-1:0] trial_low_d;
+  logic                 trial_carry_q;
+  logic                 trial_carry_d;
 
   // ===========================================================================
   // Adders
@@ -77,13 +77,18 @@ module sl_gate_start
   // Each step has its own adder, so that no operand passes a wide select
   // ahead of the carry chain. A subtraction adds the inverted operand and a
   // carry of one.
-  logic [         HalfW:0] low_sum;
-  logic [       HalfW-1:0] high_sum;
-  logic [         HalfW:0] diff_low;
-  logic [         HalfW:0] diff_high;
-  logic [         HalfW:0] div_diff;
-  logic [       HalfW-1:0] fill;
-  logic [       HalfW-1:0] partial;
+  logic [      HalfW:0] low_sum;
+  logic [    HalfW-1:0] high_sum;
+  logic [      HalfW:0] diff_low;
+  logic [      HalfW:0] diff_high;
+  logic [ TrialHighW:0] trial_high;
+  logic [  TrialLowW:0] low_if_fits;
+  logic [  TrialLowW:0] low_if_keeps;
+  logic [TrialLowW-1:0] next_if_fits;
+  logic [TrialLowW-1:0] next_if_keeps;
+  logic                 fits;
+  logic [    HalfW-1:0] fill;
+  logic [    HalfW-1:0] partial;
 
   // The remainder stays below the cycle time, at most 2^31, so shifting in the
   // next dividend bit still fits 32 bits
@@ -99,8 +104,20 @@ module sl_gate_start
   assign diff_high = {1'b0, time_q[TimeNsW-1:HalfW]} + {1'b0, ~base_i[TimeNsW-1:HalfW]}
                      + (HalfW + 1)'(carry_q);
 
-  // Division step and the distance to the next cycle start
-  assign div_diff = {1'b0, partial} + {1'b0, ~cycle_i} + (HalfW + 1)'(1);
+  // High half of this division step, with the low half's carry from a flop
+  assign trial_high = {1'b0, partial[HalfW-1:TrialLowW]} + {1'b0, ~cycle_i[HalfW-1:TrialLowW]}
+                      + (TrialHighW + 1)'(trial_carry_q);
+  assign fits = trial_high[TrialHighW];
+
+  // Low half of the next step, for a remainder that took the difference and
+  // for one that kept the partial
+  assign next_if_fits = {trial_low_q[TrialLowW-2:0], diff_q[TimeNsW-2]};
+  assign next_if_keeps = {partial[TrialLowW-2:0], diff_q[TimeNsW-2]};
+  assign low_if_fits = {1'b0, next_if_fits} + {1'b0, ~cycle_i[TrialLowW-1:0]} + (TrialLowW + 1)'(1);
+  assign low_if_keeps = {1'b0, next_if_keeps} + {1'b0, ~cycle_i[TrialLowW-1:0]}
+                        + (TrialLowW + 1)'(1);
+
+  // Distance to the next cycle start
   assign fill = cycle_i - rem_q;
 
   // ===========================================================================
@@ -194,33 +211,38 @@ module sl_gate_start
     end
   end
 
-  // Remainder, by group
+  // Remainder
   always_comb begin
-    for (int g = 0; g < NumRemGroups; g++) begin
-      divide_d[g] = state_d[StDivide] && (step_d <= StepW'(TimeNsW - g * RemGroupW));
-      for (int b = g * RemGroupW; b < (g + 1) * RemGroupW; b++) begin
-        rem_d[b] = rem_q[b];
-        if (state_q[StIdle] && start_i) begin
-          rem_d[b] = ChangeLeadNs[b];
-        end
-        if (state_q[StDiffHi]) begin
-          rem_d[b] = 1'b0;
-        end
-        if (divide_q[g]) begin
-          rem_d[b] = div_diff[HalfW] ? div_diff[b] : partial[b];
-        end
-        if (state_q[StFill]) begin
-          rem_d[b] = fill[b];
-        end
-      end
+    rem_d = rem_q;
+    if (state_q[StIdle] && start_i) begin
+      rem_d = ChangeLeadNs[CycleW-1:0];
     end
+    if (state_q[StDiffHi]) begin
+      rem_d = '0;
+    end
+    if (state_q[StDivide]) begin
+      rem_d = fits ? {trial_high[TrialHighW-1:0], trial_low_q} : partial;
+    end
+    if (state_q[StFill]) begin
+      rem_d = fill;
+    end
+  end
+
+  // Low half of the next trial. Outside the division the carry is cleared, so
+  // the first step keeps its partial without a low half formed. That partial
+  // is one dividend bit, below any cycle time, so keeping it is correct.
+  always_comb begin
+    trial_low_d   = fits ? low_if_fits[TrialLowW-1:0] : low_if_keeps[TrialLowW-1:0];
+    trial_carry_d = state_q[StDivide] && (fits ? low_if_fits[TrialLowW] : low_if_keeps[TrialLowW]);
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      divide_q <= '0;
+      trial_low_q   <= '0;
+      trial_carry_q <= 1'b0;
     end else begin
-      divide_q <= divide_d;
+      trial_low_q   <= trial_low_d;
+      trial_carry_q <= trial_carry_d;
     end
   end
 
@@ -276,14 +298,14 @@ module sl_gate_start
   `SL_ASSERT(a_inputs_stable, reading && !state_q[StDiffLo] |-> $stable({base_i, cycle_i}), clk_i,
              rst_n_i)
   `SL_ASSERT(a_rem_below_cycle, state_q[StFill] |-> rem_q < cycle_i, clk_i, rst_n_i)
-  `SL_ASSERT(a_divide_first, divide_q[0] == state_q[StDivide], clk_i, rst_n_i)
 
-  for (genvar g = 1; g < NumRemGroups; g++) begin : g_divide_group
-    `SL_ASSERT(a_divide_within, divide_q[g] |-> state_q[StDivide], clk_i, rst_n_i)
-    `SL_ASSERT(a_group_waits,
-               state_q[StDivide] && !divide_q[g] |-> rem_d[g*RemGroupW+:RemGroupW] == '0, clk_i,
-               rst_n_i)
-  end
+  // The split trial agrees with one subtraction of the whole width
+  `SL_ASSERT(a_trial_fits, state_q[StDivide] |-> fits == (partial >= cycle_i), clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_trial_diff,
+      state_q[StDivide] && fits |-> {trial_high[TrialHighW-1:0], trial_low_q} == partial - cycle_i,
+      clk_i, rst_n_i)
+  `SL_ASSERT(a_step_below_cycle, state_q[StDivide] |-> rem_d < cycle_i, clk_i, rst_n_i)
 `endif
 
 endmodule
