@@ -61,14 +61,19 @@ module sl_gate_start
   // Trial subtraction
   // Each division step subtracts the cycle time in two halves. The low half of
   // the next step is formed alongside the high half of this one, once for each
-  // outcome, so that no carry chain spans the whole remainder.
+  // outcome, so that no carry chain spans the whole remainder. Both low halves
+  // are registered and the outcome picks one in the next cycle. Selecting
+  // them ahead of the register lets synthesis share one adder behind an
+  // operand select, which chains the two halves again.
   localparam int unsigned TrialLowW = HalfW / 2;
   localparam int unsigned TrialHighW = HalfW - TrialLowW;
 
-  logic [TrialLowW-1:0] trial_low_q;
-  logic [TrialLowW-1:0] trial_low_d;
-  logic                 trial_carry_q;
-  logic                 trial_carry_d;
+  logic [  TrialLowW:0] low_fits_q;
+  logic [  TrialLowW:0] low_fits_d;
+  logic [  TrialLowW:0] low_keeps_q;
+  logic [  TrialLowW:0] low_keeps_d;
+  logic                 fitted_q;
+  logic                 fitted_d;
 
   // ===========================================================================
   // Adders
@@ -81,6 +86,8 @@ module sl_gate_start
   logic [    HalfW-1:0] high_sum;
   logic [      HalfW:0] diff_low;
   logic [      HalfW:0] diff_high;
+  logic [TrialLowW-1:0] trial_low;
+  logic                 trial_carry;
   logic [ TrialHighW:0] trial_high;
   logic [  TrialLowW:0] low_if_fits;
   logic [  TrialLowW:0] low_if_keeps;
@@ -104,14 +111,17 @@ module sl_gate_start
   assign diff_high = {1'b0, time_q[TimeNsW-1:HalfW]} + {1'b0, ~base_i[TimeNsW-1:HalfW]}
                      + (HalfW + 1)'(carry_q);
 
-  // High half of this division step, with the low half's carry from a flop
+  // High half of this division step, with the low half taken by the outcome of
+  // the last step
+  assign trial_low = fitted_q ? low_fits_q[TrialLowW-1:0] : low_keeps_q[TrialLowW-1:0];
+  assign trial_carry = fitted_q ? low_fits_q[TrialLowW] : low_keeps_q[TrialLowW];
   assign trial_high = {1'b0, partial[HalfW-1:TrialLowW]} + {1'b0, ~cycle_i[HalfW-1:TrialLowW]}
-                      + (TrialHighW + 1)'(trial_carry_q);
+                      + (TrialHighW + 1)'(trial_carry);
   assign fits = trial_high[TrialHighW];
 
   // Low half of the next step, for a remainder that took the difference and
   // for one that kept the partial
-  assign next_if_fits = {trial_low_q[TrialLowW-2:0], diff_q[TimeNsW-2]};
+  assign next_if_fits = {trial_low[TrialLowW-2:0], diff_q[TimeNsW-2]};
   assign next_if_keeps = {partial[TrialLowW-2:0], diff_q[TimeNsW-2]};
   assign low_if_fits = {1'b0, next_if_fits} + {1'b0, ~cycle_i[TrialLowW-1:0]} + (TrialLowW + 1)'(1);
   assign low_if_keeps = {1'b0, next_if_keeps} + {1'b0, ~cycle_i[TrialLowW-1:0]}
@@ -221,28 +231,35 @@ module sl_gate_start
       rem_d = '0;
     end
     if (state_q[StDivide]) begin
-      rem_d = fits ? {trial_high[TrialHighW-1:0], trial_low_q} : partial;
+      rem_d = fits ? {trial_high[TrialHighW-1:0], trial_low} : partial;
     end
     if (state_q[StFill]) begin
       rem_d = fill;
     end
   end
 
-  // Low half of the next trial. Outside the division the carry is cleared, so
-  // the first step keeps its partial without a low half formed. That partial
-  // is one dividend bit, below any cycle time, so keeping it is correct.
+  // Low halves of the next trial. Outside the division the outcome and the
+  // carry are cleared, so the first step keeps its partial without a low half
+  // formed. That partial is one dividend bit, below any cycle time, so keeping
+  // it is correct.
   always_comb begin
-    trial_low_d   = fits ? low_if_fits[TrialLowW-1:0] : low_if_keeps[TrialLowW-1:0];
-    trial_carry_d = state_q[StDivide] && (fits ? low_if_fits[TrialLowW] : low_if_keeps[TrialLowW]);
+    low_fits_d  = low_if_fits;
+    low_keeps_d = low_if_keeps;
+    fitted_d    = state_q[StDivide] && fits;
+    if (!state_q[StDivide]) begin
+      low_keeps_d[TrialLowW] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      trial_low_q   <= '0;
-      trial_carry_q <= 1'b0;
+      low_fits_q  <= '0;
+      low_keeps_q <= '0;
+      fitted_q    <= 1'b0;
     end else begin
-      trial_low_q   <= trial_low_d;
-      trial_carry_q <= trial_carry_d;
+      low_fits_q  <= low_fits_d;
+      low_keeps_q <= low_keeps_d;
+      fitted_q    <= fitted_d;
     end
   end
 
@@ -303,7 +320,7 @@ module sl_gate_start
   `SL_ASSERT(a_trial_fits, state_q[StDivide] |-> fits == (partial >= cycle_i), clk_i, rst_n_i)
   `SL_ASSERT(
       a_trial_diff,
-      state_q[StDivide] && fits |-> {trial_high[TrialHighW-1:0], trial_low_q} == partial - cycle_i,
+      state_q[StDivide] && fits |-> {trial_high[TrialHighW-1:0], trial_low} == partial - cycle_i,
       clk_i, rst_n_i)
   `SL_ASSERT(a_step_below_cycle, state_q[StDivide] |-> rem_d < cycle_i, clk_i, rst_n_i)
 `endif
