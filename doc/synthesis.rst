@@ -168,7 +168,7 @@ sl_tx_mac            5,432      768.8       0       -   1,771      899       606
 sl_time_core        10,480    1,855.4       0   -36.5       -    1,530        28  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     55,853   11,055.3       8    21.0       -      869       116  ``make synth-sl_egress_sched``
+sl_egress_sched     56,351   11,188.2       8    23.3       -      869        88  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
@@ -216,10 +216,14 @@ watchdog     ``u_wheel.walk_q`` to itself                                -5.4   
 watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                        -0.6      met
 ===========  ==========================================================  ========  =======
 
-The scheduler's remainder path, which missed by 462.7 ps in the earlier run
-of the whole switch, now meets the clock there. Each group of eight remainder
-bits takes its own registered divide select, so the state's select no longer
-fans out to about 35 loads ahead of the carry chain. The time core's offset
+The scheduler's division step subtracts the cycle time from the partial
+remainder in two halves of 16 bits. The low half of the next step is formed
+for both outcomes of the current one, each into its own register, and the
+outcome picks one of them in the next cycle. No carry chain of the step then
+spans the remainder, and synthesis cannot share the two low halves behind an
+operand select. The scheduler alone meets the core clock by 23.3 ps, at the
+gate window's pipeline, and no path of the gate start fails. The whole switch
+has not been run since this change. The time core's offset
 path adds the departure carry to the upper part of the offset in the cycle
 after it is formed. The wheel's paths start at the bank select of the close
 RAM's read data, which feeds the link registers of every stream.
