@@ -1652,6 +1652,7 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
   sl_tb_test_resets_new          resets_new;
 
   if (test == null) test = sl_tb_make_balance_test(name, env);
+  if (test == null) test = sl_tb_make_spec_test(name, env);
   if (test != null) return test;
   case (name)
     "top_estop_latency": begin
