@@ -15,8 +15,34 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. No test is listed in this
-release.
+A listed test that passes is reported as XPASS. The tests below fail against
+this release.
+
+* Test ``top_spec_same_cycle_large_s2603``: frames of one length that end
+  at one edge of ports 0, 1 and 2, which share one clock, leave egress port 3
+  in a rotating order (port 1, 2, 0 or port 2, 0, 1) once single frames
+  from these ports have passed between the rounds. Interface section 6.5
+  gives lower ingress port first.
+* Test ``top_spec_same_cycle_small_s2604``: frames of one length that end
+  at one edge of ports 0, 1 and 2 leave egress port 3 in a rotating order
+  once single frames have passed between the rounds, where interface
+  section 6.5 gives lower ingress port first.
+* Test ``top_spec_seq_wrap_large_s2605``: both replicas of a number end at
+  one edge of ports 1 and 2, and after two frames from port 1 alone the
+  replica of port 2 is accepted and that of port 1 discarded as a duplicate.
+  Interface section 12 judges the replica of the lower port first. The
+  recovery counters agree with the model, only the replica that leaves
+  differs.
+* Test ``top_spec_seq_wrap_small_s2606``: of two replicas that end at one
+  edge of ports 1 and 2, the replica of port 2 is accepted and that of
+  port 1 discarded after two frames from port 1 alone, where interface
+  section 12 judges the lower port first.
+* Test ``top_spec_underrun_large_s2609``: with every port broadcasting at
+  0.9 / 7 of line rate, so that no egress is oversubscribed, copies of one
+  frame end with a complemented FCS on all seven egress ports, and
+  preemptable fragments end without a valid trailer. Interface section 7.3
+  says that an underrun never happens at line rate with no egress
+  oversubscribed.
 
 2. Features not finished
 ========================
@@ -66,10 +92,11 @@ in this release.
   stays inside the specification's locked error (``doc/mutants.rst``).
 * The two-clock FIFO and the free list are checked formally only to a bound,
   33 global clock steps and 14 cycles (``doc/formal.rst``).
-* No top-level test makes a transmit crossing run empty, so the underrun
-  interrupt is checked only up to the port's event into the core, in the
-  port testbench (``port_counts_s1``), and through its pulse in the transmit
-  MAC's own testbench.
+* Interrupt bit 6 (transmit underrun) is checked at the top level only in
+  ``top_spec_underrun``. The specification names no load that must cause an
+  underrun, so the test checks that the bit is set exactly when the
+  transmit lines show a frame cut outside a reset. In the small build no
+  load of the test caused one, and the bit stayed clear.
 
 3. Limits and open issues
 =========================

@@ -433,3 +433,71 @@ compared where no frame fell in that window. In the flush round of
 ``top_rx_overflow`` every long frame is counted before the minimum frames
 start, so the drops of each phase are known per egress port and the balance
 of port 0 stays exact.
+
+7 Tests of specification rules
+==============================
+
+The tests below check rules of the interface specification that no earlier
+top-level test checked with an exact expected value. Each runs in both
+builds, and each expected value is taken from the specification or the
+reference model.
+
+.. list-table:: Tests of specification rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``top_spec_queue_full``
+     - Two queues of one egress port held by a closed gate. The ring takes
+       exactly ``DescPerQueue`` minimum frames and refuses four more under
+       reason 6. A cell limit of 22 admits 10, 10 and 2 cells and refuses
+       frames of 10 and 2 cells judged back to back, and a limit raised to
+       24 admits the next frame of 2 cells and refuses the one after it.
+       ``QUEUE_DEPTH``, ``QUEUE_OCCUPANCY``, ``DROP_QUEUE_FULL`` and
+       ``FREE_CELLS`` are read while the queues are held. Once the gates
+       open, the higher queue leaves first and every admitted frame leaves
+       in order.
+   * - ``top_spec_same_cycle``
+     - Sixteen rounds of three frames of one length that end at one edge of
+       ports 0, 1 and 2, which share a clock, with single frames from these
+       ports in between. The three must leave egress port 3 lower port first.
+   * - ``top_spec_seq_wrap``
+     - A recovery stream on two paths of one clock. A timeout ends at the
+       wrap of the sequence numbers, so 65535 and 65534 are accepted out of
+       order after 0, a write of ``SEQ_CTRL`` at the wrap is not counted as
+       a reset, and a timeout across a jump counts nothing lost.
+       ``SEQ_RESETS``, ``SEQ_DUPLICATE``, ``SEQ_OUT_OF_ORDER``, ``SEQ_LOST``
+       and ``SEQ_STATUS`` are read at each step.
+   * - ``top_spec_event_log``
+     - Entries never written read 0. Missing windows of 32 streams fill the
+       log: ``EVLOG_WPTR`` shows it full, ``EVLOG_OVERFLOW`` counts every
+       later event and interrupt bit 3 is set. ``EVLOG_RPTR`` written
+       unchanged frees nothing, and two writes free the full log, after
+       which new events are written from entry 0 and none is lost.
+   * - ``top_spec_underrun``
+     - Every port clock at +100 ppm (``+PPM=`` sets another offset).
+       A permutation at line rate and a broadcast from every port at 0.9 / 7
+       of line rate must leave interrupt bit 6 clear. Then every port
+       broadcasts at line rate, and bit 6 must be set exactly when a frame
+       was cut on a transmit line outside a reset.
+
+The rules below have no top-level test with an exact expected value.
+
+* An interrupt event in the cycle its status bit is cleared, a frame
+  outcome in the cycle its window's bound expires, and a verdict in the
+  cycle its window retires. The cycle of the internal event cannot be
+  placed from the ports.
+* A write of ``FWD_CTRL``, ``WD_CTRL_S`` or ``SEQ_CTRL`` or a key install
+  while frames of the stream are looked up or judged. The tests write these
+  registers only between frames.
+* ``QUEUE_PREEMPT`` written while a frame of the queue is sent, because the
+  scoreboard judges the class of a frame by the setting at its start.
+* A template written in the cycle an injected stop is requested.
+* Enqueue and dequeue on one queue in one cycle, and a reference count set
+  and decremented in one cycle, which the ports cannot aim at.
+* Express before preemptable for two frames ending in one cycle on one port,
+  because the reference model does not reassemble fragments that the
+  testbench sends.
+* Gate change requests while a change is pending are checked only through
+  the register port (``regs_top_*``), not with traffic.
