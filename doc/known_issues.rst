@@ -37,12 +37,15 @@ this release.
   edge of ports 1 and 2, the replica of port 2 is accepted and that of
   port 1 discarded after two frames from port 1 alone, where interface
   section 12 judges the lower port first.
-* Test ``top_spec_underrun_large_s2609``: with every port broadcasting at
-  0.9 / 7 of line rate, so that no egress is oversubscribed, copies of one
-  frame end with a complemented FCS on all seven egress ports, and
-  preemptable fragments end without a valid trailer. Interface section 7.3
-  says that an underrun never happens at line rate with no egress
-  oversubscribed.
+* Test ``top_spec_underrun_large_s2609``: with queue 0 preemptable and
+  every port broadcasting express and preemptable frames at 0.9 / 7 of line
+  rate, so that no egress is oversubscribed, the copies of one frame end
+  with a complemented FCS on all seven egress ports, and preemptable
+  fragments end without a valid trailer. Interface section 7.3 says that an
+  underrun never happens at line rate with no egress oversubscribed. The
+  same happens at 0.5 / 7 of line rate and with the port clocks at 0 and
+  -100 ppm. With every queue express, the same loads, and even a broadcast
+  at full line rate, cut no frame, and neither does the small build.
 
 2. Features not finished
 ========================
@@ -93,10 +96,11 @@ in this release.
 * The two-clock FIFO and the free list are checked formally only to a bound,
   33 global clock steps and 14 cycles (``doc/formal.rst``).
 * Interrupt bit 6 (transmit underrun) is checked at the top level only in
-  ``top_spec_underrun``. The specification names no load that must cause an
-  underrun, so the test checks that the bit is set exactly when the
-  transmit lines show a frame cut outside a reset. In the small build no
-  load of the test caused one, and the bit stayed clear.
+  ``top_spec_underrun``, where it must be set exactly when a transmit line
+  shows a frame cut outside a reset. The specification names no load that
+  must cause an underrun. In the large build the underruns of the failing
+  test above set the bit, and a write of one cleared it. In the small build
+  no load of the test caused one, and the bit stayed clear.
 
 3. Limits and open issues
 =========================
