@@ -481,6 +481,17 @@ reference model.
        of line rate must leave interrupt bit 6 clear. Then every port
        broadcasts at line rate, and bit 6 must be set exactly when a frame
        was cut on a transmit line outside a reset.
+   * - ``top_spec_broadcast``
+     - Broadcast frames of 64 to 1,518 bytes one at a time, then from two
+       ports at once, so every egress reads the same cells together. Every
+       copy must leave whole.
+   * - ``top_spec_fwd_change``
+     - A stream's ``FWD_MASK`` and ``FWD_CTRL`` rewritten eight times between
+       two entries with other ports, queue and tag mask while its frames
+       arrive. Frames that started 600 ns or more before a write follow the
+       old entry and frames that started after its response the new one,
+       checked by the scoreboard. Each frame in between must leave on the
+       ports of exactly one of the two entries.
 
 The rules below have no top-level test with an exact expected value.
 
@@ -488,7 +499,7 @@ The rules below have no top-level test with an exact expected value.
   outcome in the cycle its window's bound expires, and a verdict in the
   cycle its window retires. The cycle of the internal event cannot be
   placed from the ports.
-* A write of ``FWD_CTRL``, ``WD_CTRL_S`` or ``SEQ_CTRL`` or a key install
+* A write of ``WD_CTRL_S`` or ``SEQ_CTRL`` or a key install or removal
   while frames of the stream are looked up or judged. The tests write these
   registers only between frames.
 * ``QUEUE_PREEMPT`` written while a frame of the queue is sent, because the

@@ -582,6 +582,86 @@ class sl_tb_test_spec_broadcast extends sl_tb_test_spec;
 endclass
 
 // =============================================================================
+// top_spec_fwd_change: forwarding entry rewritten while frames are classified
+// =============================================================================
+
+class sl_tb_test_spec_fwd_change extends sl_tb_test_spec;
+  localparam int Ingress = 0;
+  localparam int Changes = 8;
+
+  // A frame started this long before the write was surely looked up before it
+  localparam realtime LookupNs = 600.0;
+
+  function new(sl_tb_env env);
+    super.new(env, "top_spec_fwd_change", 160);
+  endfunction
+
+  virtual task body();
+    int stream = $urandom_range(NumStreams - 1, 0);
+    bit [NumPorts-1:0] masks[2] = '{NumPorts'(1) << 1, (NumPorts'(1) << 2) | (NumPorts'(1) << 3)};
+    int queues[2] = '{0, 5};
+    bit [NumPorts-1:0] tags[2] = '{NumPorts'(1) << 1, NumPorts'(1) << 3};
+    sl_tb_frame sent[$];
+    sl_tb_frame unsure[$];
+    bit [NumPorts-1:0] old_masks[$];
+    bit [NumPorts-1:0] new_masks[$];
+    int entry = 0;
+    int whole = 0;
+
+    tag_stream(stream, masks[0], queues[0], tags[0], 3'b000);
+    for (int i = 0; i < frames_per_port; i++) begin
+      sl_tb_frame frame = stream_frame(stream, i, $urandom_range(200, MinFrameBytes));
+      frame.gap = $urandom_range(200, 100);
+      send(Ingress, frame);
+      sent.push_back(frame);
+    end
+
+    // Each change is issued at a random point of the traffic. Frames that
+    // started around it may take either entry, and are checked below.
+    for (int c = 0; c < Changes; c++) begin
+      realtime issued;
+      realtime answered;
+      wait_ns($urandom_range(4000, 1500));
+      entry = 1 - entry;
+      tag_stream(stream, masks[entry], queues[entry], tags[entry], 3'b000);
+      issued   = env.model.write_issued;
+      answered = $realtime;
+      foreach (sent[i])
+      if (sent[i].started && sent[i].t_start > issued - LookupNs &&
+            sent[i].t_start <= answered) begin
+        env.sb.relax(sent[i]);
+        unsure.push_back(sent[i]);
+        old_masks.push_back(masks[1-entry]);
+        new_masks.push_back(masks[entry]);
+      end
+    end
+    env.drain();
+
+    // Each frame of the change used the whole old or the whole new entry
+    foreach (unsure[i]) begin
+      bit [NumPorts-1:0] seen = '0;
+      for (int p = 0; p < NumPorts; p++) seen[p] = unsure[i].seen[p];
+      if (seen == old_masks[i] || seen == new_masks[i]) whole++;
+      else
+        sl_tb_log::error($sformatf(
+                         "%s left on ports %b, expected the old entry's %b or the new entry's %b",
+                         unsure[i].describe(),
+                         seen,
+                         old_masks[i],
+                         new_masks[i]
+                         ));
+    end
+    measured($sformatf(
+             "%0d changes of the forwarding entry, %0d frames looked up around a change, %0d of them on the ports of one entry",
+             Changes,
+             unsure.size(),
+             whole
+             ));
+    if (unsure.size() == 0) sl_tb_log::error("no frame was looked up around a change");
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
@@ -592,6 +672,7 @@ function automatic sl_tb_test sl_tb_make_spec_test(string name, sl_tb_env env);
   sl_tb_test_spec_event_log  event_log;
   sl_tb_test_spec_underrun   underrun;
   sl_tb_test_spec_broadcast  broadcast;
+  sl_tb_test_spec_fwd_change fwd_change;
   case (name)
     "top_spec_queue_full": begin
       queue_full = new(env);
@@ -616,6 +697,10 @@ function automatic sl_tb_test sl_tb_make_spec_test(string name, sl_tb_env env);
     "top_spec_broadcast": begin
       broadcast = new(env);
       return broadcast;
+    end
+    "top_spec_fwd_change": begin
+      fwd_change = new(env);
+      return fwd_change;
     end
     default: return null;
   endcase
