@@ -492,6 +492,12 @@ reference model.
        old entry and frames that started after its response the new one,
        checked by the scoreboard. Each frame in between must leave on the
        ports of exactly one of the two entries.
+   * - ``top_spec_key_move``
+     - A key {DA, VID} moved eight times between two streams, by a removal
+       and an install, while frames with that key arrive. Frames that started
+       600 ns or more before a move or 200 ns after its install was read
+       back are checked by the scoreboard. Each frame in between must leave
+       on the ports of exactly one stream or of the default mask.
 
 The rules below have no top-level test with an exact expected value.
 
@@ -499,9 +505,8 @@ The rules below have no top-level test with an exact expected value.
   outcome in the cycle its window's bound expires, and a verdict in the
   cycle its window retires. The cycle of the internal event cannot be
   placed from the ports.
-* A write of ``WD_CTRL_S`` or ``SEQ_CTRL`` or a key install or removal
-  while frames of the stream are looked up or judged. The tests write these
-  registers only between frames.
+* A write of ``WD_CTRL_S`` or ``SEQ_CTRL`` while frames of the stream are
+  judged. The tests write these registers only between frames.
 * ``QUEUE_PREEMPT`` written while a frame of the queue is sent, because the
   scoreboard judges the class of a frame by the setting at its start.
 * A template written in the cycle an injected stop is requested.

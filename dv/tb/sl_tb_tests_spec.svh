@@ -662,6 +662,100 @@ class sl_tb_test_spec_fwd_change extends sl_tb_test_spec;
 endclass
 
 // =============================================================================
+// top_spec_key_move: a key moved between streams while frames are looked up
+// =============================================================================
+
+class sl_tb_test_spec_key_move extends sl_tb_test_spec;
+  localparam int Ingress = 0;
+  localparam int Moves = 8;
+
+  // A frame started this long before a key command was surely looked up
+  // before it, and one started this long after its response after it
+  localparam realtime LookupNs = 600.0;
+  localparam realtime CommandNs = 200.0;
+
+  function new(sl_tb_env env);
+    super.new(env, "top_spec_key_move", 160);
+  endfunction
+
+  virtual task body();
+    bit [47:0] da = multicast_da();
+    int streams[2];
+    bit [NumPorts-1:0] masks[2] = '{NumPorts'(1) << 1, NumPorts'(1) << 2};
+    bit [NumPorts-1:0] default_mask = NumPorts'(1) << 3;
+    bit [31:0] status;
+    sl_tb_frame sent[$];
+    sl_tb_frame unsure[$];
+    int owner = 0;
+    int whole = 0;
+
+    streams[0] = $urandom_range(NumStreams / 2 - 1, 0);
+    streams[1] = streams[0] + NumStreams / 2;
+    env.set_default_mask(Ingress, default_mask);
+    foreach (streams[i]) tag_stream(streams[i], masks[i], i, '0, 3'b000);
+    env.install_key(streams[0], da, 12'h0, status);
+    if (status[1:0] != 2'b01)
+      sl_tb_log::error($sformatf("KEY_STATUS reads %08h after the first install", status));
+    for (int i = 0; i < frames_per_port; i++) begin
+      sl_tb_frame frame = make($urandom_range(200, MinFrameBytes), da);
+      frame.gap = $urandom_range(200, 100);
+      send(Ingress, frame);
+      sent.push_back(frame);
+    end
+
+    // Each move removes the key from its stream and installs it on the
+    // other. Frames around it may find either stream or no key at all.
+    for (int m = 0; m < Moves; m++) begin
+      realtime issued;
+      realtime answered;
+      wait_ns($urandom_range(4000, 1500));
+      issued = $realtime;
+      env.remove_key(streams[owner]);
+      owner = 1 - owner;
+      env.install_key(streams[owner], da, 12'h0, status);
+      answered = $realtime;
+      if (status[1:0] != 2'b01)
+        sl_tb_log::error(
+            $sformatf(
+            "KEY_STATUS of stream %0d reads %08h after the key moved to it", streams[owner], status
+            ));
+      foreach (sent[i])
+      if (sent[i].started && sent[i].t_start > issued - LookupNs &&
+            sent[i].t_start <= answered + CommandNs) begin
+        env.sb.relax(sent[i]);
+        unsure.push_back(sent[i]);
+      end
+    end
+    env.drain();
+
+    // Each frame around a move left on the ports of one lookup result
+    foreach (unsure[i]) begin
+      bit [NumPorts-1:0] seen = '0;
+      for (int p = 0; p < NumPorts; p++) seen[p] = unsure[i].seen[p];
+      if (seen == masks[0] || seen == masks[1] || seen == default_mask) whole++;
+      else
+        sl_tb_log::error($sformatf(
+                         "%s left on ports %b, expected %b, %b or %b alone",
+                         unsure[i].describe(),
+                         seen,
+                         masks[0],
+                         masks[1],
+                         default_mask
+                         ));
+    end
+    measured($sformatf(
+             "%0d moves of a key between streams %0d and %0d, %0d frames looked up around a move, %0d of them on the ports of one result",
+             Moves,
+             streams[0],
+             streams[1],
+             unsure.size(),
+             whole
+             ));
+    if (unsure.size() == 0) sl_tb_log::error("no frame was looked up around a move");
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
@@ -673,6 +767,7 @@ function automatic sl_tb_test sl_tb_make_spec_test(string name, sl_tb_env env);
   sl_tb_test_spec_underrun   underrun;
   sl_tb_test_spec_broadcast  broadcast;
   sl_tb_test_spec_fwd_change fwd_change;
+  sl_tb_test_spec_key_move   key_move;
   case (name)
     "top_spec_queue_full": begin
       queue_full = new(env);
@@ -701,6 +796,10 @@ function automatic sl_tb_test sl_tb_make_spec_test(string name, sl_tb_env env);
     "top_spec_fwd_change": begin
       fwd_change = new(env);
       return fwd_change;
+    end
+    "top_spec_key_move": begin
+      key_move = new(env);
+      return key_move;
     end
     default: return null;
   endcase
