@@ -46,6 +46,17 @@ this release.
   same happens at 0.5 / 7 of line rate and with the port clocks at 0 and
   -100 ppm. With every queue express, the same loads, and even a broadcast
   at full line rate, cut no frame, and neither does the small build.
+* Test ``top_resets_new_small_s7403``: port 2 is reset at 65017.8 ns while
+  it receives a frame of stream 21 that is on time for its window by its
+  header. The window closes 833 ns later, and its missing flag comes at the
+  2 us bound instead of within 80 ns of the close, so no outcome of the cut
+  frame reached the watchdog.
+* Test ``top_priority_small_s7201``: the scoreboard reports a frame of queue
+  3 started while a frame of queue 6 was admitted. The preemptable class
+  selected the frame of queue 3 early, while the frame before it had four
+  cells or fewer left, and that frame then waited behind express frames,
+  which interface section 7.1 allows. The scoreboard's selection bound does
+  not yet allow for that wait.
 
 2. Features not finished
 ========================
