@@ -613,11 +613,13 @@ discarded there, or under reason 7 if the port resets before then.
 6.5 Ordering
 ------------
 
-Each queue is a FIFO. Frames enter the queues in the order in which their
-last bytes reach the core. Two frames completing in one core cycle enter
-lower ingress port first, express before preemptable. Frames of one stream
-from one ingress port therefore leave every egress port in the order they
-arrived.
+Each queue is a FIFO. Frames enter the queues in the order in which the
+buffer writes their last cells. The buffer writes one cell per cycle and
+serves the writer contexts round-robin, so the order of frames from
+different ingress ports whose last cells reach the core within a few cycles
+of each other is free. Frames of one ingress port enter in the order in
+which they ended on its wire. Frames of one stream from one ingress port
+therefore leave every egress port in the order they arrived.
 
 7 Transmission
 ==============
@@ -1215,8 +1217,10 @@ in the table below.
    * - Key install or removal while frames are looked up
      - Each lookup sees the tables before or after the change, never a
        partial entry.
-   * - Two frames complete in one cycle
-     - Lower ingress port first, express before preemptable
+   * - Two frames of different ingress ports complete in one cycle
+     - The order is free. Their last cells are written one per cycle,
+       round-robin over the writer contexts, and the frames enter the queues
+       in the order of those writes (section 6.5).
    * - Header records of several ports in one cycle
      - Up to two are classified per cycle, round-robin. The order does not
        affect forwarding because each result is matched to its frame by
@@ -1252,7 +1256,9 @@ in the table below.
    * - A frame outcome arrives in the cycle its window's bound expires
      - The outcome is applied first
    * - Both replicas of a frame complete in one cycle
-     - Judged by recovery in enqueue order, one after the other
+     - Judged by recovery in enqueue order, one after the other. Which
+       replica is enqueued first is free (section 6.5). That one is accepted
+       and the other is discarded as a duplicate.
    * - ``WD_CTRL_S`` or ``SEQ_CTRL`` written while frames of the stream are
        judged
      - Frames judged after the write's response use the new entry
