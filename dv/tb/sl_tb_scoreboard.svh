@@ -27,6 +27,7 @@ class sl_tb_scoreboard;
   int unsigned     outstanding;
   int unsigned     started;
   int unsigned     mismatches;
+  int unsigned     replicas_swapped;
 
   // A frame that ended this long before a port reset may still be lost by it
   realtime         reset_reach_ns = 2000.0;
@@ -39,7 +40,13 @@ class sl_tb_scoreboard;
   sl_tb_frame      ends[$];
   realtime         stream_end_at[int];
   int              stream_end_port[int];
+  sl_tb_frame      stream_end_frame[int];
   localparam realtime OrderTieNs = 40.0;
+
+  // Replicas of one number that ended within OrderTieNs on two ports. The
+  // model accepts the first it takes, and the core may take the other first.
+  sl_tb_frame      replica_kept[int unsigned];
+  sl_tb_expect     replica_aside[int unsigned][$];
 
   // Accepted frames of recovery streams per egress port and stream
   sl_tb_expect     stream_order[int][$];
@@ -112,7 +119,8 @@ class sl_tb_scoreboard;
     ends.push_back(frame);
   endfunction
 
-  // Ends of one instant are taken lower port first
+  // Ends of one instant are taken lower port first. Where the core may take
+  // them in another order, frame_end and swap_replicas decide what is owed.
   function void take_ends();
     sl_tb_frame batch[$];
     if (ends.size() == 0) return;
@@ -130,35 +138,137 @@ class sl_tb_scoreboard;
   endfunction
 
   function void frame_end(sl_tb_frame frame);
-    int s = frame.stream;
+    int         s = frame.stream;
+    sl_tb_frame partner = null;
     if (frame.drop_reason == 0 && frame.is_stream && (frame.recover || frame.generate_seq)) begin
       if (stream_end_at.exists(s) && stream_end_port[s] != frame.ingress &&
-          frame.t_end - stream_end_at[s] < OrderTieNs && frame.t_end != stream_end_at[s])
-        sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
-                                   frame.describe(), frame.t_end - stream_end_at[s], s,
-                                   stream_end_port[s]));
-      stream_end_at[s]   = frame.t_end;
-      stream_end_port[s] = frame.ingress;
+          frame.t_end - stream_end_at[s] < OrderTieNs) begin
+        if (is_replica(stream_end_frame[s], frame)) partner = stream_end_frame[s];
+        else
+          sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
+                                     frame.describe(), frame.t_end - stream_end_at[s], s,
+                                     stream_end_port[s]));
+      end
+      stream_end_at[s]    = frame.t_end;
+      stream_end_port[s]  = frame.ingress;
+      stream_end_frame[s] = frame;
     end
     if (model.frame_end(frame)) begin
+      bit swappable = partner != null && partner.drop_reason == 0;
       for (int egress = 0; egress < NumPorts; egress++) begin
         sl_tb_expect entry = frame.dest[egress];
-        int          list;
         if (entry == null) continue;
         settle(entry);
-        list = index(egress, frame.ingress, entry.queue);
-        foreach (pending[list][i]) if (pending[list][i] == entry) begin
-          pending[list].delete(i);
-          break;
-        end
+        unlist(entry);
+        if (swappable) replica_aside[frame.id].push_back(entry);
         frame.dest[egress] = null;
       end
+      if (swappable) replica_kept[frame.id] = partner;
       return;
     end
     if (frame.recover && frame.seq_judged)
       foreach (frame.dest[egress])
         if (frame.dest[egress] != null)
           stream_order[egress * NumStreams + s].push_back(frame.dest[egress]);
+  endfunction
+
+  // Replicas of one number on a recovery stream, the second not yet paired.
+  // Either order of the two leaves the same state and counters.
+  function bit is_replica(sl_tb_frame first, sl_tb_frame second);
+    return first.recover && second.recover && !first.generate_seq && !second.generate_seq &&
+        first.seq_judged && first.seq == second.seq && !first.uncertain && !second.uncertain &&
+        !replica_kept.exists(first.id) && !replica_pair(first);
+  endfunction
+
+  function bit replica_pair(sl_tb_frame frame);
+    foreach (replica_kept[id]) if (replica_kept[id] == frame) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void unlist(sl_tb_expect entry);
+    int list = index(entry.egress, entry.frame.ingress, entry.queue);
+    foreach (pending[list][i])
+    if (pending[list][i] == entry) begin
+      pending[list].delete(i);
+      break;
+    end
+  endfunction
+
+  // The core took first the replica that the model discarded. The two change
+  // places, unless the kept one has left somewhere already.
+  function bit swap_replicas(sl_tb_frame dropped);
+    sl_tb_frame kept;
+    int         s = dropped.stream;
+    if (!replica_kept.exists(dropped.id)) return 1'b0;
+    kept = replica_kept[dropped.id];
+    if (kept.drop_reason != 0 || kept.uncertain || dropped.uncertain) return 1'b0;
+    foreach (kept.dest[egress])
+    if (kept.dest[egress] != null && kept.dest[egress].done) return 1'b0;
+
+    // Counts of reasons 6 and 7 follow the accepted replica
+    for (int egress = 0; egress < NumPorts; egress++) begin
+      if (kept.certain_down[egress]) begin
+        model.port_down[egress].lo--;
+        model.port_down[egress].hi--;
+      end
+      if (kept.certain_full[egress]) begin
+        model.queue_full[egress][kept.queue].lo--;
+        model.queue_full[egress][kept.queue].hi--;
+      end
+      if (dropped.certain_down[egress]) begin
+        model.port_down[egress].lo++;
+        model.port_down[egress].hi++;
+      end
+      if (dropped.certain_full[egress]) begin
+        model.queue_full[egress][dropped.queue].lo++;
+        model.queue_full[egress][dropped.queue].hi++;
+      end
+    end
+
+    // Owed entries, and the recovery order at each egress port
+    foreach (replica_aside[dropped.id][i]) begin
+      sl_tb_expect entry = replica_aside[dropped.id][i];
+      sl_tb_expect other = kept.dest[entry.egress];
+      int          key = entry.egress * NumStreams + s;
+      int          list = index(entry.egress, dropped.ingress, entry.queue);
+      int          at = pending[list].size();
+      if (other != null) entry.may_drop |= other.may_drop;
+      foreach (pending[list][j])
+      if (pending[list][j].frame.t_start > dropped.t_start) begin
+        at = j;
+        break;
+      end
+      pending[list].insert(at, entry);
+      entry.owed = !entry.may_drop;
+      if (entry.owed) outstanding++;
+      dropped.dest[entry.egress] = entry;
+      at = stream_order[key].size();
+      foreach (stream_order[key][j])
+      if (stream_order[key][j] == other || stream_order[key][j].frame.t_end > dropped.t_end) begin
+        at = j;
+        break;
+      end
+      stream_order[key].insert(at, entry);
+    end
+    for (int egress = 0; egress < NumPorts; egress++) begin
+      sl_tb_expect entry = kept.dest[egress];
+      int          key = egress * NumStreams + s;
+      if (entry == null) continue;
+      settle(entry);
+      unlist(entry);
+      foreach (stream_order[key][j])
+      if (stream_order[key][j] == entry) begin
+        stream_order[key].delete(j);
+        break;
+      end
+      kept.dest[egress] = null;
+    end
+    kept.drop_reason    = DropRecovery;
+    dropped.drop_reason = 0;
+    replica_kept.delete(dropped.id);
+    replica_aside.delete(dropped.id);
+    replicas_swapped++;
+    return 1'b1;
   endfunction
 
   // An entry stops counting as expected exactly once
@@ -463,6 +573,7 @@ class sl_tb_scoreboard;
     end
     frame.seen[port] = 1'b1;
     entry = frame.dest[port];
+    if (entry == null && swap_replicas(frame)) entry = frame.dest[port];
 
     // Queues and receive crossings are cleared by a core reset
     if (frame.before_core_reset && core_release_time >= 0.0 && t_start > core_release_time)

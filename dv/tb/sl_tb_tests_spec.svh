@@ -242,6 +242,8 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
   localparam int TickNs = 100;
 
   int stream;
+  int pairs;
+  int accepted_on[2];
 
   function new(sl_tb_env env);
     super.new(env, "top_spec_seq_wrap", 0);
@@ -259,9 +261,40 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
     realtime    start_edge = next_edge(PathA, $realtime + 100.0);
     sl_tb_frame a = stream_frame(stream, seq, len);
     sl_tb_frame b = stream_frame(stream, seq, len);
+    longint     passed = env.model.seq.passed[stream].lo;
+    longint     duplicate = env.model.seq.duplicate[stream].lo;
     if (on_a) void'(send_at(PathA, a, start_edge, 0));
     if (on_b) void'(send_at(PathB, b, start_edge, 0));
     wait_ns(1000.0);
+    if (on_a && on_b) check_pair(seq, a, b, passed, duplicate);
+  endtask
+
+  // Either replica of a pair may be taken first. Exactly one leaves, the
+  // other is a duplicate, and the counters match the model.
+  task check_pair(int seq, sl_tb_frame a, sl_tb_frame b, longint passed, longint duplicate);
+    sl_tb_seq model = env.model.seq;
+    env.wait_delivered(a);
+    env.wait_delivered(b);
+    pairs++;
+    if (a.seen[Dest] == b.seen[Dest])
+      sl_tb_log::error($sformatf(
+                       "number %0d: %s of the replicas left egress port %0d, expected exactly one",
+                       seq,
+                       a.seen[Dest] ? "both" : "neither",
+                       Dest
+                       ));
+    else accepted_on[b.seen[Dest]]++;
+    if (model.passed[stream].lo != passed + 1 || model.duplicate[stream].lo != duplicate + 1)
+      sl_tb_log::error($sformatf(
+                       "number %0d: the model accepted %0d and discarded %0d as duplicates, expected one each",
+                       seq,
+                       model.passed[stream].lo - passed,
+                       model.duplicate[stream].lo - duplicate
+                       ));
+    expect_counter($sformatf("SEQ_PASSED after the replicas of %0d", seq), CntSeqPassed,
+                   int'(model.passed[stream].lo));
+    expect_counter($sformatf("SEQ_DUPLICATE after the replicas of %0d", seq), CntSeqDuplicate,
+                   int'(model.duplicate[stream].lo));
   endtask
 
   // Long enough for the timeout with a margin of the tick phase
@@ -316,8 +349,13 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
       sl_tb_log::error($sformatf("SEQ_STATUS reads %08h, expected 7 as the latest accepted", status
                        ));
     measured($sformatf(
-             "stream %0d: resets %s, duplicates %s, out of order %s, lost %s",
+             "stream %0d: %0d pairs, replica of port %0d accepted in %0d and of port %0d in %0d, resets %s, duplicates %s, out of order %s, lost %s",
              stream,
+             pairs,
+             PathA,
+             accepted_on[0],
+             PathB,
+             accepted_on[1],
              sl_tb_range_text(
                  env.model.seq.resets[stream]
              ),
