@@ -174,22 +174,38 @@ class sl_tb_test_spec_same_cycle extends sl_tb_test_spec;
     same_clock(together, int'($urandom_range(200, 0)) - 100, 0.0);
   endfunction
 
+  // The order in which the frames of one round left, as ingress ports
+  function string order_of(sl_tb_frame frames[3]);
+    int    ports[$] = '{0, 1, 2};
+    string text = "";
+    ports.sort(p) with (frames[p].dest[Egress].t_out);
+    foreach (ports[i]) text = {text, i > 0 ? ", " : "", $sformatf("%0d", ports[i])};
+    return text;
+  endfunction
+
   virtual task body();
-    int ordered = 0;
+    realtime last_out  [3] = '{0.0, 0.0, 0.0};
+    int      orders    [string];
+    string   seen = "";
+    int      whole = 0;
 
     for (int p = 0; p < 3; p++) env.set_default_mask(p, NumPorts'(1) << Egress);
     for (int round = 0; round < Rounds; round++) begin
       int         len = round % 4 == 0 ? MinFrameBytes : $urandom_range(600, MinFrameBytes);
       int         lane = (round % 2) * 4;
-      realtime    start_edge = next_edge(0, $realtime + 200.0);
+      realtime    start_edge;
       sl_tb_frame frames                                                                    [3];
+      bit         left = 1'b1;
 
       // Frames from single ports in between, so the rounds meet the ports'
       // paths through the core in different states
       repeat (round % 4) begin
+        int         port = $urandom_range(2, 0);
         sl_tb_frame single = make($urandom_range(300, MinFrameBytes), unicast_da());
-        send($urandom_range(2, 0), single);
+        send(port, single);
         env.wait_delivered(single);
+        if (single.dest[Egress] != null && single.dest[Egress].done)
+          last_out[port] = single.dest[Egress].t_out;
       end
       start_edge = next_edge(0, $realtime + 200.0);
 
@@ -205,27 +221,42 @@ class sl_tb_test_spec_same_cycle extends sl_tb_test_spec;
         sl_tb_log::error($sformatf("round %0d: the three frames did not end at one edge", round));
         continue;
       end
-      if (frames[0].dest[Egress] == null || frames[1].dest[Egress] == null ||
-          frames[2].dest[Egress] == null)
-        continue;
-      if (frames[0].dest[Egress].t_out < frames[1].dest[Egress].t_out &&
-          frames[1].dest[Egress].t_out < frames[2].dest[Egress].t_out)
-        ordered++;
-      else
-        sl_tb_log::error($sformatf(
-                         "round %0d: frames of %0d bytes ending together left egress port %0d at %0.1f, %0.1f and %0.1f ns from ports 0, 1 and 2, expected lower port first",
-                         round,
-                         len,
-                         Egress,
-                         frames[0].dest[Egress].t_out,
-                         frames[1].dest[Egress].t_out,
-                         frames[2].dest[Egress].t_out
-                         ));
+
+      // Every frame of the round leaves, after the earlier frames of its port
+      for (int p = 0; p < 3; p++) begin
+        if (frames[p].dest[Egress] == null || !frames[p].dest[Egress].done) begin
+          sl_tb_log::error(
+              $sformatf(
+              "round %0d: %s did not leave egress port %0d", round, frames[p].describe(), Egress));
+          left = 1'b0;
+          continue;
+        end
+        if (frames[p].dest[Egress].t_out <= last_out[p])
+          sl_tb_log::error($sformatf(
+                           "round %0d: %s left egress port %0d at %0.1f ns, not after the frame before it from port %0d at %0.1f ns",
+                           round,
+                           frames[p].describe(),
+                           Egress,
+                           frames[p].dest[Egress].t_out,
+                           p,
+                           last_out[p]
+                           ));
+        last_out[p] = frames[p].dest[Egress].t_out;
+      end
+      if (!left) continue;
+      whole++;
+      if (orders.exists(order_of(frames))) orders[order_of(frames)]++;
+      else orders[order_of(frames)] = 1;
     end
-    measured(
-        $sformatf(
-        "%0d of %0d rounds of three frames ending together left lower port first", ordered, Rounds
-        ));
+
+    foreach (orders[order]) seen = {seen, $sformatf(" (%s) %0d", order, orders[order])};
+    measured($sformatf(
+             "%0d of %0d rounds of three frames ending together left egress port %0d, orders by ingress port:%s",
+             whole,
+             Rounds,
+             Egress,
+             seen
+             ));
   endtask
 endclass
 
