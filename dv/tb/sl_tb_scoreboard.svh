@@ -359,6 +359,11 @@ class sl_tb_scoreboard;
   // frames that arrive after the selection still go first. Each class selects
   // on its own, so its bound is the first moment after its own arrival and its
   // class being free.
+  //
+  // Express frames sent inside a preemptable frame delay its end but not the
+  // moment its class was free. The next preemptable frame can then be selected
+  // before that end, which is allowed for one frame per port: the frame after
+  // it is bounded without this allowance.
   localparam realtime AdmitNs = 400.0;
   localparam realtime SelectNs = 200.0;
   localparam realtime IdleNs = 40.0;
@@ -368,6 +373,7 @@ class sl_tb_scoreboard;
   int unsigned     priority_contested;
   int unsigned     priority_close;
   int unsigned     priority_errors;
+  int unsigned     priority_early;
   bit              wire_used[NumPorts];
   realtime         wire_start[NumPorts];
   realtime         wire_end[NumPorts];
@@ -380,6 +386,12 @@ class sl_tb_scoreboard;
   realtime         preempt_end[NumPorts];
   int              preempt_cells[NumPorts];
   realtime         preempt_select[NumPorts];
+  realtime         preempt_free[NumPorts];
+
+  // Express frames on the line
+  realtime         express_start[NumPorts][$];
+  realtime         express_end[NumPorts][$];
+  localparam int ExpressKept = 64;
 
   // True when queue first is served ahead of queue second at the port
   function bit outranks(int port, int first, int second);
@@ -401,15 +413,33 @@ class sl_tb_scoreboard;
     return bound - SelectNs;
   endfunction
 
+  // Moment at which the preemptable frame on the line from t_start to t_end
+  // had SelectNs of its own time on the line left, counted back from its end
+  // past the express frames sent inside it
+  function realtime own_time_left(int port, realtime t_start, realtime t_end);
+    realtime left = SelectNs;
+    realtime at = t_end;
+    for (int i = express_start[port].size() - 1; i >= 0; i--) begin
+      if (express_start[port][i] <= t_start) break;
+      if (express_end[port][i] > at) continue;
+      if (at - express_end[port][i] >= left) break;
+      left -= at - express_end[port][i];
+      at = express_start[port][i];
+    end
+    return at - left;
+  endfunction
+
   // Earliest time at which a preemptable frame can have been selected. Sets
-  // held when an express frame admitted by then had still not started.
-  function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start,
+  // held when an express frame admitted by then had still not started. With
+  // early set, the class may have been free before the previous frame's
+  // express wait.
+  function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start, bit early,
                                       output sl_tb_expect held);
     realtime from = entry.frame.t_end;
 
     // Own arrival, own class free, idle line
     if (preempt_used[port]) begin
-      realtime ready = preempt_end[port] - SelectNs;
+      realtime ready = early ? preempt_free[port] : preempt_end[port] - SelectNs;
       if (preempt_cells[port] <= TxDeqMaxCells && preempt_select[port] < ready)
         ready = preempt_select[port];
       if (ready > from) from = ready;
@@ -438,9 +468,15 @@ class sl_tb_scoreboard;
     bit          preempt = model.queue_preempt[port][entry.queue];
     realtime     bound = selection_bound(port, preempt, t_start);
     realtime     class_select = bound;
+    realtime     strict_select = bound;
     sl_tb_expect held;
+    sl_tb_expect held_early;
 
-    if (preempt) class_select = preempt_selection(port, entry, t_start, held);
+    if (preempt) begin
+      strict_select = preempt_selection(port, entry, t_start, 1'b0, held);
+      class_select  = preempt_selection(port, entry, t_start, 1'b1, held_early);
+      if (class_select < strict_select) priority_early++;
+    end
 
     priority_starts++;
     class_bound[port][preempt] = bound + SelectNs;
@@ -453,7 +489,15 @@ class sl_tb_scoreboard;
       preempt_used[port]   = 1'b1;
       preempt_end[port]    = t_end;
       preempt_cells[port]  = wire_cells[port];
-      preempt_select[port] = class_select;
+      preempt_select[port] = strict_select;
+      preempt_free[port]   = own_time_left(port, t_start, t_end);
+    end else begin
+      express_start[port].push_back(t_start);
+      express_end[port].push_back(t_end);
+      if (express_start[port].size() > ExpressKept) begin
+        void'(express_start[port].pop_front());
+        void'(express_end[port].pop_front());
+      end
     end
 
     for (int ingress = 0; ingress < NumPorts; ingress++)

@@ -959,8 +959,9 @@ class sl_tb_test_priority extends sl_tb_test;
     burst('0);
     burst('1);
     burst(NumQueues'($urandom()));
-    $display("priority: egress port %0d, %0d starts checked, %0d with a lower queue waiting, %0d with a higher queue inside the margin",
-             target, env.sb.priority_starts, env.sb.priority_contested, env.sb.priority_close);
+    $display("priority: egress port %0d, %0d starts checked, %0d with a lower queue waiting, %0d with a higher queue inside the margin, %0d preemptable selections bounded before an express wait",
+             target, env.sb.priority_starts, env.sb.priority_contested, env.sb.priority_close,
+             env.sb.priority_early);
     if (env.sb.priority_contested == 0)
       sl_tb_log::error("priority: no start had a competing queue, so nothing was checked");
   endtask
