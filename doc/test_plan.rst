@@ -137,6 +137,14 @@ selection is the first moment that follows all of the events listed below.
 Each class selects on its own, so the moment is not moved past express
 frames, and an express frame waiting at a preemptable start is no error.
 
+Express frames sent inside the previous preemptable frame delay its end but
+not the moment its last four cells were read. For the next preemptable frame
+that moment is taken 200 ns of the previous frame's own time on the line
+before its end, counted back past those express frames. Interface section 7.1
+allows one such early selection per port, so where a bound follows from the
+earliest selection of a frame of four cells or fewer, that selection is taken
+without the allowance.
+
 2 Tests
 =======
 
@@ -334,6 +342,14 @@ bounds. They are listed in the table below.
      - A frame of a lower queue may start while a frame of a queue served
        first waits, if that frame ended on its receive line less than 400 ns
        before the started frame can have been selected (section 1.3).
+   * - Replicas of one number of a recovery stream that end on two ports
+       within 40 ns of each other
+     - Either may be accepted (interface section 12). The model accepts the
+       one it takes first, and the two change places when the other leaves
+       first. Exactly one of the two must leave each destination, and the
+       recovery counters are compared exactly. Other frames of a sequence
+       stream that end on two ports within 40 ns are reported as an error,
+       because their order would decide the counters.
 
 5 Run time
 ==========
@@ -461,14 +477,20 @@ reference model.
    * - ``top_spec_same_cycle``
      - Sixteen rounds of three frames of one length that end at one edge of
        ports 0, 1 and 2, which share a clock, with single frames from these
-       ports in between. The three must leave egress port 3 lower port first.
+       ports in between. Every frame of a round must leave egress port 3
+       once, after the earlier frames of its own port. The order across the
+       ports is free (interface section 6.5), and the count of each order is
+       printed.
    * - ``top_spec_seq_wrap``
      - A recovery stream on two paths of one clock. A timeout ends at the
        wrap of the sequence numbers, so 65535 and 65534 are accepted out of
        order after 0, a write of ``SEQ_CTRL`` at the wrap is not counted as
        a reset, and a timeout across a jump counts nothing lost.
        ``SEQ_RESETS``, ``SEQ_DUPLICATE``, ``SEQ_OUT_OF_ORDER``, ``SEQ_LOST``
-       and ``SEQ_STATUS`` are read at each step.
+       and ``SEQ_STATUS`` are read at each step. Of two replicas that end at
+       one edge either may be accepted, exactly one must leave, and
+       ``SEQ_PASSED`` and ``SEQ_DUPLICATE`` must each rise by one as in the
+       model.
    * - ``top_spec_event_log``
      - Entries never written read 0. Missing windows of 32 streams fill the
        log: ``EVLOG_WPTR`` shows it full, ``EVLOG_OVERFLOW`` counts every
@@ -512,8 +534,5 @@ The rules below have no top-level test with an exact expected value.
 * A template written in the cycle an injected stop is requested.
 * Enqueue and dequeue on one queue in one cycle, and a reference count set
   and decremented in one cycle, which the ports cannot aim at.
-* Express before preemptable for two frames ending in one cycle on one port,
-  because the reference model does not reassemble fragments that the
-  testbench sends.
 * Gate change requests while a change is pending are checked only through
   the register port (``regs_top_*``), not with traffic.
