@@ -18,25 +18,6 @@ The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS. The tests below fail against
 this release.
 
-* Test ``top_spec_same_cycle_large_s2603``: frames of one length that end
-  at one edge of ports 0, 1 and 2, which share one clock, leave egress port 3
-  in a rotating order (port 1, 2, 0 or port 2, 0, 1) once single frames
-  from these ports have passed between the rounds. Interface section 6.5
-  gives lower ingress port first.
-* Test ``top_spec_same_cycle_small_s2604``: frames of one length that end
-  at one edge of ports 0, 1 and 2 leave egress port 3 in a rotating order
-  once single frames have passed between the rounds, where interface
-  section 6.5 gives lower ingress port first.
-* Test ``top_spec_seq_wrap_large_s2605``: both replicas of a number end at
-  one edge of ports 1 and 2, and after two frames from port 1 alone the
-  replica of port 2 is accepted and that of port 1 discarded as a duplicate.
-  Interface section 12 judges the replica of the lower port first. The
-  recovery counters agree with the model, only the replica that leaves
-  differs.
-* Test ``top_spec_seq_wrap_small_s2606``: of two replicas that end at one
-  edge of ports 1 and 2, the replica of port 2 is accepted and that of
-  port 1 discarded after two frames from port 1 alone, where interface
-  section 12 judges the lower port first.
 * Test ``top_spec_underrun_large_s2609``: with queue 0 preemptable and
   every port broadcasting express and preemptable frames at 0.9 / 7 of line
   rate, so that no egress is oversubscribed, the copies of one frame end
@@ -51,12 +32,6 @@ this release.
   header. The window closes 833 ns later, and its missing flag comes at the
   2 us bound instead of within 80 ns of the close, so no outcome of the cut
   frame reached the watchdog.
-* Test ``top_priority_small_s7201``: the scoreboard reports a frame of queue
-  3 started while a frame of queue 6 was admitted. The preemptable class
-  selected the frame of queue 3 early, while the frame before it had four
-  cells or fewer left, and that frame then waited behind express frames,
-  which interface section 7.1 allows. The scoreboard's selection bound does
-  not yet allow for that wait.
 
 2. Features not finished
 ========================
