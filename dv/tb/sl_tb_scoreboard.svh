@@ -27,6 +27,7 @@ class sl_tb_scoreboard;
   int unsigned     outstanding;
   int unsigned     started;
   int unsigned     mismatches;
+  int unsigned     replicas_swapped;
 
   // A frame that ended this long before a port reset may still be lost by it
   realtime         reset_reach_ns = 2000.0;
@@ -39,7 +40,13 @@ class sl_tb_scoreboard;
   sl_tb_frame      ends[$];
   realtime         stream_end_at[int];
   int              stream_end_port[int];
+  sl_tb_frame      stream_end_frame[int];
   localparam realtime OrderTieNs = 40.0;
+
+  // Replicas of one number that ended within OrderTieNs on two ports. The
+  // model accepts the first it takes, and the core may take the other first.
+  sl_tb_frame      replica_kept[int unsigned];
+  sl_tb_expect     replica_aside[int unsigned][$];
 
   // Accepted frames of recovery streams per egress port and stream
   sl_tb_expect     stream_order[int][$];
@@ -112,7 +119,8 @@ class sl_tb_scoreboard;
     ends.push_back(frame);
   endfunction
 
-  // Ends of one instant are taken lower port first
+  // Ends of one instant are taken lower port first. Where the core may take
+  // them in another order, frame_end and swap_replicas decide what is owed.
   function void take_ends();
     sl_tb_frame batch[$];
     if (ends.size() == 0) return;
@@ -130,35 +138,137 @@ class sl_tb_scoreboard;
   endfunction
 
   function void frame_end(sl_tb_frame frame);
-    int s = frame.stream;
+    int         s = frame.stream;
+    sl_tb_frame partner = null;
     if (frame.drop_reason == 0 && frame.is_stream && (frame.recover || frame.generate_seq)) begin
       if (stream_end_at.exists(s) && stream_end_port[s] != frame.ingress &&
-          frame.t_end - stream_end_at[s] < OrderTieNs && frame.t_end != stream_end_at[s])
-        sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
-                                   frame.describe(), frame.t_end - stream_end_at[s], s,
-                                   stream_end_port[s]));
-      stream_end_at[s]   = frame.t_end;
-      stream_end_port[s] = frame.ingress;
+          frame.t_end - stream_end_at[s] < OrderTieNs) begin
+        if (is_replica(stream_end_frame[s], frame)) partner = stream_end_frame[s];
+        else
+          sl_tb_log::error($sformatf("sequence model: %s ended %0.1f ns after a frame of stream %0d on port %0d, too close to know their order",
+                                     frame.describe(), frame.t_end - stream_end_at[s], s,
+                                     stream_end_port[s]));
+      end
+      stream_end_at[s]    = frame.t_end;
+      stream_end_port[s]  = frame.ingress;
+      stream_end_frame[s] = frame;
     end
     if (model.frame_end(frame)) begin
+      bit swappable = partner != null && partner.drop_reason == 0;
       for (int egress = 0; egress < NumPorts; egress++) begin
         sl_tb_expect entry = frame.dest[egress];
-        int          list;
         if (entry == null) continue;
         settle(entry);
-        list = index(egress, frame.ingress, entry.queue);
-        foreach (pending[list][i]) if (pending[list][i] == entry) begin
-          pending[list].delete(i);
-          break;
-        end
+        unlist(entry);
+        if (swappable) replica_aside[frame.id].push_back(entry);
         frame.dest[egress] = null;
       end
+      if (swappable) replica_kept[frame.id] = partner;
       return;
     end
     if (frame.recover && frame.seq_judged)
       foreach (frame.dest[egress])
         if (frame.dest[egress] != null)
           stream_order[egress * NumStreams + s].push_back(frame.dest[egress]);
+  endfunction
+
+  // Replicas of one number on a recovery stream, the second not yet paired.
+  // Either order of the two leaves the same state and counters.
+  function bit is_replica(sl_tb_frame first, sl_tb_frame second);
+    return first.recover && second.recover && !first.generate_seq && !second.generate_seq &&
+        first.seq_judged && first.seq == second.seq && !first.uncertain && !second.uncertain &&
+        !replica_kept.exists(first.id) && !replica_pair(first);
+  endfunction
+
+  function bit replica_pair(sl_tb_frame frame);
+    foreach (replica_kept[id]) if (replica_kept[id] == frame) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void unlist(sl_tb_expect entry);
+    int list = index(entry.egress, entry.frame.ingress, entry.queue);
+    foreach (pending[list][i])
+    if (pending[list][i] == entry) begin
+      pending[list].delete(i);
+      break;
+    end
+  endfunction
+
+  // The core took first the replica that the model discarded. The two change
+  // places, unless the kept one has left somewhere already.
+  function bit swap_replicas(sl_tb_frame dropped);
+    sl_tb_frame kept;
+    int         s = dropped.stream;
+    if (!replica_kept.exists(dropped.id)) return 1'b0;
+    kept = replica_kept[dropped.id];
+    if (kept.drop_reason != 0 || kept.uncertain || dropped.uncertain) return 1'b0;
+    foreach (kept.dest[egress])
+    if (kept.dest[egress] != null && kept.dest[egress].done) return 1'b0;
+
+    // Counts of reasons 6 and 7 follow the accepted replica
+    for (int egress = 0; egress < NumPorts; egress++) begin
+      if (kept.certain_down[egress]) begin
+        model.port_down[egress].lo--;
+        model.port_down[egress].hi--;
+      end
+      if (kept.certain_full[egress]) begin
+        model.queue_full[egress][kept.queue].lo--;
+        model.queue_full[egress][kept.queue].hi--;
+      end
+      if (dropped.certain_down[egress]) begin
+        model.port_down[egress].lo++;
+        model.port_down[egress].hi++;
+      end
+      if (dropped.certain_full[egress]) begin
+        model.queue_full[egress][dropped.queue].lo++;
+        model.queue_full[egress][dropped.queue].hi++;
+      end
+    end
+
+    // Owed entries, and the recovery order at each egress port
+    foreach (replica_aside[dropped.id][i]) begin
+      sl_tb_expect entry = replica_aside[dropped.id][i];
+      sl_tb_expect other = kept.dest[entry.egress];
+      int          key = entry.egress * NumStreams + s;
+      int          list = index(entry.egress, dropped.ingress, entry.queue);
+      int          at = pending[list].size();
+      if (other != null) entry.may_drop |= other.may_drop;
+      foreach (pending[list][j])
+      if (pending[list][j].frame.t_start > dropped.t_start) begin
+        at = j;
+        break;
+      end
+      pending[list].insert(at, entry);
+      entry.owed = !entry.may_drop;
+      if (entry.owed) outstanding++;
+      dropped.dest[entry.egress] = entry;
+      at = stream_order[key].size();
+      foreach (stream_order[key][j])
+      if (stream_order[key][j] == other || stream_order[key][j].frame.t_end > dropped.t_end) begin
+        at = j;
+        break;
+      end
+      stream_order[key].insert(at, entry);
+    end
+    for (int egress = 0; egress < NumPorts; egress++) begin
+      sl_tb_expect entry = kept.dest[egress];
+      int          key = egress * NumStreams + s;
+      if (entry == null) continue;
+      settle(entry);
+      unlist(entry);
+      foreach (stream_order[key][j])
+      if (stream_order[key][j] == entry) begin
+        stream_order[key].delete(j);
+        break;
+      end
+      kept.dest[egress] = null;
+    end
+    kept.drop_reason    = DropRecovery;
+    dropped.drop_reason = 0;
+    replica_kept.delete(dropped.id);
+    replica_aside.delete(dropped.id);
+    replicas_swapped++;
+    return 1'b1;
   endfunction
 
   // An entry stops counting as expected exactly once
@@ -249,6 +359,11 @@ class sl_tb_scoreboard;
   // frames that arrive after the selection still go first. Each class selects
   // on its own, so its bound is the first moment after its own arrival and its
   // class being free.
+  //
+  // Express frames sent inside a preemptable frame delay its end but not the
+  // moment its class was free. The next preemptable frame can then be selected
+  // before that end, which is allowed for one frame per port: the frame after
+  // it is bounded without this allowance.
   localparam realtime AdmitNs = 400.0;
   localparam realtime SelectNs = 200.0;
   localparam realtime IdleNs = 40.0;
@@ -258,6 +373,7 @@ class sl_tb_scoreboard;
   int unsigned     priority_contested;
   int unsigned     priority_close;
   int unsigned     priority_errors;
+  int unsigned     priority_early;
   bit              wire_used[NumPorts];
   realtime         wire_start[NumPorts];
   realtime         wire_end[NumPorts];
@@ -270,6 +386,12 @@ class sl_tb_scoreboard;
   realtime         preempt_end[NumPorts];
   int              preempt_cells[NumPorts];
   realtime         preempt_select[NumPorts];
+  realtime         preempt_free[NumPorts];
+
+  // Express frames on the line
+  realtime         express_start[NumPorts][$];
+  realtime         express_end[NumPorts][$];
+  localparam int ExpressKept = 64;
 
   // True when queue first is served ahead of queue second at the port
   function bit outranks(int port, int first, int second);
@@ -291,15 +413,33 @@ class sl_tb_scoreboard;
     return bound - SelectNs;
   endfunction
 
+  // Moment at which the preemptable frame on the line from t_start to t_end
+  // had SelectNs of its own time on the line left, counted back from its end
+  // past the express frames sent inside it
+  function realtime own_time_left(int port, realtime t_start, realtime t_end);
+    realtime left = SelectNs;
+    realtime at = t_end;
+    for (int i = express_start[port].size() - 1; i >= 0; i--) begin
+      if (express_start[port][i] <= t_start) break;
+      if (express_end[port][i] > at) continue;
+      if (at - express_end[port][i] >= left) break;
+      left -= at - express_end[port][i];
+      at = express_start[port][i];
+    end
+    return at - left;
+  endfunction
+
   // Earliest time at which a preemptable frame can have been selected. Sets
-  // held when an express frame admitted by then had still not started.
-  function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start,
+  // held when an express frame admitted by then had still not started. With
+  // early set, the class may have been free before the previous frame's
+  // express wait.
+  function realtime preempt_selection(int port, sl_tb_expect entry, realtime t_start, bit early,
                                       output sl_tb_expect held);
     realtime from = entry.frame.t_end;
 
     // Own arrival, own class free, idle line
     if (preempt_used[port]) begin
-      realtime ready = preempt_end[port] - SelectNs;
+      realtime ready = early ? preempt_free[port] : preempt_end[port] - SelectNs;
       if (preempt_cells[port] <= TxDeqMaxCells && preempt_select[port] < ready)
         ready = preempt_select[port];
       if (ready > from) from = ready;
@@ -328,9 +468,15 @@ class sl_tb_scoreboard;
     bit          preempt = model.queue_preempt[port][entry.queue];
     realtime     bound = selection_bound(port, preempt, t_start);
     realtime     class_select = bound;
+    realtime     strict_select = bound;
     sl_tb_expect held;
+    sl_tb_expect held_early;
 
-    if (preempt) class_select = preempt_selection(port, entry, t_start, held);
+    if (preempt) begin
+      strict_select = preempt_selection(port, entry, t_start, 1'b0, held);
+      class_select  = preempt_selection(port, entry, t_start, 1'b1, held_early);
+      if (class_select < strict_select) priority_early++;
+    end
 
     priority_starts++;
     class_bound[port][preempt] = bound + SelectNs;
@@ -343,7 +489,15 @@ class sl_tb_scoreboard;
       preempt_used[port]   = 1'b1;
       preempt_end[port]    = t_end;
       preempt_cells[port]  = wire_cells[port];
-      preempt_select[port] = class_select;
+      preempt_select[port] = strict_select;
+      preempt_free[port]   = own_time_left(port, t_start, t_end);
+    end else begin
+      express_start[port].push_back(t_start);
+      express_end[port].push_back(t_end);
+      if (express_start[port].size() > ExpressKept) begin
+        void'(express_start[port].pop_front());
+        void'(express_end[port].pop_front());
+      end
     end
 
     for (int ingress = 0; ingress < NumPorts; ingress++)
@@ -463,6 +617,7 @@ class sl_tb_scoreboard;
     end
     frame.seen[port] = 1'b1;
     entry = frame.dest[port];
+    if (entry == null && swap_replicas(frame)) entry = frame.dest[port];
 
     // Queues and receive crossings are cleared by a core reset
     if (frame.before_core_reset && core_release_time >= 0.0 && t_start > core_release_time)

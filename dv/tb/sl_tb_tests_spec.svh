@@ -174,22 +174,38 @@ class sl_tb_test_spec_same_cycle extends sl_tb_test_spec;
     same_clock(together, int'($urandom_range(200, 0)) - 100, 0.0);
   endfunction
 
+  // The order in which the frames of one round left, as ingress ports
+  function string order_of(sl_tb_frame frames[3]);
+    int    ports[$] = '{0, 1, 2};
+    string text = "";
+    ports.sort(p) with (frames[p].dest[Egress].t_out);
+    foreach (ports[i]) text = {text, i > 0 ? ", " : "", $sformatf("%0d", ports[i])};
+    return text;
+  endfunction
+
   virtual task body();
-    int ordered = 0;
+    realtime last_out  [3] = '{0.0, 0.0, 0.0};
+    int      orders    [string];
+    string   seen = "";
+    int      whole = 0;
 
     for (int p = 0; p < 3; p++) env.set_default_mask(p, NumPorts'(1) << Egress);
     for (int round = 0; round < Rounds; round++) begin
       int         len = round % 4 == 0 ? MinFrameBytes : $urandom_range(600, MinFrameBytes);
       int         lane = (round % 2) * 4;
-      realtime    start_edge = next_edge(0, $realtime + 200.0);
+      realtime    start_edge;
       sl_tb_frame frames                                                                    [3];
+      bit         left = 1'b1;
 
       // Frames from single ports in between, so the rounds meet the ports'
       // paths through the core in different states
       repeat (round % 4) begin
+        int         port = $urandom_range(2, 0);
         sl_tb_frame single = make($urandom_range(300, MinFrameBytes), unicast_da());
-        send($urandom_range(2, 0), single);
+        send(port, single);
         env.wait_delivered(single);
+        if (single.dest[Egress] != null && single.dest[Egress].done)
+          last_out[port] = single.dest[Egress].t_out;
       end
       start_edge = next_edge(0, $realtime + 200.0);
 
@@ -205,27 +221,42 @@ class sl_tb_test_spec_same_cycle extends sl_tb_test_spec;
         sl_tb_log::error($sformatf("round %0d: the three frames did not end at one edge", round));
         continue;
       end
-      if (frames[0].dest[Egress] == null || frames[1].dest[Egress] == null ||
-          frames[2].dest[Egress] == null)
-        continue;
-      if (frames[0].dest[Egress].t_out < frames[1].dest[Egress].t_out &&
-          frames[1].dest[Egress].t_out < frames[2].dest[Egress].t_out)
-        ordered++;
-      else
-        sl_tb_log::error($sformatf(
-                         "round %0d: frames of %0d bytes ending together left egress port %0d at %0.1f, %0.1f and %0.1f ns from ports 0, 1 and 2, expected lower port first",
-                         round,
-                         len,
-                         Egress,
-                         frames[0].dest[Egress].t_out,
-                         frames[1].dest[Egress].t_out,
-                         frames[2].dest[Egress].t_out
-                         ));
+
+      // Every frame of the round leaves, after the earlier frames of its port
+      for (int p = 0; p < 3; p++) begin
+        if (frames[p].dest[Egress] == null || !frames[p].dest[Egress].done) begin
+          sl_tb_log::error(
+              $sformatf(
+              "round %0d: %s did not leave egress port %0d", round, frames[p].describe(), Egress));
+          left = 1'b0;
+          continue;
+        end
+        if (frames[p].dest[Egress].t_out <= last_out[p])
+          sl_tb_log::error($sformatf(
+                           "round %0d: %s left egress port %0d at %0.1f ns, not after the frame before it from port %0d at %0.1f ns",
+                           round,
+                           frames[p].describe(),
+                           Egress,
+                           frames[p].dest[Egress].t_out,
+                           p,
+                           last_out[p]
+                           ));
+        last_out[p] = frames[p].dest[Egress].t_out;
+      end
+      if (!left) continue;
+      whole++;
+      if (orders.exists(order_of(frames))) orders[order_of(frames)]++;
+      else orders[order_of(frames)] = 1;
     end
-    measured(
-        $sformatf(
-        "%0d of %0d rounds of three frames ending together left lower port first", ordered, Rounds
-        ));
+
+    foreach (orders[order]) seen = {seen, $sformatf(" (%s) %0d", order, orders[order])};
+    measured($sformatf(
+             "%0d of %0d rounds of three frames ending together left egress port %0d, orders by ingress port:%s",
+             whole,
+             Rounds,
+             Egress,
+             seen
+             ));
   endtask
 endclass
 
@@ -242,6 +273,8 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
   localparam int TickNs = 100;
 
   int stream;
+  int pairs;
+  int accepted_on[2];
 
   function new(sl_tb_env env);
     super.new(env, "top_spec_seq_wrap", 0);
@@ -259,9 +292,40 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
     realtime    start_edge = next_edge(PathA, $realtime + 100.0);
     sl_tb_frame a = stream_frame(stream, seq, len);
     sl_tb_frame b = stream_frame(stream, seq, len);
+    longint     passed = env.model.seq.passed[stream].lo;
+    longint     duplicate = env.model.seq.duplicate[stream].lo;
     if (on_a) void'(send_at(PathA, a, start_edge, 0));
     if (on_b) void'(send_at(PathB, b, start_edge, 0));
     wait_ns(1000.0);
+    if (on_a && on_b) check_pair(seq, a, b, passed, duplicate);
+  endtask
+
+  // Either replica of a pair may be taken first. Exactly one leaves, the
+  // other is a duplicate, and the counters match the model.
+  task check_pair(int seq, sl_tb_frame a, sl_tb_frame b, longint passed, longint duplicate);
+    sl_tb_seq model = env.model.seq;
+    env.wait_delivered(a);
+    env.wait_delivered(b);
+    pairs++;
+    if (a.seen[Dest] == b.seen[Dest])
+      sl_tb_log::error($sformatf(
+                       "number %0d: %s of the replicas left egress port %0d, expected exactly one",
+                       seq,
+                       a.seen[Dest] ? "both" : "neither",
+                       Dest
+                       ));
+    else accepted_on[b.seen[Dest]]++;
+    if (model.passed[stream].lo != passed + 1 || model.duplicate[stream].lo != duplicate + 1)
+      sl_tb_log::error($sformatf(
+                       "number %0d: the model accepted %0d and discarded %0d as duplicates, expected one each",
+                       seq,
+                       model.passed[stream].lo - passed,
+                       model.duplicate[stream].lo - duplicate
+                       ));
+    expect_counter($sformatf("SEQ_PASSED after the replicas of %0d", seq), CntSeqPassed,
+                   int'(model.passed[stream].lo));
+    expect_counter($sformatf("SEQ_DUPLICATE after the replicas of %0d", seq), CntSeqDuplicate,
+                   int'(model.duplicate[stream].lo));
   endtask
 
   // Long enough for the timeout with a margin of the tick phase
@@ -316,8 +380,13 @@ class sl_tb_test_spec_seq_wrap extends sl_tb_test_spec;
       sl_tb_log::error($sformatf("SEQ_STATUS reads %08h, expected 7 as the latest accepted", status
                        ));
     measured($sformatf(
-             "stream %0d: resets %s, duplicates %s, out of order %s, lost %s",
+             "stream %0d: %0d pairs, replica of port %0d accepted in %0d and of port %0d in %0d, resets %s, duplicates %s, out of order %s, lost %s",
              stream,
+             pairs,
+             PathA,
+             accepted_on[0],
+             PathB,
+             accepted_on[1],
              sl_tb_range_text(
                  env.model.seq.resets[stream]
              ),
