@@ -616,8 +616,8 @@ discarded there, or under reason 7 if the port resets before then.
 Each queue is a FIFO. Frames enter the queues in the order in which the
 buffer writes their last cells. The buffer writes one cell per cycle and
 serves the writer contexts round-robin, so the order of frames from
-different ingress ports whose last cells reach the core within a few cycles
-of each other is free. Frames of one ingress port enter in the order in
+different ingress ports whose last bytes end on their wires within 40 ns of
+each other is free. Frames of one ingress port enter in the order in
 which they ended on its wire. Frames of one stream from one ingress port
 therefore leave every egress port in the order they arrived.
 
