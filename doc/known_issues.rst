@@ -125,6 +125,12 @@ in this release.
   ``port_counts_s2`` and ``port_counts_small_s3``) the outcome changes
   between 3.0 and 4.5 ns before the reset, and the rest of the 10 ns is
   margin for the synchronizers.
+* The order of frames of different ingress ports is free when their ends
+  on the wire lie within 40 ns (interface section 6.5), the window in which
+  the scoreboard accepts either order. The design's own bound has not been
+  derived. The receive crossing's synchronizers and the round-robin of 16
+  writer contexts can together take longer in the worst case, which no test
+  has reached.
 * A reassembly has no timeout, so a frame abandoned by its transmitter keeps
   a crossing slot and its cells until the next start fragment or a reset. A
   continuation without its start has its bytes stored before it is dropped.
