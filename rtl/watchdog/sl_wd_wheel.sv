@@ -51,6 +51,7 @@ module sl_wd_wheel
   logic  [NumStreams-1:0] linked_q;
   logic  [  SlotNumW-1:0] walk_q;
   logic  [  SlotNumW-1:0] walk_next_q;
+  logic                   walk_fix_q;
   logic                   behind_q;
   logic                   walking_q;
   ptr_t                   cursor_q;
@@ -245,16 +246,21 @@ module sl_wd_wheel
   );
 
   // Slot increments from prefix adders
-  logic [SlotNumW-1:0] now_slot_next;
+  logic [SlotNumW-1:0] walk_after;
   logic [SlotNumW-1:0] walk_after_next;
 
-  assign now_slot_next   = SlotNumW'(fast_sum(TimeNsW'(now_slot_i), '0, 1'b1));
+  assign walk_after      = SlotNumW'(fast_sum(TimeNsW'(walk_q), '0, 1'b1));
   assign walk_after_next = SlotNumW'(fast_sum(TimeNsW'(walk_next_q), '0, 1'b1));
 
+  // A restart loads the walker's slot from engine time and its next slot one
+  // edge later from that register, which keeps the engine time's fan-out off
+  // the increment. The walker cannot start in that cycle, as a restart
+  // clears behind_q.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       walk_q       <= '0;
       walk_next_q  <= SlotNumW'(1);
+      walk_fix_q   <= 1'b0;
       behind_q     <= 1'b0;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
@@ -262,13 +268,17 @@ module sl_wd_wheel
       look_valid_q <= 1'b0;
     end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
-      walk_next_q  <= now_slot_next;
+      walk_fix_q   <= 1'b1;
       behind_q     <= 1'b0;
       walking_q    <= 1'b0;
       cursor_q     <= '0;
       read_valid_q <= 1'b0;
       look_valid_q <= 1'b0;
     end else begin
+      walk_fix_q <= 1'b0;
+      if (walk_fix_q) begin
+        walk_next_q <= walk_after;
+      end
       behind_q <= !time_below(TimeNsW'(now_slot_i), TimeNsW'(walk_q));
       if (!look_hold) begin
         read_valid_q <= walk_step && !(op_unlink_cfg && unlink_stream_i == cursor_q.stream);
@@ -310,7 +320,8 @@ module sl_wd_wheel
   `SL_ASSERT_NEVER(a_push_linked, op_push && linked_q[link_stream_i], clk_i, rst_n_i)
   `SL_ASSERT(a_read_linked, !read_valid_q || linked_q[read_stream_q], clk_i, rst_n_i)
   `SL_ASSERT(a_look_linked, !look_valid_q || linked_q[look_stream_q], clk_i, rst_n_i)
-  `SL_ASSERT(a_walk_next, walk_next_q == walk_q + SlotNumW'(1), clk_i, rst_n_i)
+  `SL_ASSERT(a_walk_next, walk_fix_q || walk_next_q == walk_q + SlotNumW'(1), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_walk_fix_start, walk_fix_q && walk_start, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_inserts, direct_ins && op_unlink_walk, clk_i, rst_n_i)
   `SL_ASSERT(a_link_req, !link_valid_i || link_req_i, clk_i, rst_n_i)
