@@ -375,11 +375,42 @@ module sl_time_core
   // steps. Half a slope more than the edges the departure takes to land is
   // the prediction added to it: while ptp time runs away from the copy, the
   // offsets then leave it in a band around zero instead of on one side.
-  logic [HalfW-1:0] ptp_prev_q;
-  logic             ptp_prev_valid_q;
-  logic [HalfW-1:0] slope_q;
-  logic             slope_ok_q;
-  logic [HalfW-1:0] pred_q;
+  localparam int unsigned SlopeLoW = HalfW / 2;
+
+  logic [       HalfW-1:0] ptp_prev_q;
+  logic                    ptp_prev_valid_q;
+  logic [       HalfW-1:0] slope_q;
+  logic                    slope_ok_q;
+  logic [       HalfW-1:0] pred_q;
+  logic [       HalfW-1:0] slope_save_sum;
+  logic [       HalfW-1:0] slope_save_carry;
+  logic [       HalfW-2:0] slope_majority;
+  logic [       HalfW-1:0] slope_ptp;
+  logic [       HalfW-1:0] slope_prev;
+  logic [       HalfW-1:0] slope_rate;
+  logic [      SlopeLoW:0] slope_lo;
+  logic [HalfW-1:SlopeLoW] slope_hi_plain;
+  logic [HalfW-1:SlopeLoW] slope_hi_carry;
+  logic [       HalfW-1:0] slope;
+
+  // Slope in carry-save form, then a split sum whose upper half is formed
+  // with and without the lower half's carry. Both subtrahends are taken as
+  // ~b + 1, and the two ones enter as the free low carry bit and the carry
+  // in of the lower half.
+  assign slope_ptp = ptp_q[HalfW-1:0];
+  assign slope_prev = ~ptp_prev_q;
+  assign slope_rate = ~HalfW'(rate_q);
+  assign slope_save_sum = slope_ptp ^ slope_prev ^ slope_rate;
+  assign slope_majority = (HalfW - 1)'((slope_ptp & slope_prev) | (slope_ptp & slope_rate) |
+      (slope_prev & slope_rate));
+  assign slope_save_carry = {slope_majority, 1'b1};
+
+  assign slope_lo = {1'b0, slope_save_sum[SlopeLoW-1:0]} +
+      {1'b0, slope_save_carry[SlopeLoW-1:0]} + (SlopeLoW + 1)'(1);
+  assign slope_hi_plain = slope_save_sum[HalfW-1:SlopeLoW] + slope_save_carry[HalfW-1:SlopeLoW];
+  assign slope_hi_carry = slope_save_sum[HalfW-1:SlopeLoW] + slope_save_carry[HalfW-1:SlopeLoW] +
+      (HalfW - SlopeLoW)'(1);
+  assign slope = {slope_lo[SlopeLoW] ? slope_hi_carry : slope_hi_plain, slope_lo[SlopeLoW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -391,7 +422,7 @@ module sl_time_core
     end else begin
       ptp_prev_q       <= ptp_q[HalfW-1:0];
       ptp_prev_valid_q <= ptp_valid_q;
-      slope_q          <= ptp_q[HalfW-1:0] - ptp_prev_q - HalfW'(rate_q);
+      slope_q          <= slope;
       slope_ok_q       <= ptp_valid_q && ptp_prev_valid_q;
       if (slope_ok_q && ((slope_q + SlopeLimit) < (SlopeLimit << 1))) begin
         pred_q <= slope_q + HalfW'(signed'(slope_q) >>> 1);
@@ -799,6 +830,7 @@ module sl_time_core
   `SL_ASSERT_NEVER(SeedWithOffset, seed && land_q, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(BlockWithoutOffset, (land_half_q != '0) && !land_q, clk_i, rst_n_i)
   `SL_ASSERT(OffsetExact, off_q[AccW-1:FineLoW] == $past(dep_check, 2), clk_i, rst_n_i)
+  `SL_ASSERT(SlopeExact, slope == ptp_q[HalfW-1:0] - ptp_prev_q - HalfW'(rate_q), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(ClearWithAdd, hist_clear_q && hist_add_q, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(CtlStrobeKnown, ctl_o.strobe, clk_i, rst_n_i)
   `SL_ASSERT(CtlKnown, ctl_o.strobe |-> !$isunknown(ctl_o), clk_i, rst_n_i)
