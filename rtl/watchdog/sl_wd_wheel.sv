@@ -245,12 +245,41 @@ module sl_wd_wheel
       .rdata_o(close_rdata)
   );
 
-  // Slot increments from prefix adders
-  logic [SlotNumW-1:0] walk_after;
-  logic [SlotNumW-1:0] walk_after_next;
+  // Slot increments
+  // Synthesis shares the all-ones terms of a constant increment into one chain
+  // through every bit. Each slot register therefore keeps a registered
+  // all-ones flag per block, and a block takes its carry from the flags of
+  // the blocks below it.
+  localparam int unsigned SlotBlockW = 9;
+  localparam int unsigned SlotBlocks = SlotNumW / SlotBlockW;
 
-  assign walk_after      = SlotNumW'(fast_sum(TimeNsW'(walk_q), '0, 1'b1));
-  assign walk_after_next = SlotNumW'(fast_sum(TimeNsW'(walk_next_q), '0, 1'b1));
+  function automatic logic [SlotBlocks-1:0] block_full(logic [SlotNumW-1:0] value);
+    for (int unsigned b = 0; b < SlotBlocks; b++) begin
+      block_full[b] = &value[b*SlotBlockW+:SlotBlockW];
+    end
+  endfunction
+
+  function automatic logic [SlotNumW-1:0] slot_inc(logic [SlotNumW-1:0] value,
+                                                   logic [SlotBlocks-1:0] full);
+    logic carry;
+    carry = 1'b1;
+    for (int unsigned b = 0; b < SlotBlocks; b++) begin
+      slot_inc[b*SlotBlockW+:SlotBlockW] = value[b*SlotBlockW+:SlotBlockW] + SlotBlockW'(carry);
+      carry = carry && full[b];
+    end
+  endfunction
+
+  if (SlotNumW % SlotBlockW != 0) begin : g_block_check
+    $error("sl_wd_wheel needs whole blocks of the slot number");
+  end
+
+  logic [SlotBlocks-1:0] walk_full_q;
+  logic [SlotBlocks-1:0] walk_next_full_q;
+  logic [  SlotNumW-1:0] walk_after;
+  logic [  SlotNumW-1:0] walk_after_next;
+
+  assign walk_after      = slot_inc(walk_q, walk_full_q);
+  assign walk_after_next = slot_inc(walk_next_q, walk_next_full_q);
 
   // A restart loads the walker's slot from engine time and its next slot one
   // edge later from that register, which keeps the engine time's fan-out off
@@ -258,16 +287,19 @@ module sl_wd_wheel
   // clears behind_q.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      walk_q       <= '0;
-      walk_next_q  <= SlotNumW'(1);
-      walk_fix_q   <= 1'b0;
-      behind_q     <= 1'b0;
-      walking_q    <= 1'b0;
-      cursor_q     <= '0;
-      read_valid_q <= 1'b0;
-      look_valid_q <= 1'b0;
+      walk_q           <= '0;
+      walk_next_q      <= SlotNumW'(1);
+      walk_full_q      <= '0;
+      walk_next_full_q <= '0;
+      walk_fix_q       <= 1'b0;
+      behind_q         <= 1'b0;
+      walking_q        <= 1'b0;
+      cursor_q         <= '0;
+      read_valid_q     <= 1'b0;
+      look_valid_q     <= 1'b0;
     end else if (restart_i || !started_i) begin
       walk_q       <= now_slot_i;
+      walk_full_q  <= block_full(now_slot_i);
       walk_fix_q   <= 1'b1;
       behind_q     <= 1'b0;
       walking_q    <= 1'b0;
@@ -277,7 +309,8 @@ module sl_wd_wheel
     end else begin
       walk_fix_q <= 1'b0;
       if (walk_fix_q) begin
-        walk_next_q <= walk_after;
+        walk_next_q      <= walk_after;
+        walk_next_full_q <= block_full(walk_after);
       end
       behind_q <= !time_below(TimeNsW'(now_slot_i), TimeNsW'(walk_q));
       if (!look_hold) begin
@@ -287,11 +320,13 @@ module sl_wd_wheel
         read_valid_q <= 1'b0;
       end
       if (walk_start) begin
-        walk_q      <= walk_next_q;
-        walk_next_q <= walk_after_next;
-        behind_q    <= 1'b0;
-        walking_q   <= 1'b1;
-        cursor_q    <= head_q[walk_next_q[SlotIdxW-1:0]];
+        walk_q           <= walk_next_q;
+        walk_next_q      <= walk_after_next;
+        walk_full_q      <= walk_next_full_q;
+        walk_next_full_q <= block_full(walk_after_next);
+        behind_q         <= 1'b0;
+        walking_q        <= 1'b1;
+        cursor_q         <= head_q[walk_next_q[SlotIdxW-1:0]];
       end else if (walking_q && !cursor_q.valid) begin
         walking_q <= 1'b0;
       end else if (walk_step) begin
@@ -322,6 +357,9 @@ module sl_wd_wheel
   `SL_ASSERT(a_look_linked, !look_valid_q || linked_q[look_stream_q], clk_i, rst_n_i)
   `SL_ASSERT(a_walk_next, walk_fix_q || walk_next_q == walk_q + SlotNumW'(1), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_walk_fix_start, walk_fix_q && walk_start, clk_i, rst_n_i)
+  `SL_ASSERT(a_walk_full, walk_full_q == block_full(walk_q), clk_i, rst_n_i)
+  `SL_ASSERT(a_walk_next_full, walk_fix_q || walk_next_full_q == block_full(walk_next_q), clk_i,
+             rst_n_i)
   `SL_ASSERT_NEVER(a_two_ops, op_push && (op_unlink_cfg || op_unlink_walk), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_two_inserts, direct_ins && op_unlink_walk, clk_i, rst_n_i)
   `SL_ASSERT(a_link_req, !link_valid_i || link_req_i, clk_i, rst_n_i)
