@@ -189,7 +189,6 @@ module sl_gate_window
   logic            cut;
   logic            advance;
   logic [PosW-1:0] count;
-  logic [PosW-1:0] push_pos;
   logic            push;
 
   // The first slot that ends at or after the change time is cut there. Slots
@@ -229,40 +228,82 @@ module sl_gate_window
     end
   end
 
-  assign space_o  = (count < PosW'(NumSlots));
-  assign push     = run_i && push_valid_i && !cut;
-  assign push_pos = advance ? count - PosW'(1) : count;
+  assign space_o = (count < PosW'(NumSlots));
+  assign push    = run_i && push_valid_i && !cut;
 
   // Slot and pipeline update: shift on advance, rewrite the slot that a cut
-  // falls in, then add the pushed entry behind the others
+  // falls in, then add the pushed entry behind the others. Each slot takes
+  // one of its sources through a flat select, formed for both outcomes of
+  // the advance, so that the advance drives only the last gate ahead of the
+  // wide pipeline and slot muxes.
+  logic [NumSlots-1:0] cut_at;
+  logic [NumSlots-1:0] cut_past;
+  logic [  NumSlots:0] fill_at;
+  logic [NumSlots-1:0] take_swap;
+  logic [NumSlots-1:0] take_own;
+  logic [NumSlots-1:0] take_next;
+  logic [NumSlots-1:0] take_push;
+  logic [NumSlots-1:0] slot_live;
+
+  always_comb begin
+    for (int i = 0; i < NumSlots; i++) begin
+      cut_at[i]   = cut && (cut_pos == PosW'(i));
+      cut_past[i] = cut && (cut_pos < PosW'(i));
+    end
+    for (int i = 0; i <= NumSlots; i++) begin
+      fill_at[i] = push && (count == PosW'(i));
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < NumSlots; j++) begin
-      int unsigned source;
-      source = advance ? j + 1 : j;
-      if (source < NumSlots) begin
-        slot_d[j] = slot_q[source];
-        used_d[j] = used_q[source];
-        pipe_d[j] = pipe_next[source];
+      logic stay_keep;
+      logic next_swap;
+      logic next_keep;
+      logic next_used;
+      stay_keep = !cut_at[j] && !cut_past[j] && !fill_at[j];
+      if (j + 1 < NumSlots) begin
+        next_swap = cut_at[j+1];
+        next_keep = !cut_at[j+1] && !cut_past[j+1] && !fill_at[j+1];
+        next_used = used_q[j+1] && !cut_past[j+1];
       end else begin
-        slot_d[j] = slot_q[j];
-        used_d[j] = 1'b0;
-        pipe_d[j] = '0;
+        next_swap = 1'b0;
+        next_keep = 1'b0;
+        next_used = 1'b0;
+      end
+      take_swap[j] = advance ? next_swap : cut_at[j];
+      take_own[j]  = !advance && stay_keep;
+      take_next[j] = advance && next_keep;
+      take_push[j] = advance ? fill_at[j+1] : fill_at[j];
+      slot_live[j] = advance ? next_used : used_q[j] && !cut_past[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NumSlots; j++) begin
+      gate_slot_t source_slot;
+      pipe_t      next_pipe;
+      if (j + 1 < NumSlots) begin
+        source_slot = advance ? slot_q[j+1] : slot_q[j];
+        next_pipe   = pipe_next[j+1];
+      end else begin
+        source_slot = slot_q[j];
+        next_pipe   = '0;
       end
 
-      if (cut && PosW'(source) == cut_pos) begin
+      slot_d[j] = source_slot;
+      if (take_swap[j]) begin
         slot_d[j].end_ns  = swap_time_i;
         slot_d[j].endless = 1'b0;
-        pipe_d[j]         = pipe_next[SwapPipe];
-      end else if (cut && PosW'(source) > cut_pos) begin
-        used_d[j] = 1'b0;
-        pipe_d[j] = '0;
       end
-
-      if (push && PosW'(j) == push_pos) begin
+      if (take_push[j]) begin
         slot_d[j] = push_i;
-        used_d[j] = 1'b1;
-        pipe_d[j] = '0;
       end
+      used_d[j] = take_push[j] || slot_live[j];
+
+      pipe_d[j] = ({$bits(pipe_t) {take_own[j]}} & pipe_next[j]) |
+          ({$bits(pipe_t) {take_next[j]}} & next_pipe) |
+          ({$bits(pipe_t) {take_swap[j]}} & pipe_next[SwapPipe]);
     end
   end
 
