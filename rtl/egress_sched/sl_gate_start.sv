@@ -107,90 +107,94 @@ module sl_gate_start
   // Sequence
   // ===========================================================================
 
+  // The next state is written as one-hot terms, not as a unique case on the
+  // state bits. Several bits may be set before the asynchronous reset, and a
+  // unique case would then fail in simulation.
+  logic leaving_idle;
+  logic base_ahead;
+  logic last_bit;
+  logic on_cycle;
+
+  assign leaving_idle = state_q[StIdle] && start_i;
+  assign base_ahead = state_q[StSign] && !carry_q;
+  assign last_bit = step_q == StepW'(1);
+  assign on_cycle = rem_q == '0;
+
+  // State
   always_comb begin
-    state_d = state_q;
-    time_d  = time_q;
-    diff_d  = diff_q;
-    step_d  = step_q;
-    carry_d = carry_q;
-
-    unique case (1'b1)
-      state_q[StIdle]: begin
-        if (start_i) begin
-          time_d  = now_i;
-          state_d = onehot(StLeadLo);
-        end
-      end
-
-      // Target time: request time plus the lead
-      state_q[StLeadLo]: begin
-        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
-        carry_d = low_sum[HalfW];
-        state_d = onehot(StLeadHi);
-      end
-      state_q[StLeadHi]: begin
-        time_d[TimeNsW-1:HalfW] = high_sum;
-        state_d = onehot(StDiffLo);
-      end
-
-      // Time since the base
-      state_q[StDiffLo]: begin
-        diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
-        carry_d = diff_low[HalfW];
-        state_d = onehot(StDiffHi);
-      end
-      state_q[StDiffHi]: begin
-        diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
-        carry_d = diff_high[HalfW];
-        step_d = StepW'(TimeNsW);
-        state_d = onehot(StSign);
-      end
-
-      // A base still ahead is itself the answer. The borrow is taken from a
-      // flop, so that it does not select the result behind the adder.
-      state_q[StSign]: begin
-        if (!carry_q) begin
-          time_d  = base_i;
-          state_d = onehot(StDone);
-        end else begin
-          state_d = onehot(StDivide);
-        end
-      end
-
-      // Remainder by shift and subtract, one dividend bit per cycle
-      state_q[StDivide]: begin
-        diff_d = {diff_q[TimeNsW-2:0], 1'b0};
-        step_d = step_q - StepW'(1);
-        if (step_q == StepW'(1)) begin
-          state_d = onehot(StFill);
-        end
-      end
-
-      // Up to the next cycle start, unless the target is one already
-      state_q[StFill]: begin
-        state_d = (rem_q == '0) ? onehot(StDone) : onehot(StSumLo);
-      end
-      state_q[StSumLo]: begin
-        time_d[HalfW-1:0] = low_sum[HalfW-1:0];
-        carry_d = low_sum[HalfW];
-        state_d = onehot(StSumHi);
-      end
-      state_q[StSumHi]: begin
-        time_d[TimeNsW-1:HalfW] = high_sum;
-        state_d = onehot(StDone);
-      end
-
-      state_q[StDone]: begin
-        state_d = IdleOneHot;
-      end
-
-      default: begin
-        state_d = IdleOneHot;
-      end
-    endcase
+    state_d = '0;
+    state_d[StIdle] = (state_q[StIdle] && !start_i) || state_q[StDone] || (state_q == '0);
+    state_d[StLeadLo] = leaving_idle;
+    state_d[StLeadHi] = state_q[StLeadLo];
+    state_d[StDiffLo] = state_q[StLeadHi];
+    state_d[StDiffHi] = state_q[StDiffLo];
+    state_d[StSign] = state_q[StDiffHi];
+    state_d[StDivide] = (state_q[StSign] && carry_q) || (state_q[StDivide] && !last_bit);
+    state_d[StFill] = state_q[StDivide] && last_bit;
+    state_d[StSumLo] = state_q[StFill] && !on_cycle;
+    state_d[StSumHi] = state_q[StSumLo];
+    state_d[StDone] = base_ahead || (state_q[StFill] && on_cycle) || state_q[StSumHi];
 
     if (abort_i) begin
       state_d = IdleOneHot;
+    end
+  end
+
+  // Target time: request time plus the lead, then up to the next cycle start.
+  // A base still ahead is itself the answer, and the borrow is taken from a
+  // flop, so that it does not select the result behind the adder.
+  always_comb begin
+    time_d = time_q;
+    if (leaving_idle) begin
+      time_d = now_i;
+    end
+    if (state_q[StLeadLo] || state_q[StSumLo]) begin
+      time_d[HalfW-1:0] = low_sum[HalfW-1:0];
+    end
+    if (state_q[StLeadHi] || state_q[StSumHi]) begin
+      time_d[TimeNsW-1:HalfW] = high_sum;
+    end
+    if (base_ahead) begin
+      time_d = base_i;
+    end
+  end
+
+  // Time since the base, then shifted out one dividend bit per cycle
+  always_comb begin
+    diff_d = diff_q;
+    if (state_q[StDiffLo]) begin
+      diff_d[HalfW-1:0] = diff_low[HalfW-1:0];
+    end
+    if (state_q[StDiffHi]) begin
+      diff_d[TimeNsW-1:HalfW] = diff_high[HalfW-1:0];
+    end
+    if (state_q[StDivide]) begin
+      diff_d = {diff_q[TimeNsW-2:0], 1'b0};
+    end
+  end
+
+  // Dividend bits left
+  always_comb begin
+    step_d = step_q;
+    if (state_q[StDiffHi]) begin
+      step_d = StepW'(TimeNsW);
+    end
+    if (state_q[StDivide]) begin
+      step_d = step_q - StepW'(1);
+    end
+  end
+
+  // Carry between the halves
+  always_comb begin
+    carry_d = carry_q;
+    if (state_q[StLeadLo] || state_q[StSumLo]) begin
+      carry_d = low_sum[HalfW];
+    end
+    if (state_q[StDiffLo]) begin
+      carry_d = diff_low[HalfW];
+    end
+    if (state_q[StDiffHi]) begin
+      carry_d = diff_high[HalfW];
     end
   end
 
