@@ -1502,9 +1502,10 @@ task automatic finish();
   if (total_fails == 0) begin
     $display("TEST PASSED");
     $finish;
+  end else begin
+    $display("TEST FAILED: %0d checks failed, first: %s", total_fails, first_fail);
+    $fatal(1, "tb_regs_top failed");
   end
-  $display("TEST FAILED: %0d checks failed, first: %s", total_fails, first_fail);
-  $fatal(1, "tb_regs_top failed");
 endtask
 
 initial begin

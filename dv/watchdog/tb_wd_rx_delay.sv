@@ -209,9 +209,10 @@ module tb_wd_rx_delay;
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
     end
-    $display("TEST FAILED");
-    $fatal(1, "%0d errors", errors);
   end
 
 endmodule
