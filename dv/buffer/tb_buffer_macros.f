@@ -8,6 +8,7 @@
 rtl/common/sl_pkg.sv
 rtl/common/sl_ram_1rw.sv
 rtl/common/sl_ram_1r1w.sv
+rtl/common/sl_ram_shape_pkg.sv
 rtl/common/sl_ram_macro_1rw.sv
 rtl/common/sl_ram_macro_1r1w.sv
 -f rtl/buffer/buffer.f

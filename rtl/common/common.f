@@ -11,6 +11,7 @@ rtl/common/sl_reset_sync.sv
 rtl/common/sl_cfg_req.sv
 rtl/common/sl_ram_1rw.sv
 rtl/common/sl_ram_1r1w.sv
+rtl/common/sl_ram_shape_pkg.sv
 rtl/common/sl_ram_macro_1rw.sv
 rtl/common/sl_ram_macro_1r1w.sv
 rtl/common/sl_cdc_link.sv

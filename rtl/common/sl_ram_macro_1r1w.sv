@@ -2,7 +2,9 @@
 // sl_ram_macro_1r1w.sv: two-port RAM tiled from ASAP7 register files
 // =============================================================================
 
-module sl_ram_macro_1r1w #(
+module sl_ram_macro_1r1w
+  import sl_ram_shape_pkg::*;
+#(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 256
 ) (
@@ -16,39 +18,12 @@ module sl_ram_macro_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro shapes
+  // Tiling
   // ---------------------------------------------------------------------------
 
-  // Outlines are in units of 0.1 um, with a placement halo on every side
-  localparam int unsigned NumShapes = 3;
-  localparam int unsigned Halo = 20;
-
-  localparam int unsigned ShapeDepth[NumShapes] = '{128, 64, 32};
-  localparam int unsigned ShapeWidth[NumShapes] = '{64, 64, 46};
-  localparam int unsigned ShapeSizeX[NumShapes] = '{84, 84, 61};
-  localparam int unsigned ShapeSizeY[NumShapes] = '{336, 280, 168};
-
-  // The tiling of least placed area wins, and the first listed on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    int unsigned best_area = 0;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      int unsigned tiles;
-      int unsigned area;
-      tiles = ((Depth + ShapeDepth[shape] - 1) / ShapeDepth[shape]) *
-          ((Width + ShapeWidth[shape] - 1) / ShapeWidth[shape]);
-      area = tiles * (ShapeSizeX[shape] + 2 * Halo) * (ShapeSizeY[shape] + 2 * Halo);
-      if (shape == 0 || area < best_area) begin
-        best = shape;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned TileDepth = ShapeDepth[Shape];
-  localparam int unsigned TileWidth = ShapeWidth[Shape];
+  localparam int unsigned Shape = regfile_shape(Depth, Width);
+  localparam int unsigned TileDepth = RegfileDepth[Shape];
+  localparam int unsigned TileWidth = RegfileWidth[Shape];
   localparam int unsigned TileAddrW = $clog2(TileDepth);
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned NumBanks = (Depth + TileDepth - 1) / TileDepth;

@@ -2,7 +2,9 @@
 // sl_ram_macro_1rw.sv: single-port RAM tiled from ASAP7 macros
 // =============================================================================
 
-module sl_ram_macro_1rw #(
+module sl_ram_macro_1rw
+  import sl_ram_shape_pkg::*;
+#(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 256
 ) (
@@ -15,39 +17,12 @@ module sl_ram_macro_1rw #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro shapes
+  // Tiling
   // ---------------------------------------------------------------------------
 
-  // Outlines are in units of 0.1 um, with a placement halo on every side
-  localparam int unsigned NumShapes = 9;
-  localparam int unsigned Halo = 20;
-
-  localparam int unsigned ShapeDepth[NumShapes] = '{256, 256, 256, 2048, 128, 64, 64, 64, 64};
-  localparam int unsigned ShapeWidth[NumShapes] = '{256, 32, 34, 39, 64, 256, 21, 25, 28};
-  localparam int unsigned ShapeSizeX[NumShapes] = '{333, 84, 89, 203, 167, 333, 55, 131, 146};
-  localparam int unsigned ShapeSizeY[NumShapes] = '{840, 420, 420, 1666, 216, 468, 112, 60, 60};
-
-  // The tiling of least placed area wins, and the first listed on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    int unsigned best_area = 0;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      int unsigned tiles;
-      int unsigned area;
-      tiles = ((Depth + ShapeDepth[shape] - 1) / ShapeDepth[shape]) *
-          ((Width + ShapeWidth[shape] - 1) / ShapeWidth[shape]);
-      area = tiles * (ShapeSizeX[shape] + 2 * Halo) * (ShapeSizeY[shape] + 2 * Halo);
-      if (shape == 0 || area < best_area) begin
-        best = shape;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned TileDepth = ShapeDepth[Shape];
-  localparam int unsigned TileWidth = ShapeWidth[Shape];
+  localparam int unsigned Shape = sram_shape(Depth, Width);
+  localparam int unsigned TileDepth = SramDepth[Shape];
+  localparam int unsigned TileWidth = SramWidth[Shape];
   localparam int unsigned TileAddrW = $clog2(TileDepth);
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned NumBanks = (Depth + TileDepth - 1) / TileDepth;
