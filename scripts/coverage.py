@@ -40,6 +40,11 @@ EXCLUDE = ["--rc", "c_file_extensions=sv,svh", "--filter", "region",
            "--rc", r"lcov_excl_start=^\s*`ifndef\s+SYNTHESIS\b",
            "--rc", r"lcov_excl_stop=^\s*`(else|endif)\b",
            "--rc", r"lcov_excl_line=`SL_(ASSERT|COVER)"]
+
+# Files that build no hardware are left out by name. The tiling choice of the
+# RAM macro wrappers runs only while the design is elaborated.
+ELABORATION_ONLY = ["rtl/common/sl_ram_shape_pkg.sv"]
+
 STRAY_END = re.compile(r"\(mismatch\) .*: found .* directive at line \d+ without matching ")
 SUMMARY   = re.compile(r"^\s*(lines|branches)\.*:\s*[\d.]+% \((\d+) of (\d+) \1\)\s*$")
 
@@ -84,6 +89,9 @@ def main():
     missing = [name for name in (verilator, merger, lcov, genhtml) if not shutil.which(name)]
     if missing:
         sys.exit("error: not found on PATH: " + " ".join(missing))
+    stale = [path for path in ELABORATION_ONLY if not os.path.isfile(os.path.join(ROOT, path))]
+    if stale:
+        sys.exit("error: file to leave out not found: " + " ".join(stale))
 
     # Test selection
     tests, problems = parse_test_lists(ROOT)
@@ -179,9 +187,14 @@ def main():
     if status != 0 or not os.path.isfile(exported):
         sys.exit(text + "error: lcov could not merge the models")
 
-    # Exclusions
+    # Exclusions. lcov refuses a pattern that matches no file, and Verilator
+    # writes no points for a function that only elaboration calls.
+    with open(exported, encoding="utf-8") as handle:
+        sources = {line[3:].strip() for line in handle if line.startswith("SF:")}
+    leave_out = [path for path in ELABORATION_ONLY if path in sources]
     status, text = tool([lcov, "--branch-coverage"] + EXCLUDE
-                        + ["--extract", exported, "rtl/*", "--output-file", traced])
+                        + ["--extract", exported, "rtl/*", "--output-file", traced]
+                        + [word for path in leave_out for word in ("--exclude", path)])
     odd = [line for line in text.splitlines()
            if "(mismatch)" in line and not STRAY_END.search(line)]
     if status != 0 or odd or not os.path.isfile(traced):
@@ -215,6 +228,9 @@ def main():
                         for hit, total in (figures["lines"], figures["branches"]))
         rows.append(f"{unit:14}{cells}   {'below in ' + ' and '.join(low) if low else 'met'}")
     rows = rows[:1] + sorted(rows[1:-1]) + rows[-1:]
+    excluded += "".join(f"Left out, builds no hardware: {path}"
+                        f"{'' if path in leave_out else ' (held no points)'}\n"
+                        for path in ELABORATION_ONLY)
     report = text + excluded + "\n" + "\n".join(rows) + "\n"
     with open(os.path.join(work, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(report)
