@@ -48,6 +48,7 @@ module tb_crc;
     logic        [63:0] data;
     logic        [ 7:0] frame    [$];
     int unsigned        len;
+    int unsigned        pos;
 
     // Standard check value of "123456789"
     crc = CrcInit;
@@ -112,7 +113,8 @@ module tb_crc;
       if (CrcResidue != GoodResidue) fail("residue constant differs");
 
       // One corrupted byte must not leave the residue
-      frame[$urandom_range(frame.size()-1)] ^= 8'(1 << $urandom_range(7));
+      pos = $urandom_range(frame.size() - 1);
+      frame[pos] ^= 8'(1 << $urandom_range(7));
       crc = CrcInit;
       foreach (frame[idx]) crc = crc32_byte(crc, frame[idx]);
       if (crc == GoodResidue) fail("corrupted frame left the residue");

@@ -491,10 +491,16 @@ module tb_rx_mac;
   // sent at all
   function automatic bit apply_fault(tb_frame f, frag_fault_e fault);
     int n;
+    int pos;
     n = f.wbytes.size();
     unique case (fault)
       FaultLose: return 1'b0;
-      FaultTrailer: f.wbytes[n-1-$urandom_range(3)] ^= 8'(1 << $urandom_range(7));
+      // The index is drawn apart, because a simulator may evaluate the index
+      // of a compound assignment twice
+      FaultTrailer: begin
+        pos = n - 1 - $urandom_range(3);
+        f.wbytes[pos] ^= 8'(1 << $urandom_range(7));
+      end
       FaultXgmii: f.fe_pos = $urandom_range(n - 1);
       FaultFrameCount: f.smd_code = (f.smd_code + $urandom_range(3, 1)) % 4;
       FaultFragCount: f.frag_code = (f.frag_code + $urandom_range(3, 1)) % 4;
