@@ -200,6 +200,10 @@ module tb_buffer;
   longint     down_until     [NumPorts];
   int         refset_pend    [       $];
 
+  // Never driven, so it stays unknown where the simulator has unknown values
+  logic       unknown_probe;
+  bit         four_state;
+
   // statistics
   longint     n_writes;
   longint     n_reads;
@@ -1348,7 +1352,12 @@ module tb_buffer;
     if (test_name == "abort_two" && n_abort != 2 * rounds)
       fail("not every round aborted two frames");
     if (test_name == "resync" && n_preempted == 0) fail("no frame was preempted");
-    if (test_name == "idle_hold" && (n_held_last == 0 || n_held_unknown == 0)) begin
+    // A two-state simulator has no unknown flags to hold, which the log says
+    four_state = $isunknown(unknown_probe);
+    if (test_name == "idle_hold" && !four_state) begin
+      $display("NOTE: unknown flags not required, the simulator has no unknown values");
+    end
+    if (test_name == "idle_hold" && (n_held_last == 0 || (four_state && n_held_unknown == 0))) begin
       fail($sformatf(
            "completions held with a last head cell in %0d cycles, with unknown flags in %0d",
            n_held_last,
