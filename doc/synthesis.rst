@@ -45,7 +45,9 @@ when the define ``SL_RAM_MACROS`` is given, as ``make synth`` does.
 Smaller instances, and every instance without the define, keep the flop array
 of the wrapper. Single-port wrappers (``sl_ram_1rw``) are tiled from the
 fakeram7 macros and two-port wrappers (``sl_ram_1r1w``) from the fakeregfile
-macros. The tiling is done by ``sl_ram_macro_1rw`` and ``sl_ram_macro_1r1w``.
+macros. The tiling is done by ``sl_ram_macro_1rw`` and ``sl_ram_macro_1r1w``,
+which take the macro outlines and the choice of macro type from the package
+``sl_ram_shape_pkg``.
 
 Each instance takes one macro type. Words wider than the macro are split into
 width slices, and deeper arrays into depth banks on the high address bits. A
