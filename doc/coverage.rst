@@ -75,8 +75,20 @@ which are removed, so they are not part of the figures.
 
 Every unit and the RTL as a whole must reach 90 % of its lines and 90 % of
 its branches, and ``make coverage`` fails when any of them is below. A unit
-that no passing test reached has no figures and counts as below. The only
-exclusion is code that synthesis never sees: the lines under
+that no passing test reached has no figures and counts as below. Two kinds
+of code are excluded: code that builds no hardware, and code that synthesis
+never sees.
+
+The package ``sl_ram_shape_pkg`` holds the outlines of the RAM macros and the
+constant functions that choose the tiling of the macro wrappers
+(``sl_ram_macro_1rw`` and ``sl_ram_macro_1r1w``). The functions run only
+while the design is elaborated, and no test can reach them, so the file is
+left out by name (``ELABORATION_ONLY`` in ``scripts/coverage.py``). Verilator
+5.052 writes no points for the file, and lcov refuses a pattern that matches
+no file, so the exclusion is passed only when the file holds points. The
+summary names the files left out.
+
+Code that synthesis never sees consists of the lines under
 ```ifndef SYNTHESIS`` and the lines that call the ``SL_ASSERT`` and
 ``SL_COVER`` macros. They are removed by lcov's region filter, whose start
 and stop markers are set to ```ifndef SYNTHESIS`` and to the next ```else``
@@ -92,166 +104,102 @@ inside an ```ifndef SYNTHESIS`` block, which holds for the RTL today.
 3 Results
 =========
 
-The figures below come from ``make coverage BUILD=large JOBS=3`` over the
-whole list of the large build, 256 tests on 23 models, on the sources of
-the main branch at the point where this measurement branched from it. 246
-tests passed, four known failures were left out and six tests failed under
-Verilator (listed below), so their data are not counted. lcov removed 181
-regions and 337 points of simulation-only code. The small build (162 tests)
-was not run, because the large build alone took 57 minutes of wall time on
-a shared machine with three jobs, after 24 minutes of building.
+No figures have been recorded since the tiling functions were left out.
+``make coverage BUILD=large JOBS=3 COVER_TESTS='sched_* common_* buf_*
+regs_top_* wd_rx_delay_large'``, the tests of the units and testbenches
+changed for this measurement (54 tests on 11 models, with every fix of
+section 3.1), had built its models and passed 52 tests, all but the two
+register map tests through the whole switch, when this section was
+written. Its summary was not yet written, so it is not given here.
 
-.. list-table:: Coverage per unit, whole list of the large build
+The whole list of the large build (268 tests on 23 models) was started
+with ``make coverage BUILD=large JOBS=3`` on the sources before the fixes
+to the receive MAC, CRC and buffer testbenches. It built all 23 models in
+about 35 minutes and was stopped after 87 minutes, with 71 tests run, to
+report in time. Of those, 69 passed, ``buf_idle_hold_large_s52`` failed
+(fixed since, see section 3.1) and ``top_wd_time_step_large_s2108`` failed
+(section 3.2). Its figures were not written, because the script reports
+only at the end, so the figures of the whole RTL are still those of the
+previous measurement (98.7 % of lines and 88.1 % of branches, with the
+tiling function counted, from ``make coverage BUILD=large``). In that
+measurement every unit but common met the target. The small build (171
+tests) was not run.
+
+3.1 Failures under Verilator
+----------------------------
+
+The previous measurement had six tests that passed in ``make test`` and
+failed under Verilator, and a test added since then failed in the same way.
+Their causes and fixes are listed in the table below. Every fixed test
+passes in ``make test``. Under Verilator, ``sched_all_random_state``,
+``top_random_init_large_s7``, ``wd_rx_delay_large`` and
+``buf_idle_hold_large_s52`` have passed since their fixes. The fix of the
+receive MAC testbench was checked under Verilator on a small case only.
+
+.. list-table:: Failures under Verilator and their fixes
    :header-rows: 1
-   :widths: 20 18 12 18 12 20
-
-   * - Unit
-     - Lines
-     - Line %
-     - Branches
-     - Branch %
-     - Target
-   * - buffer
-     - 716 of 716
-     - 100.0
-     - 343 of 346
-     - 99.1
-     - met
-   * - classifier
-     - 479 of 485
-     - 98.8
-     - 225 of 231
-     - 97.4
-     - met
-   * - common
-     - 94 of 120
-     - 78.3
-     - 532 of 897
-     - 59.3
-     - below
-   * - egress_sched
-     - 556 of 565
-     - 98.4
-     - 212 of 216
-     - 98.1
-     - met
-   * - estop
-     - 347 of 347
-     - 100.0
-     - 191 of 191
-     - 100.0
-     - met
-   * - port
-     - 98 of 98
-     - 100.0
-     - 40 of 40
-     - 100.0
-     - met
-   * - queue_mgr
-     - 497 of 497
-     - 100.0
-     - 251 of 251
-     - 100.0
-     - met
-   * - regs
-     - 248 of 252
-     - 98.4
-     - 91 of 93
-     - 97.8
-     - met
-   * - rx_mac
-     - 832 of 844
-     - 98.6
-     - 298 of 306
-     - 97.4
-     - met
-   * - seq
-     - 243 of 243
-     - 100.0
-     - 107 of 107
-     - 100.0
-     - met
-   * - time
-     - 469 of 475
-     - 98.7
-     - 148 of 151
-     - 98.0
-     - met
-   * - top
-     - 14 of 14
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - met
-   * - tx_mac
-     - 385 of 386
-     - 99.7
-     - 150 of 150
-     - 100.0
-     - met
-   * - watchdog
-     - 1068 of 1083
-     - 98.6
-     - 474 of 498
-     - 95.2
-     - met
-   * - All
-     - 6046 of 6125
-     - 98.7
-     - 3064 of 3479
-     - 88.1
-     - below in branches
-
-Every unit but common meets the target, and so do the lines of the whole
-RTL. The branches of the whole RTL miss it because of the common unit alone,
-whose RAM macro wrappers hold 365 of its 365 missed branch records (see
-section 4). Without the common unit the other units hold 2532 of 2582
-branch records (98.1 %).
-
-The tests that failed under Verilator pass in ``make test`` and are listed
-in the table below. They fail the run, so the target reports an error.
-
-.. list-table:: Tests that fail under Verilator only
-   :header-rows: 1
-   :widths: 35 65
+   :widths: 26 40 34
 
    * - Test
-     - Failure
+     - Cause
+     - Fix
    * - ``top_random_init_large_s7``, ``regs_top_random_init_large_s3``,
        ``sched_all_random_state``
-     - The ``unique case`` on the one-hot state of ``sl_gate_start``
-       (line 106) finds several states at 0 ns. Verilator draws every
-       state at random before reset, and the check is not held off during
-       reset.
-   * - ``regs_top_large_s1``
-     - The testbench prints ``TEST PASSED`` and then ``TEST FAILED: 0
-       checks failed`` at its end.
+     - The ``unique case`` on the one-hot state of ``sl_gate_start`` found
+       several state bits set at 0 ns, before the asynchronous reset was
+       applied. Verilator stops on the violation, and the simulator of
+       record printed it as a warning.
+     - The next state of ``sl_gate_start`` is built from one-hot terms with
+       no ``unique case``. The state is reset as before, and
+       ``a_state_onehot`` still checks it after reset.
+   * - ``regs_top_large_s1``, ``wd_rx_delay_large``
+     - Verilator runs the rest of the time step after ``$finish``, so the
+       testbench went on to print ``TEST FAILED`` and call ``$fatal`` after
+       ``TEST PASSED``.
+     - The failure branch is taken only when a check failed.
    * - ``rx_mac_p5_s1``
-     - Check P5 reports frame 57 ending with 5 where 3 is expected.
-   * - ``wd_rx_delay_large``
-     - The final check of the testbench fails with 0 errors counted.
+     - Verilator evaluates the index of a compound assignment to a queue
+       element twice. The trailer fault copied a neighbouring byte with one
+       bit flipped, and when that matched the byte already there, the
+       fragment kept its good check and the frame ended as a fragment error.
+       With the seed of the list the test passed in the measured state,
+       because the testbench draws differently since the previous
+       measurement, but seeds 2 to 40 failed in 10 cases.
+     - The index is drawn into a variable first, in the receive MAC
+       testbench and in the same pattern of the CRC testbench.
+   * - ``buf_idle_hold_large_s52``
+     - The test requires held completions with unknown head flags, and
+       Verilator has no unknown values.
+     - The count is required only when a never driven signal reads as
+       unknown. Otherwise the log says that it was not required.
 
-Of the known failures, ``top_wd_time_step_large_s2108`` passed under
-Verilator, and its data are counted.
+3.2 Open failure under Verilator
+--------------------------------
+
+``top_wd_time_step_large_s2108`` passes in ``make test`` and failed under
+Verilator in the stopped run of the whole list. After a time step of
++5000 ns at 57.8 us, three frames of stream 167 whose delimiters came at
+59.0 us to 59.3 us (frames 19, 68 and 165 of ports 1, 3 and 7) are expected
+by the model to get a verdict event, and none came. ``WD_NO_VERDICT`` of
+stream 167 then read 10 where 0 to 9 was expected. The watchdog and time
+units and their testbench are outside this measurement, and the cause has
+not been found.
+
+3.3 Cover points
+----------------
 
 The cover points of the test plan (section 3) are counted by the top-level
-tests. The passing top-level tests of the large build hit 36 of the 37
-bins together. The bin not hit is the overflow table of the key place, as
-the test plan expects.
+tests. The 27 top-level tests that passed in the stopped run of the whole
+list hit 36 of the 37 bins together. The bin not hit is the overflow table
+of the key place, as the test plan expects.
 
 4 Uncovered code
 ================
 
-The common unit is below target in lines and branches. Its misses are the
-function ``best_shape`` that picks the tiling of the RAM macro wrappers
-(``sl_ram_macro_1rw`` and ``sl_ram_macro_1r1w``), which Verilator evaluates
-while it elaborates and never at run time. It holds 26 of the 26 missed
-lines and all 365 missed branch records of the unit, one set for each
-parameterization of the wrappers. The wrappers themselves are reached by
-the two tests on the macro file lists only. The function cannot be reached
-at run time by design, so it may be excluded with that reason by adding
-``best_shape`` up to ``endfunction`` to the region filter of section 2. That
-exclusion has not been made, and the figures of section 3 count the lines.
+The tiling functions of the RAM macro wrappers, which held all the misses of
+the common unit in the previous measurement, now sit in
+``sl_ram_shape_pkg`` and are left out (section 2). The wrappers themselves
+are reached by the two tests on the macro file lists only.
 
 Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
 ``return`` in a function, as a small test case showed. Six branch points
@@ -305,17 +253,14 @@ Toggle, expression and state machine coverage are not measured, and neither
 are the covergroups of the top-level testbench, whose coverage Verilator
 reports as zero.
 
-Coverage does not run in CI. It misses the target in the branches of the
-whole RTL and of the common unit, six tests fail under Verilator, and the
-small build has not been measured. It would also not fit in CI as it
-stands. The 256 tests of the large build used 99 minutes of processor time
-after the models were built, about 12 minutes on eight cores at best, and
-each top-level model took about 14 minutes to build on a loaded machine.
-With the small build and the 17 minutes of today's CI, the estimate is past
-the half hour that CI may take. To join CI, the tiling function must be excluded
-or reached, the six tests must pass under Verilator, the small build must
-be measured, and the run must be cut to fit, for example by the top-level
-tests of one build.
+Coverage does not run in CI, because of its run time. The whole list of
+the large build took 99 minutes of processor time for its tests in the
+previous measurement, after about 24 minutes of building, and each
+top-level model took about 14 minutes to build on a loaded machine. With
+the small build and the 17 minutes of today's CI, the estimate is past the
+half hour that CI may take. To join CI, the run must be cut to fit, for
+example to the top-level tests of one build, and the whole list of both
+builds must first be measured with every test passing under Verilator.
 
 6 Running
 =========
