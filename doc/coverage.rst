@@ -108,9 +108,10 @@ No figures have been recorded since the tiling functions were left out.
 ``make coverage BUILD=large JOBS=3 COVER_TESTS='sched_* common_* buf_*
 regs_top_* wd_rx_delay_large'``, the tests of the units and testbenches
 changed for this measurement (54 tests on 11 models, with every fix of
-section 3.1), had built its models and passed 52 tests, all but the two
-register map tests through the whole switch, when this section was
-written. Its summary was not yet written, so it is not given here.
+section 3.1), passed all 54 tests. lcov then refused to merge the models,
+because line 235 of ``sl_cdc_fifo.sv`` is hit in one model's data with
+none of its branches evaluated (an ``inconsistent`` error), so the run
+wrote no figures. The cause has not been examined.
 
 The whole list of the large build (268 tests on 23 models) was started
 with ``make coverage BUILD=large JOBS=3`` on the sources before the fixes
