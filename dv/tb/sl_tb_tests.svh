@@ -272,6 +272,25 @@ class sl_tb_test_random_init extends sl_tb_test_smoke;
 endclass
 
 // =============================================================================
+// idle: reset, then no traffic for IDLE_CYCLES core cycles
+// =============================================================================
+
+class sl_tb_test_idle extends sl_tb_test;
+  int idle_cycles;
+
+  function new(sl_tb_env env);
+    super.new(env, "idle", 0);
+    if (!$value$plusargs("IDLE_CYCLES=%d", idle_cycles)) idle_cycles = 10000;
+  endfunction
+
+  virtual task body();
+    env.axi.cycles(idle_cycles);
+    env.read_check(RegPortStatus, (1 << NumPorts) - 1, '1, "PORT_STATUS");
+    env.read_check(RegFreeCells, NumCells, '1, "FREE_CELLS");
+  endtask
+endclass
+
+// =============================================================================
 // line_rate: every port at line rate into a permutation of the ports
 // =============================================================================
 
@@ -973,6 +992,7 @@ endclass
 function automatic sl_tb_test sl_tb_make_base_test(string name, sl_tb_env env);
   sl_tb_test_smoke              smoke;
   sl_tb_test_random_init        random_init;
+  sl_tb_test_idle               idle;
   sl_tb_test_line_rate          line_rate;
   sl_tb_test_multicast          multicast;
   sl_tb_test_oversubscribe      oversubscribe;
@@ -991,6 +1011,10 @@ function automatic sl_tb_test sl_tb_make_base_test(string name, sl_tb_env env);
     "random_init": begin
       random_init = new(env);
       return random_init;
+    end
+    "idle": begin
+      idle = new(env);
+      return idle;
     end
     "line_rate": begin
       line_rate = new(env);
