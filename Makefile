@@ -50,6 +50,7 @@ help:
 	@echo "make formal  the formal property sets of formal/*.sby"
 	@echo "make synth  synthesis and timing of the units and the switch (outside CI)"
 	@echo "make model  the Murphi protocol models (outside CI)"
+	@echo "make gatesim  the testbench on the netlist of synth-$(TOP) (outside CI)"
 	@echo "make clean  remove $(BUILD_DIR)/"
 	@echo "Tool settings are in tools/tools.mk, see tools/README.rst."
 
@@ -199,6 +200,86 @@ $(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%:
 	  sdc $(if $(filter $(TOP),$*),syn/constraints.sdc,syn/unit.sdc) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log >&2; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation, run outside CI
+# -----------------------------------------------------------------------------
+
+include tools/gatesim.mk
+
+# The testbench runs on the netlist that synth-$(TOP) wrote, with the cell and
+# RAM macro models, from X. The idle run checks that every control output is
+# known on every cycle after reset for at least GATESIM_IDLE_CYCLES core
+# cycles. The test run sends frames end to end through the scoreboard, with
+# the same check. GATESIM_BUILD=small takes a netlist of the small build,
+# which GATESIM_NETLIST must then name.
+GATESIM_DIR         ?= $(BUILD_DIR)/gatesim
+GATESIM_BUILD       ?= large
+GATESIM_NETLIST     ?= $(SYNTH_DIR)/$(TOP)/netlist.v
+GATESIM_TEST        ?= smoke
+GATESIM_SEED        ?= 1
+GATESIM_IDLE_CYCLES ?= 10000
+GATESIM_TIMEOUT     ?= 3600
+
+ifneq ($(filter-out large small,$(GATESIM_BUILD)),)
+  $(error unknown build '$(GATESIM_BUILD)', use large or small)
+endif
+
+.PHONY: gatesim gatesim-idle gatesim-test gatesim-inputs
+
+gatesim: gatesim-idle gatesim-test
+	@cat $(GATESIM_DIR)/idle.result $(GATESIM_DIR)/test.result
+	@echo "gatesim: passed"
+
+gatesim-inputs:
+	$(call require,$(SIM_PROGRAM))
+	@test -f $(GATESIM_NETLIST) || { echo "error: no netlist at $(GATESIM_NETLIST), run make synth-$(TOP) first" >&2; exit 1; }
+	@for file in $(GATESIM_CELLS); do \
+	  test -f $$file || { echo "error: missing cell model $$file" >&2; exit 1; }; \
+	done
+	@mkdir -p $(GATESIM_DIR)
+
+# Runs one test on the netlist: $(1) run name, $(2) plusargs
+define run_gatesim
+	@echo "gatesim $(1): $(2)"
+	@rm -f $(GATESIM_DIR)/$(1).result
+	@start=$$(date +%s); status=0; \
+	timeout $(GATESIM_TIMEOUT) $(GATESIM_SIM) $(call define_for,$(GATESIM_BUILD),$(SIM_SMALL_DEFINE)) \
+	  -f dv/tb/sl_tb_netlist.f $(GATESIM_CELLS) $(GATESIM_NETLIST) \
+	  --top tb_top --seed $(GATESIM_SEED) $(2) > $(GATESIM_DIR)/$(1).log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	log=$(GATESIM_DIR)/$(1).log; \
+	if [ $$status -eq 124 ]; then \
+	  echo "error: gatesim $(1) did not finish within $(GATESIM_TIMEOUT) s" >&2; exit 1; \
+	fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'TEST PASSED' $$log \
+	   || grep -Eq 'TEST FAILED|\b(Error|ERROR|Fatal|FATAL)\b|\$$fatal' $$log; then \
+	  grep -E 'TEST FAILED|ERROR|Error|Fatal' $$log | head -20 >&2; \
+	  echo "error: gatesim $(1) failed (exit $$status), see $$log" >&2; exit 1; \
+	fi; \
+	start_x=$$(sed -n 's/^known outputs: \([0-9]*\) bits unknown before reset$$/\1/p' $$log); \
+	summary=$$(grep -E '^known outputs: [0-9]+ core cycles, port cycles( [0-9]+)+, [0-9]+ unknown$$' $$log); \
+	if [ -z "$$start_x" ] || [ -z "$$summary" ]; then \
+	  echo "error: gatesim $(1) gave no count of known outputs, see $$log" >&2; exit 1; \
+	fi; \
+	if [ "$$start_x" -eq 0 ]; then \
+	  echo "error: gatesim $(1) had no unknown output before reset, so it did not start from X" >&2; exit 1; \
+	fi; \
+	core=$$(echo "$$summary" | sed 's/^known outputs: \([0-9]*\) core cycles.*/\1/'); \
+	unknown=$$(echo "$$summary" | sed 's/.*, \([0-9]*\) unknown$$/\1/'); \
+	fewest=$$(echo "$$summary" | sed 's/.*port cycles\(.*\), [0-9]* unknown$$/\1/' | tr ' ' '\n' | sed '/^$$/d' | sort -n | head -1); \
+	if [ "$$unknown" -ne 0 ] || [ "$$core" -lt $(3) ] || [ "$$fewest" -eq 0 ]; then \
+	  echo "error: gatesim $(1): $$unknown unknown outputs, $$core core cycles checked (at least $(3) needed), fewest port cycles $$fewest" >&2; exit 1; \
+	fi; \
+	echo "gatesim $(1): passed in $$seconds s, $$start_x output bits unknown before reset, known after it for $$core core cycles and at least $$fewest cycles of each port" \
+	  | tee $(GATESIM_DIR)/$(1).result
+endef
+
+gatesim-idle: gatesim-inputs
+	$(call run_gatesim,idle,+TEST=idle +IDLE_CYCLES=$(GATESIM_IDLE_CYCLES),$(GATESIM_IDLE_CYCLES))
+
+gatesim-test: gatesim-inputs
+	$(call run_gatesim,test,+TEST=$(GATESIM_TEST),1)
 
 # -----------------------------------------------------------------------------
 # Protocol models, run outside CI
