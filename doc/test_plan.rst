@@ -433,3 +433,100 @@ compared where no frame fell in that window. In the flush round of
 ``top_rx_overflow`` every long frame is counted before the minimum frames
 start, so the drops of each phase are known per egress port and the balance
 of port 0 stays exact.
+
+7 Gate-level simulation
+=======================
+
+``make gatesim`` runs the top-level testbench on the netlist that
+``make synth-sl_tsn_switch`` writes to ``build/synth/sl_tsn_switch/netlist.v``,
+with the ASAP7 RVT cell models and the RAM macro models of ``syn/models``.
+The target fails when the netlist or a cell model is missing. It runs
+outside CI, because the netlist takes about 22 minutes to synthesize.
+
+The simulator runs in four states with the cells' timing paths and checks
+off, so the netlist is simulated with zero delay. No state is given a start
+value, and the run is refused unless the control outputs are unknown before
+the first reset. The define ``SL_GATE_NETLIST`` of ``dv/tb/sl_tb_netlist.f``
+connects ``tb_top`` to the netlist's ports, in which every port array is
+flattened with element 0 in the top bits. The testbench reaches the design
+through its ports only, so nothing else changes. Synthesis drops the
+design's assertions, so only the testbench's own checks apply.
+
+Under the same define, every control output is checked on every edge of its
+clock once its reset has first been released. An unknown bit fails the test
+with the name of the output. The checked outputs are listed in the table
+below.
+
+.. list-table:: Outputs checked known after reset
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Outputs
+     - Clock
+   * - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+       ``s_axil_arready_o``, ``s_axil_rvalid_o``
+     - Core
+   * - ``irq_o``, ``wd_event_valid_o``, ``wd_alarm_o``, ``wd_missing_o``
+     - Core
+   * - ``xgmii_txc_o[p]``, ``xgmii_txd_o[p]``
+     - Port p
+
+The target makes two runs. The ``idle`` test resets the switch, sends no
+traffic for ``GATESIM_IDLE_CYCLES`` core cycles (10,000), and reads
+``PORT_STATUS`` and ``FREE_CELLS``. A run passes only when at least that
+many core cycles were checked. The ``smoke`` test (``GATESIM_TEST``) then
+sends frames end to end through the scoreboard as in section 2. Both runs
+must end in ``TEST PASSED`` with no unknown output.
+
+The results on the large build are given in the table below. The netlist
+was written by ``make synth-sl_tsn_switch`` from the RTL of this release
+and passed to the target with ``GATESIM_NETLIST``. The times are
+wall-clock times of ``make gatesim`` with three simulator threads on a
+shared machine. In a separate run, the simulator's elaboration of the
+testbench and the netlist of 1,278,181 cells alone took 34 s and 3.1 GB.
+
+.. list-table:: Results of make gatesim, large build
+   :header-rows: 1
+   :widths: 16 14 35 35
+
+   * - Run
+     - Time
+     - Cycles checked known
+     - Result
+   * - ``idle``
+     - 164 s
+     - 12,515 core, at least 4,887 of each port
+     - Passed, 328 output bits unknown before reset
+   * - ``smoke``
+     - 150 s
+     - 8,826 core, at least 3,446 of each port
+     - Passed, 34 frames started, 0 errors
+
+Four more tests were run on the same netlist, each by itself with
+``make gatesim-test GATESIM_TEST=NAME`` and seed 1. They are listed in the
+table below, and each passed with no unknown output.
+
+.. list-table:: Further tests on the netlist, large build
+   :header-rows: 1
+   :widths: 16 14 35 35
+
+   * - Test
+     - Time
+     - Cycles checked known
+     - Frames
+   * - ``line_rate``
+     - 564 s
+     - 38,062 core, at least 14,866 of each port
+     - 960 started, 960 left
+   * - ``multicast``
+     - 658 s
+     - 51,943 core, at least 20,288 of each port
+     - 320 started, 1,049 left
+   * - ``resets``
+     - 720 s
+     - 53,153 core, at least 20,760 of each port
+     - 624 started, 593 left
+   * - ``errors``
+     - 445 s
+     - 33,539 core, at least 13,099 of each port
+     - 384 started, 121 left
