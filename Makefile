@@ -239,7 +239,8 @@ gatesim-inputs:
 	done
 	@mkdir -p $(GATESIM_DIR)
 
-# Runs one test on the netlist: $(1) run name, $(2) plusargs
+# Runs one test on the netlist: $(1) run name, $(2) plusargs, $(3) fewest core
+# cycles to be checked known
 define run_gatesim
 	@echo "gatesim $(1): $(2)"
 	@rm -f $(GATESIM_DIR)/$(1).result
