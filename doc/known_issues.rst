@@ -55,12 +55,13 @@ in this release.
 * Placement and routing (``make pnr``), hold timing, the fast corner and the
   equivalence check of the netlists have not been run.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 7)
-  has run on the large build's netlist only, with zero delay. The target's
-  ``idle`` and ``smoke`` runs passed, and so did ``line_rate``,
-  ``multicast``, ``resets`` and ``errors``, each with one seed. The other
-  top-level tests, the small build's netlist and a netlist with the delays of
-  placement and routing have not been simulated. The target does not run in
-  CI, because it needs the netlist of ``make synth-sl_tsn_switch``.
+  runs with zero delay. On the large build's netlist the target's ``idle``
+  and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,
+  ``resets`` and ``errors``, each with one seed. On the small build's
+  netlist only ``idle`` and ``smoke`` were run, and both passed. The other
+  top-level tests and a netlist with the delays of placement and routing
+  have not been simulated. The target does not run in CI, because it needs
+  the netlist of ``make synth-sl_tsn_switch``.
 * Line and branch coverage misses its 90 % target in branches. The best
   figure, from ``make coverage BUILD=large`` over the whole list of the
   large build on an earlier state of this release, is 98.7 % of lines and

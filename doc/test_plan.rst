@@ -494,13 +494,36 @@ testbench and the netlist of 1,278,181 cells alone took 34 s and 3.1 GB.
      - Cycles checked known
      - Result
    * - ``idle``
-     - 164 s
+     - 113 s
      - 12,515 core, at least 4,887 of each port
      - Passed, 328 output bits unknown before reset
    * - ``smoke``
      - 150 s
      - 8,826 core, at least 3,446 of each port
      - Passed, 34 frames started, 0 errors
+
+The small build's netlist of 737,359 cells was synthesized by the same flow
+with ``make synth-sl_tsn_switch SYNTH_DEFINES='SL_RAM_MACROS SL_BUILD_SMALL'
+SYNTH_DIR=build/synth_small`` in 418 s, and simulated with
+``make gatesim GATESIM_BUILD=small`` and that netlist. The results are given
+in the table below.
+
+.. list-table:: Results of make gatesim, small build
+   :header-rows: 1
+   :widths: 16 14 35 35
+
+   * - Run
+     - Time
+     - Cycles checked known
+     - Result
+   * - ``idle``
+     - 40 s
+     - 11,313 core, at least 4,417 of each port
+     - Passed, 104 output bits unknown before reset
+   * - ``smoke``
+     - 60 s
+     - 7,490 core, at least 2,924 of each port
+     - Passed, 18 frames started, 0 errors
 
 Four more tests were run on the same netlist, each by itself with
 ``make gatesim-test GATESIM_TEST=NAME`` and seed 1. They are listed in the
