@@ -211,8 +211,8 @@ include tools/gatesim.mk
 # RAM macro models, from X. The idle run checks that every control output is
 # known on every cycle after reset for at least GATESIM_IDLE_CYCLES core
 # cycles. The test run sends frames end to end through the scoreboard, with
-# the same check. GATESIM_BUILD=small takes a netlist of the small build,
-# which GATESIM_NETLIST must then name.
+# the same check. GATESIM_BUILD=small compiles the testbench for the small
+# build, whose netlist GATESIM_NETLIST must then name.
 GATESIM_DIR         ?= $(BUILD_DIR)/gatesim
 GATESIM_BUILD       ?= large
 GATESIM_NETLIST     ?= $(SYNTH_DIR)/$(TOP)/netlist.v
