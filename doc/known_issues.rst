@@ -69,6 +69,14 @@ in this release.
     counters and service engine.
 * Placement and routing (``make pnr``), hold timing, the fast corner and the
   equivalence check of the netlists have not been run.
+* Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
+  runs with zero delay. On the large build's netlist the target's ``idle``
+  and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,
+  ``resets`` and ``errors``, each with one seed. On the small build's
+  netlist only ``idle`` and ``smoke`` were run, and both passed. The other
+  top-level tests and a netlist with the delays of placement and routing
+  have not been simulated. The target does not run in CI, because it needs
+  the netlist of ``make synth-sl_tsn_switch``.
 * Line and branch coverage has no figures since the tiling functions of
   the RAM macro wrappers were left out of it. The last whole figure, from
   ``make coverage BUILD=large`` over the whole list of the large build on an
