@@ -45,6 +45,7 @@ package qm_tb_pkg;
   typedef struct {
     sl_cls_out_t item;
     int          release_at;
+    bit          stale;
   } res_item_t;
 
   // Descriptor held in a model ring

@@ -138,6 +138,10 @@ module tb_queue_mgr;
   int                         res_next_idx    [  NumCtx];
   int                         delivered       [  NumCtx];
   int                         consumed        [  NumCtx];
+  res_item_t                  lane_item       [       2];
+  // results taken by the design and not yet joined, with their index
+  res_item_t                  held_res        [  NumCtx] [        $];
+  int                         held_idx        [  NumCtx] [        $];
   bit                         lane_busy       [       2];
   bit                         lane_safe       [       2];
   int                         lane_ctx        [       2];
@@ -223,6 +227,9 @@ module tb_queue_mgr;
 
   seq_ref         sref;
   sl_wd_outcome_t exp_oc          [$];
+  // failed outcomes of voided on-time results, in no fixed order
+  sl_wd_outcome_t exp_void        [$];
+  int             n_void_outcomes;
   bit             stream_override;
   sl_fwd_result_t stream_res;
   int             n_recovery;
@@ -256,12 +263,33 @@ module tb_queue_mgr;
     return addr[19:16] == 4'h6 && addr[5];
   endfunction
 
-  function automatic void push_result(int ctx, sl_cls_out_t item, int release_at);
+  function automatic void push_result(int ctx, sl_cls_out_t item, int release_at, bit stale = 0);
     res_item_t r;
     r.item = item;
     r.release_at = release_at;
+    r.stale = stale;
     pend_res[ctx].push_back(r);
     res_next_idx[ctx]++;
+  endfunction
+
+  // An on-time result that no frame takes is voided, and its frame is
+  // reported to the watchdog as failed (interface section 9.2)
+  function automatic void expect_void(sl_fwd_result_t r);
+    if (r.is_stream && r.wd_pending) begin
+      exp_void.push_back('{stream: r.stream, pending: 1'b1, window: r.wd_window,
+                         reason: DropFrameErr});
+    end
+  endfunction
+
+  // A result taken while its port is down, or a stale one, is voided. Any
+  // other is held until its frame passes the join or the port goes down.
+  function automatic void take_result(int ctx, res_item_t r);
+    if (r.stale || !port_up[r.item.port]) begin
+      expect_void(r.item.result);
+    end else begin
+      held_res[ctx].push_back(r);
+      held_idx[ctx].push_back(delivered[ctx]);
+    end
   endfunction
 
   // Builds a frame end with its result; results (and stale ones ahead of it)
@@ -324,7 +352,7 @@ module tb_queue_mgr;
         item.result = f.res;
         item.result.frame_num = FrameNumW'((f.frame_num + 255 - $urandom_range(0, 60)) % 256);
         item.result.egress_mask = NumPorts'($urandom);
-        push_result(ctx, item, now);
+        push_result(ctx, item, now, 1'b1);
         n_stale++;
       end
       item.port = PortW'(port);
@@ -610,6 +638,7 @@ module tb_queue_mgr;
         lane_busy[l] = 1'b1;
         lane_ctx[l]  = c;
         res_data[l]  = pend_res[c][0].item;
+        lane_item[l] = pend_res[c][0];
         void'(pend_res[c].pop_front());
       end
     end
@@ -915,6 +944,7 @@ module tb_queue_mgr;
       if (res_valid[l]) begin
         if (res_ready[l]) begin
           lane_taken[l] = 1'b1;
+          take_result(lane_ctx[l], lane_item[l]);
           delivered[lane_ctx[l]]++;
         end else begin
           n_lane_block++;
@@ -956,6 +986,10 @@ module tb_queue_mgr;
           if (!inflight[i].hdr_lost && !inflight[i].no_result &&
               consumed[c] < inflight[i].res_idx + 1) begin
             consumed[c] = inflight[i].res_idx + 1;
+            while (held_idx[c].size() > 0 && held_idx[c][0] < consumed[c]) begin
+              void'(held_idx[c].pop_front());
+              void'(held_res[c].pop_front());
+            end
           end
         end
       end
@@ -993,10 +1027,21 @@ module tb_queue_mgr;
       end
     end
 
-    // stream outcomes, one per stream frame in enqueue order
+    // stream outcomes, one per stream frame in enqueue order, and the failed
+    // outcomes of voided results between them
     if (oc_valid) begin
+      int k;
       n_outcomes++;
-      if (exp_oc.size() == 0) begin
+      k = -1;
+      if (exp_oc.size() == 0 || oc_data !== exp_oc[0]) begin
+        foreach (exp_void[i]) begin
+          if (k < 0 && oc_data === exp_void[i]) k = i;
+        end
+      end
+      if (k >= 0) begin
+        exp_void.delete(k);
+        n_void_outcomes++;
+      end else if (exp_oc.size() == 0) begin
         fail($sformatf("outcome %p without a stream frame", oc_data));
       end else begin
         sl_wd_outcome_t e;
@@ -1050,6 +1095,7 @@ module tb_queue_mgr;
     if (lane_busy[0] || lane_busy[1]) return 1'b0;
     for (int c = 0; c < NumCtx; c++) if (pend_res[c].size() > 0) return 1'b0;
     if (exp_free.size() > 0 || exp_refset_head.size() > 0 || exp_oc.size() > 0) return 1'b0;
+    if (exp_void.size() > 0) return 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       if (exp_start[p].size() > 0) return 1'b0;
       if (!port_up_m[p]) for (int q = 0; q < NumQueues; q++) if (mq[p][q].size() > 0) return 1'b0;
@@ -1212,6 +1258,9 @@ module tb_queue_mgr;
     for (int pre = 0; pre < NumClasses; pre++) begin
       int c;
       c = ctx_index(p, 1'(pre));
+      foreach (held_res[c][i]) expect_void(held_res[c][i].item.result);
+      held_res[c].delete();
+      held_idx[c].delete();
       pend_res[c].delete();
       frame_num[c] = 0;
       consumed[c] = 0;
@@ -1747,6 +1796,7 @@ module tb_queue_mgr;
     n_recovery = 0;
     n_numbered = 0;
     n_outcomes = 0;
+    n_void_outcomes = 0;
     done_taken = 1'b0;
     for (int l = 0; l < 2; l++) begin
       lane_busy[l]  = 1'b0;
@@ -1850,7 +1900,11 @@ module tb_queue_mgr;
              n_tx_lost, n_refused, n_rx_lost);
     $display("stream outcomes %0d, recovery discards %0d, generated numbers %0d", n_outcomes,
              n_recovery, n_numbered);
+    $display("failed outcomes of voided results %0d", n_void_outcomes);
     if (exp_oc.size() != 0) fail($sformatf("%0d stream outcomes missing", exp_oc.size()));
+    if (exp_void.size() != 0) begin
+      fail($sformatf("%0d failed outcomes of voided results missing", exp_void.size()));
+    end
     end_test(errors, $sformatf("%0d errors", errors));
   end
 

@@ -424,7 +424,7 @@ module sl_cls_lookup
   sl_cls_out_t fifo_head;
   logic        fifo_full;
   logic        fifo_pop;
-  logic        head_up;
+  logic        head_kept;
   logic        drop_head;
   logic        held_q;
 
@@ -442,10 +442,12 @@ module sl_cls_lookup
   );
 
   // A result whose port went down is dropped at the head, unless it is
-  // already offered, in which case it stays until taken
-  assign head_up     = port_up_i[fifo_head.port];
-  assign res_valid_o = fifo_valid && (head_up || held_q);
-  assign drop_head   = fifo_valid && !head_up && !held_q;
+  // already offered, in which case it stays until taken. An on-time result is
+  // still offered, because the queue manager reports its frame's failure to
+  // the watchdog.
+  assign head_kept   = port_up_i[fifo_head.port] || fifo_head.result.wd_pending;
+  assign res_valid_o = fifo_valid && (head_kept || held_q);
+  assign drop_head   = fifo_valid && !head_kept && !held_q;
   assign fifo_pop    = (res_valid_o && res_ready_i) || drop_head;
   assign res_o       = fifo_head;
 

@@ -24,6 +24,7 @@ module sl_qm_enqueue
     input  logic           [    NumCtx-1:0] res_head_valid_i,
     input  logic           [ FrameNumW-1:0] res_head_num_i  [  NumCtx],
     output logic                            res_pop_o,
+    output logic                            res_void_o,
     // release credit and stages in flight
     input  logic                            issue_ok_i,
     output logic           [           2:0] pipe_next_o,
@@ -93,17 +94,21 @@ module sl_qm_enqueue
 
     // An abort follows a port reset, after which any result waiting belongs to
     // a newer frame, so an abort neither waits for nor takes a result.
-    j_expect  = !j_done_q.fend.hdr_lost && (j_done_q.fend.err != RxErrAbort);
-    j_match   = j_expect && (j_head_match != '0);
-    j_stale   = j_expect && j_head_valid && (j_head_match == '0);
+    j_expect   = !j_done_q.fend.hdr_lost && (j_done_q.fend.err != RxErrAbort);
+    j_match    = j_expect && (j_head_match != '0);
+    j_stale    = j_expect && j_head_valid && (j_head_match == '0);
 
     // A port that goes down while its result is awaited ends the wait. Its
     // result FIFO is flushed, so the frame leaves without one.
-    j_lost    = j_expect && !j_head_valid && j_port_down;
+    j_lost     = j_expect && !j_head_valid && j_port_down;
 
     // A register access of the sequence unit takes the slot behind a held join
-    j_fire    = j_valid_q && issue_ok_i && !seq_hold && (!j_expect || j_match || j_lost);
-    res_pop_o = j_valid_q && (j_stale || (j_match && j_fire));
+    j_fire     = j_valid_q && issue_ok_i && !seq_hold && (!j_expect || j_match || j_lost);
+    res_pop_o  = j_valid_q && j_match && j_fire;
+
+    // A stale result is voided rather than popped, so that the result FIFO
+    // still reports the outcome of an on-time frame that never completed
+    res_void_o = j_valid_q && j_stale;
   end
 
   assign done_ready_o = !j_valid_q || j_fire;

@@ -55,6 +55,12 @@ module sl_queue_mgr
   logic                           res_head_valid;
   sl_fwd_result_t                 res_head;
   logic                           res_pop;
+  logic                           res_void;
+  logic                           voc_valid;
+  sl_wd_outcome_t                 voc;
+  logic                           voc_ready;
+  logic                           enq_oc_valid;
+  sl_wd_outcome_t                 enq_oc;
   logic           [   NumCtx-1:0] res_head_valid_all;
   logic           [FrameNumW-1:0] res_head_num       [NumCtx];
 
@@ -70,7 +76,11 @@ module sl_queue_mgr
       .rd_result_o (res_head),
       .head_valid_o(res_head_valid_all),
       .head_num_o  (res_head_num),
-      .rd_pop_i    (res_pop)
+      .rd_pop_i    (res_pop),
+      .rd_void_i   (res_void),
+      .voc_valid_o (voc_valid),
+      .voc_o       (voc),
+      .voc_ready_i (voc_ready)
   );
 
   // ===========================================================================
@@ -126,6 +136,7 @@ module sl_queue_mgr
       .res_head_valid_i(res_head_valid_all),
       .res_head_num_i  (res_head_num),
       .res_pop_o       (res_pop),
+      .res_void_o      (res_void),
       .issue_ok_i      (issue_ok),
       .pipe_next_o     (pipe_next),
       .ring_count_i    (ring_count),
@@ -147,11 +158,20 @@ module sl_queue_mgr
       .ev_queue_o      (ev_queue),
       .ev_full_o       (ev_full),
       .ev_down_o       (ev_down),
-      .oc_valid_o      (oc_valid_o),
-      .oc_o            (oc_o),
+      .oc_valid_o      (enq_oc_valid),
+      .oc_o            (enq_oc),
       .seq_cfg_req_i   (seq_cfg_req_i),
       .seq_cfg_rsp_o   (seq_cfg_rsp_o)
   );
+
+  // ===========================================================================
+  // Watchdog outcomes
+  // ===========================================================================
+
+  // The enqueue pipeline's outcome goes first, a voided result's waits
+  assign voc_ready  = !enq_oc_valid;
+  assign oc_valid_o = enq_oc_valid || voc_valid;
+  assign oc_o       = enq_oc_valid ? enq_oc : voc;
 
   // ===========================================================================
   // Reader completions
