@@ -383,6 +383,13 @@ lines that begin with ``MEASURED`` and the test name.
        reason 4, alarm and injected stop
    * - ``top_wd_v2``, ``top_wd_v3``, ``top_wd_v5``
      - The review cases V2, V3 and V5
+   * - ``top_wd_port_reset``
+     - A reset of the receiving port at eight points of an on-time frame
+       after its header record has reached the core, one cycle after its end
+       and 2.1 us after it, each on its own stream, missing flags against
+       80 ns of the close
+   * - ``top_wd_port_reset_early``
+     - The same, with the reset 1 to 6 port cycles after the frame's start
    * - ``top_preempt_loopback``, ``top_preempt_line_rate``
      - Fragments looped from one port into another and reassembled, express
        waits, and line rate with mixed classes

@@ -826,6 +826,71 @@ class sl_tb_test_wd_drop extends sl_tb_test_wd;
 endclass
 
 // =============================================================================
+// top_wd_port_reset: a port reset at each point of an on-time frame
+// =============================================================================
+
+class sl_tb_test_wd_port_reset extends sl_tb_test_wd;
+  localparam longint Period = 16384;
+  localparam longint Window = 6000;
+  localparam int     Port = 1;
+  localparam int     FrameBytes = 282;
+
+  // Resets 1 to 6 port cycles after the frame start come before its header
+  // record reaches the core, the later ones after it
+  localparam int     EarlyOffsets[6] = '{1, 2, 3, 4, 5, 6};
+  localparam int     Offsets[8] = '{7, 8, 10, 12, 16, 24, 30, 34};
+
+  bit                early;
+
+  function new(sl_tb_env env, bit early);
+    super.new(env, early ? "top_wd_port_reset_early" : "top_wd_port_reset", 0);
+    this.early = early;
+  endfunction
+
+  // One stream per case, each frame stamped 300 ns into a window. A reset
+  // that cuts the frame leaves the window missing, flagged within 80 ns of
+  // its close. A reset 2100 ns after the frame's end, when the frame has
+  // surely been stored, leaves the window satisfied. One cycle after the end
+  // either is allowed.
+  virtual task body();
+    int used[$];
+    int offsets[$];
+    int cases;
+
+    if (early) foreach (EarlyOffsets[i]) offsets.push_back(EarlyOffsets[i]);
+    else foreach (Offsets[i]) offsets.push_back(Offsets[i]);
+    cases = early ? offsets.size() : offsets.size() + 2;
+
+    for (int c = 0; c < cases; c++) begin
+      int         s = pick_stream(used);
+      longint     start;
+      sl_tb_frame frame;
+
+      // Each case waits for the replica of the port to lock again
+      wait_locked();
+      start = start_after(env.clock_model.now() + 3000.0, Period);
+      tag_stream(s, NumPorts'(1) << Dest, 0, '0, 3'b000);
+      watch_stream(s, start, Period, Window);
+      frame = frame_stamped(Port, s, real'(start) + 300.0, FrameBytes, 0, c);
+      wait (env.drivers[Port].current == frame);
+
+      if (c < offsets.size()) begin
+        repeat (offsets[c]) @(posedge env.port_vif[Port].clk);
+      end else begin
+        wait (env.drivers[Port].current != frame);
+        @(posedge env.port_vif[Port].clk);
+        if (c == cases - 1) wait_ns(2100.0);
+      end
+      reset_port(Port, 8, 1'b1, null);
+      settle_port(Port);
+      wait_until(sim_at(real'(start + Window)) + 3000.0);
+    end
+    measured($sformatf("%0d resets of port %0d, each on a frame of its own watched stream", cases,
+                       Port));
+  endtask
+endclass
+
+// =============================================================================
 // top_wd_alarm: a critical stream reaches its miss threshold
 // =============================================================================
 
@@ -1639,6 +1704,7 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
   sl_tb_test_wd_time_step        wd_time_step;
   sl_tb_test_wd_replicas         wd_replicas;
   sl_tb_test_wd_drop             wd_drop;
+  sl_tb_test_wd_port_reset       wd_port_reset;
   sl_tb_test_wd_alarm            wd_alarm;
   sl_tb_test_wd_v2               wd_v2;
   sl_tb_test_wd_v3               wd_v3;
@@ -1694,6 +1760,14 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
     "top_wd_drop": begin
       wd_drop = new(env);
       return wd_drop;
+    end
+    "top_wd_port_reset": begin
+      wd_port_reset = new(env, 1'b0);
+      return wd_port_reset;
+    end
+    "top_wd_port_reset_early": begin
+      wd_port_reset = new(env, 1'b1);
+      return wd_port_reset;
     end
     "top_wd_alarm": begin
       wd_alarm = new(env);
