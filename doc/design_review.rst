@@ -93,10 +93,12 @@ The findings of the first review are listed below.
        reach the result FIFO after the flush, and every later frame takes
        the previous frame's result.
      - high
-     - Frames numbered in header and end status, stale results discarded,
-       result FIFOs flushed while the port is down.
+     - Frames numbered in header and end status, stale results and the
+       results of a port that is down voided, and the outcome of an on-time
+       frame among them sent to the watchdog as failed.
      - ``top_l4_port_reset_large_s9``, ``top_l4_port_reset_small_s29``,
-       ``buf_ingress_down_large_s8``
+       ``buf_ingress_down_large_s8``, ``top_wd_port_reset_large_s2122``,
+       ``top_wd_port_reset_small_s2222``
    * - L5
      - An egress reset in mid-frame releases the frame from its head and
        frees cells twice.

@@ -844,16 +844,21 @@ and step, so an outcome of an older window matches nothing.
 9.2 Pending frames and outcomes
 -------------------------------
 
-An on-time frame satisfies its window only provisionally, because its FCS
-and its storage are checked after its header. Each window keeps a count of
-good frames and a count of pending frames. An on-time verdict adds a pending
-frame. When the frame's outcome is known at enqueue, a frame dropped under
-reason 1 or 2 is removed, and any other frame becomes good. A window that
-closes with pending frames stays open for outcomes until every pending frame
-has resolved or 2 us have passed after the close. Frames still pending at
-that bound are taken as failed. The window is then missing if it has no good
-frame, which raises a late missing event, flagged on ``wd_missing_o`` within
-80 ns of the frame's outcome or of the bound.
+An on-time frame satisfies its window only provisionally, because its FCS and
+its storage are checked after its header. Each window keeps a count of good
+frames and a count of pending frames. An on-time verdict adds a pending frame.
+When the frame's outcome is known at enqueue, a frame dropped under reason 1
+or 2 is removed, and any other frame becomes good. A frame whose
+classification result is discarded before its frame end arrives is removed as
+well. That happens to a frame cut by a reset of its port, because the results
+of a port are discarded while it is down, and to a result found stale at the
+join. The queue manager sends the outcome of such a frame within a few core
+cycles, so the window of a frame cut before the close is flagged within 80 ns
+of the close. A window that closes with pending frames stays open for outcomes
+until every pending frame has resolved or 2 us have passed after the close.
+Frames still pending at that bound are taken as failed. The window is then
+missing if it has no good frame, which raises a late missing event, flagged on
+``wd_missing_o`` within 80 ns of the frame's outcome or of the bound.
 
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails. A window counts at most 15 pending frames, and one that
