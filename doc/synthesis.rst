@@ -175,21 +175,22 @@ sl_seq_unit         31,646    7,445.4      10     247       -      313        73
 sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
 sl_watchdog        240,215   49,945.5      56   -53.2       -    1,280       5.8  ``make synth-sl_watchdog``
 sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
-sl_queue_mgr       110,907   30,798.5      50     245       -        -         -  ``make synth-sl_queue_mgr``
+sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,277,079  330,629.3     245  -193.2     466    1,415         2  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock. The core clock
-is met by eleven of the thirteen units alone. The watchdog misses it by
-53.2 ps and the time core by 36.5 ps. The whole switch misses it by 193.2 ps
-at 617 endpoints, 590 of them in the watchdog's wheel. The row of the queue
-manager was measured on its latest RTL, where the output and estimate slacks
-were not recorded. The whole switch was run on the RTL of this release except
-the last change of the watchdog's counters and service engine, whose paths
-it shows met or not at all. An earlier run of the whole switch, before the
-scheduler's remainder and the watchdog's arm unit, lane and service engine
-were changed, gave -462.7 ps at 4,389 endpoints.
+is met by eleven of the thirteen units alone. The watchdog misses it by 53.2
+ps and the time core by 36.5 ps. The whole switch misses it by 193.2 ps at 617
+endpoints, 590 of them in the watchdog's wheel. The whole switch was run on
+the RTL of this release except the last change of the watchdog's counters and
+service engine, whose paths it shows met or not at all, and the change that
+voids the classification results of a port that is down. The classifier's row
+also predates that change, which adds one gate to its result output. An
+earlier run of the whole switch, before the scheduler's remainder and the
+watchdog's arm unit, lane and service engine were changed, gave -462.7 ps at
+4,389 endpoints.
 
 The paths that miss the core clock are listed in the following table, with
 the worst slack in ps of each group of endpoints, for the unit alone in its
