@@ -99,7 +99,7 @@ module sl_qm_enqueue
     j_stale    = j_expect && j_head_valid && (j_head_match == '0);
 
     // A port that goes down while its result is awaited ends the wait. Its
-    // result FIFO is flushed, so the frame leaves without one.
+    // results are voided, so the frame leaves without one.
     j_lost     = j_expect && !j_head_valid && j_port_down;
 
     // A register access of the sequence unit takes the slot behind a held join

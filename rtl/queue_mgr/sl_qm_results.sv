@@ -13,19 +13,19 @@ module sl_qm_results
     input  logic                           rst_n_i,
     input  logic           [ NumPorts-1:0] port_up_i,
     input  logic           [          1:0] res_valid_i,
-    input  sl_cls_out_t                    res_i       [     2],
+    input  sl_cls_out_t                    res_i         [     2],
     output logic           [          1:0] res_ready_o,
     input  logic           [     CtxW-1:0] rd_ctx_i,
     output logic                           rd_valid_o,
     output sl_fwd_result_t                 rd_result_o,
     output logic           [   NumCtx-1:0] head_valid_o,
-    output logic           [FrameNumW-1:0] head_num_o  [NumCtx],
+    output logic           [FrameNumW-1:0] head_num_o    [NumCtx],
     input  logic                           rd_pop_i,
     input  logic                           rd_void_i,
     // Failed outcomes of on-time frames whose results were voided
-    output logic                           voc_valid_o,
-    output sl_wd_outcome_t                 voc_o,
-    input  logic                           voc_ready_i
+    output logic                           failed_valid_o,
+    output sl_wd_outcome_t                 failed_o,
+    input  logic                           failed_ready_i
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
@@ -35,14 +35,14 @@ module sl_qm_results
   // Storage and pointers
   // ===========================================================================
 
-  sl_fwd_result_t              mem_q       [NumCtx] [Depth];
-  logic           [ Depth-1:0] void_q      [NumCtx];
-  logic           [  PtrW-1:0] rd_ptr_q    [NumCtx];
-  logic           [  PtrW-1:0] wr_ptr_q    [NumCtx];
-  logic           [CountW-1:0] count_q     [NumCtx];
-  logic           [CountW-1:0] taken_q     [NumCtx];
+  sl_fwd_result_t              mem_q          [NumCtx] [Depth];
+  logic           [ Depth-1:0] void_q         [NumCtx];
+  logic           [  PtrW-1:0] rd_ptr_q       [NumCtx];
+  logic           [  PtrW-1:0] wr_ptr_q       [NumCtx];
+  logic           [CountW-1:0] count_q        [NumCtx];
+  logic           [CountW-1:0] taken_q        [NumCtx];
 
-  logic           [  CtxW-1:0] lane_ctx    [     2];
+  logic           [  CtxW-1:0] lane_ctx       [     2];
   logic           [       1:0] lane_flush;
   logic           [       1:0] lane_keep;
   logic           [       1:0] lane_write;
@@ -50,16 +50,16 @@ module sl_qm_results
   logic           [CountW-1:0] lane1_count;
 
   logic           [       1:0] wr_valid_q;
-  logic           [  CtxW-1:0] wr_ctx_q    [     2];
+  logic           [  CtxW-1:0] wr_ctx_q       [     2];
   logic           [       1:0] wr_void_q;
-  sl_fwd_result_t              wr_result_q [     2];
+  sl_fwd_result_t              wr_result_q    [     2];
 
   logic           [NumCtx-1:0] head_void;
   logic           [NumCtx-1:0] owed;
   logic           [NumCtx-1:0] grant;
-  logic                        voc_free;
-  logic                        voc_valid_q;
-  sl_wd_outcome_t              voc_q;
+  logic                        failed_free;
+  logic                        failed_valid_q;
+  sl_wd_outcome_t              failed_q;
 
   // ===========================================================================
   // Lane admission
@@ -195,7 +195,7 @@ module sl_qm_results
   // The lowest context with an on-time void head takes the outcome register
   // when it is free. Voids come only from resets and stale results, so the
   // fixed order starves no context for long.
-  assign voc_free = !voc_valid_q || voc_ready_i;
+  assign failed_free = !failed_valid_q || failed_ready_i;
 
   always_comb begin
     logic [NumCtx-1:0] lower;
@@ -203,19 +203,19 @@ module sl_qm_results
     for (int unsigned span = 1; span < NumCtx; span = span * 2) begin
       lower = lower | (lower << span);
     end
-    grant = voc_free ? (owed & ~lower) : '0;
+    grant = failed_free ? (owed & ~lower) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      voc_valid_q <= 1'b0;
-      voc_q       <= '0;
-    end else if (voc_free) begin
-      voc_valid_q <= owed != '0;
-      voc_q       <= '0;
+      failed_valid_q <= 1'b0;
+      failed_q       <= '0;
+    end else if (failed_free) begin
+      failed_valid_q <= owed != '0;
+      failed_q       <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         if (grant[c]) begin
-          voc_q <= '{
+          failed_q <= '{
               stream: mem_q[c][rd_ptr_q[c]].stream,
               pending: 1'b1,
               window: mem_q[c][rd_ptr_q[c]].wd_window,
@@ -226,15 +226,15 @@ module sl_qm_results
     end
   end
 
-  assign voc_valid_o = voc_valid_q;
-  assign voc_o       = voc_q;
+  assign failed_valid_o = failed_valid_q;
+  assign failed_o       = failed_q;
 
   // ===========================================================================
   // Read port
   // ===========================================================================
 
-  assign rd_valid_o  = head_valid_o[rd_ctx_i];
-  assign rd_result_o = mem_q[rd_ctx_i][rd_ptr_q[rd_ctx_i]];
+  assign rd_valid_o     = head_valid_o[rd_ctx_i];
+  assign rd_result_o    = mem_q[rd_ctx_i][rd_ptr_q[rd_ctx_i]];
 
   // Head of every context, for the frame number match of the join
   always_comb begin
@@ -251,7 +251,7 @@ module sl_qm_results
   `SL_ASSERT(a_pop_valid, rd_pop_i |-> rd_valid_o, clk_i, rst_n_i)
   `SL_ASSERT(a_void_valid, rd_void_i |-> rd_valid_o, clk_i, rst_n_i)
   `SL_ASSERT(a_grant_one, $onehot0(grant), clk_i, rst_n_i)
-  `SL_ASSERT_HANDSHAKE(a_voc_hold, voc_valid_o, voc_ready_i, voc_o, clk_i, rst_n_i)
+  `SL_ASSERT_HANDSHAKE(a_failed_hold, failed_valid_o, failed_ready_i, failed_o, clk_i, rst_n_i)
   // Lane copies, because Verilator takes no $stable of an unpacked element
   sl_cls_out_t lane0_res;
   sl_cls_out_t lane1_res;

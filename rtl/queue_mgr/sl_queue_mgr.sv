@@ -56,31 +56,31 @@ module sl_queue_mgr
   sl_fwd_result_t                 res_head;
   logic                           res_pop;
   logic                           res_void;
-  logic                           voc_valid;
-  sl_wd_outcome_t                 voc;
-  logic                           voc_ready;
+  logic                           failed_valid;
+  sl_wd_outcome_t                 failed_oc;
+  logic                           failed_ready;
   logic                           enq_oc_valid;
   sl_wd_outcome_t                 enq_oc;
   logic           [   NumCtx-1:0] res_head_valid_all;
   logic           [FrameNumW-1:0] res_head_num       [NumCtx];
 
   sl_qm_results u_results (
-      .clk_i       (clk_i),
-      .rst_n_i     (rst_n_i),
-      .port_up_i   (port_up_i),
-      .res_valid_i (res_valid_i),
-      .res_i       (res_i),
-      .res_ready_o (res_ready_o),
-      .rd_ctx_i    (res_ctx),
-      .rd_valid_o  (res_head_valid),
-      .rd_result_o (res_head),
-      .head_valid_o(res_head_valid_all),
-      .head_num_o  (res_head_num),
-      .rd_pop_i    (res_pop),
-      .rd_void_i   (res_void),
-      .voc_valid_o (voc_valid),
-      .voc_o       (voc),
-      .voc_ready_i (voc_ready)
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .port_up_i     (port_up_i),
+      .res_valid_i   (res_valid_i),
+      .res_i         (res_i),
+      .res_ready_o   (res_ready_o),
+      .rd_ctx_i      (res_ctx),
+      .rd_valid_o    (res_head_valid),
+      .rd_result_o   (res_head),
+      .head_valid_o  (res_head_valid_all),
+      .head_num_o    (res_head_num),
+      .rd_pop_i      (res_pop),
+      .rd_void_i     (res_void),
+      .failed_valid_o(failed_valid),
+      .failed_o      (failed_oc),
+      .failed_ready_i(failed_ready)
   );
 
   // ===========================================================================
@@ -169,9 +169,9 @@ module sl_queue_mgr
   // ===========================================================================
 
   // The enqueue pipeline's outcome goes first, a voided result's waits
-  assign voc_ready  = !enq_oc_valid;
-  assign oc_valid_o = enq_oc_valid || voc_valid;
-  assign oc_o       = enq_oc_valid ? enq_oc : voc;
+  assign failed_ready = !enq_oc_valid;
+  assign oc_valid_o   = enq_oc_valid || failed_valid;
+  assign oc_o         = enq_oc_valid ? enq_oc : failed_oc;
 
   // ===========================================================================
   // Reader completions
