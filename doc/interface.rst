@@ -838,6 +838,7 @@ any of the following holds:
   window, or two periods or more past the open of the current window.
 * Its stream is still being armed after a commit or a step. Arming takes
   about 80 core cycles per stream, one stream at a time.
+* Its port was reset before its header record was formed (section 9.3).
 
 Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. An
 on-time verdict carries a window tag that advances at every re-arm, commit
@@ -888,6 +889,8 @@ below give no record and are not counted.
 * Frames whose record finds the header crossing full, which are dropped
   under reason 2
 * Delimiters that arrive while the port's link to the core is down
+* Frames cut by a port reset before their first word is formed, which is
+  the case for a reset up to 5 port cycles after the start delimiter
 
 The count is kept in Gray code and crosses into the core through a
 synchronizer. It restarts at 0 while the port's link to the core is down, so
