@@ -838,9 +838,10 @@ any of the following holds:
   window, or two periods or more past the open of the current window.
 * Its stream is still being armed after a commit or a step. Arming takes
   about 80 core cycles per stream, one stream at a time.
-* Its port was reset before its header record was formed (section 9.3).
 
-Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. An
+Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. A frame
+whose port was reset before its header record was formed (section 9.3) does
+not reach the watchdog at all, so it gets no verdict and is not counted. An
 on-time verdict carries a window tag that advances at every re-arm, commit
 and step, so an outcome of an older window matches nothing.
 
