@@ -91,7 +91,7 @@ module sl_watchdog
   logic                          svc_drop;
   logic         [    WdWinW-1:0] svc_late_tag;
   logic                          ack_valid;
-  logic         [   StreamW-1:0] ack_stream;
+  logic         [NumStreams-1:0] ack_hot;
   logic                          ack_late;
   logic                          ack_good;
   logic                          ack_rearm;
@@ -250,7 +250,7 @@ module sl_watchdog
       .clear_stream_i (clear_stream),
       .clear_all_i    (step),
       .ack_valid_i    (ack_valid),
-      .ack_stream_i   (ack_stream),
+      .ack_hot_i      (ack_hot),
       .ack_late_i     (ack_late),
       .ack_good_i     (ack_good),
       .ack_rearm_i    (ack_rearm),
@@ -357,7 +357,7 @@ module sl_watchdog
       .svc_drop_i    (svc_drop),
       .svc_late_tag_i(svc_late_tag),
       .ack_valid_o   (ack_valid),
-      .ack_stream_o  (ack_stream),
+      .ack_hot_o     (ack_hot),
       .ack_late_o    (ack_late),
       .ack_good_o    (ack_good),
       .ack_rearm_o   (ack_rearm),
@@ -581,16 +581,86 @@ module sl_watchdog
 
   // Each stream that reaches its threshold asks once; requests wait in a bit
   // per stream and leave lowest stream first, each held until taken. The
-  // lowest request is registered before it is offered.
-  logic          [NumStreams-1:0] inj_pend_q;
-  logic                           inj_cand_q;
-  logic          [   StreamW-1:0] inj_cand_stream_q;
-  logic                           inj_valid_q;
-  sl_estop_inj_t                  inj_q;
-  logic          [     StreamW:0] inj_pick;
+  // lowest request is found by a two-level tree: the first request of each
+  // group is registered, and the first group is picked in the next cycle.
+  localparam int unsigned InjGroupSize = 16;
+  localparam int unsigned InjGroups = NumStreams / InjGroupSize;
+  localparam int unsigned InjMemberW = $clog2(InjGroupSize);
+  localparam int unsigned InjGroupW = $clog2(InjGroups);
 
-  assign inj_pick = first_stream(inj_pend_q);
+  if (InjGroups > InjGroupSize) begin : g_inj_groups_fit
+    $error("more injection groups than one group pick covers");
+  end
 
+  // Lowest set bit of a group, alone, by a prefix tree
+  function automatic logic [InjGroupSize-1:0] lowest_member(logic [InjGroupSize-1:0] bits);
+    logic [InjGroupSize-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < InjGroupSize; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  logic          [  NumStreams-1:0] inj_pend_q;
+  logic          [   InjGroups-1:0] inj_group_any_q;
+  logic          [  InjMemberW-1:0] inj_group_first_q [InjGroups];
+  logic          [  InjMemberW-1:0] inj_group_first   [InjGroups];
+  logic          [InjGroupSize-1:0] inj_group_hot;
+  logic          [   InjGroupW-1:0] inj_pick_group;
+  logic          [  InjMemberW-1:0] inj_pick_member;
+  logic                             inj_cand_q;
+  logic          [     StreamW-1:0] inj_cand_stream_q;
+  logic                             inj_valid_q;
+  sl_estop_inj_t                    inj_q;
+  logic          [       StreamW:0] inj_pick;
+
+  // First level
+  always_comb begin
+    for (int unsigned g = 0; g < InjGroups; g++) begin
+      logic [InjGroupSize-1:0] hot;
+      hot = lowest_member(inj_pend_q[g*InjGroupSize+:InjGroupSize]);
+      inj_group_first[g] = '0;
+      for (int unsigned i = 0; i < InjGroupSize; i++) begin
+        if (hot[i]) begin
+          inj_group_first[g] |= InjMemberW'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      inj_group_any_q <= '0;
+      for (int unsigned g = 0; g < InjGroups; g++) begin
+        inj_group_first_q[g] <= '0;
+      end
+    end else begin
+      for (int unsigned g = 0; g < InjGroups; g++) begin
+        inj_group_any_q[g]   <= |inj_pend_q[g*InjGroupSize+:InjGroupSize];
+        inj_group_first_q[g] <= inj_group_first[g];
+      end
+    end
+  end
+
+  // Second level
+  always_comb begin
+    inj_group_hot   = lowest_member(InjGroupSize'(inj_group_any_q));
+    inj_pick_group  = '0;
+    inj_pick_member = '0;
+    for (int unsigned g = 0; g < InjGroups; g++) begin
+      if (inj_group_hot[g]) begin
+        inj_pick_group |= InjGroupW'(g);
+        inj_pick_member |= inj_group_first_q[g];
+      end
+    end
+    inj_pick = {|inj_group_any_q, inj_pick_group, inj_pick_member};
+  end
+
+  // The group registers trail the pending bits by a cycle. A pick comes at
+  // least two cycles after the previous request's bit is cleared, because
+  // the request is held valid for a cycle in between, so a taken stream is
+  // never picked again from the stale copy.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       inj_pend_q        <= '0;
@@ -648,6 +718,7 @@ module sl_watchdog
   // ===========================================================================
 
   `SL_ASSERT_HANDSHAKE(a_inj_hold, inj_valid_o, inj_ready_i, inj_o, clk_i, rst_n_i)
+  `SL_ASSERT(a_inj_cand_pending, !inj_cand_q || inj_pend_q[inj_cand_stream_q], clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_event_valid_known, event_valid_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_missing_known, missing_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_cfg_done_known, cfg_rsp_o.done, clk_i, rst_n_i)

@@ -20,7 +20,7 @@ module sl_wd_service
     input  logic                          svc_drop_i,
     input  logic         [    WdWinW-1:0] svc_late_tag_i,
     output logic                          ack_valid_o,
-    output logic         [   StreamW-1:0] ack_stream_o,
+    output logic         [NumStreams-1:0] ack_hot_o,
     output logic                          ack_late_o,
     output logic                          ack_good_o,
     output logic                          ack_rearm_o,
@@ -71,6 +71,10 @@ module sl_wd_service
   localparam int unsigned OffSliceW = 12;
   localparam int unsigned OffSlices = (OffW + OffSliceW - 1) / OffSliceW;
   localparam int unsigned Stages = 5;
+  // Decode of the acting stream, by group and member
+  localparam int unsigned AckGroupSize = 16;
+  localparam int unsigned AckGroups = NumStreams / AckGroupSize;
+  localparam int unsigned AckMemberW = $clog2(AckGroupSize);
 
   // ===========================================================================
   // Pick
@@ -426,8 +430,29 @@ module sl_wd_service
   assign bound_tag_o = act_win.tag;
   assign bound_time_o = close_q[DeadlineW-1:0] + DeadlineW'(PendBoundNs);
 
+  // The acting stream is decoded from the stage before into a group and a
+  // member register, so the acknowledgement reaches every stream through one
+  // gate rather than a compare of the stream number
+  logic [   AckGroups-1:0] act_group_q;
+  logic [AckGroupSize-1:0] act_member_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      act_group_q  <= '0;
+      act_member_q <= '0;
+    end else if (!stall) begin
+      act_group_q  <= AckGroups'(1) << stage_stream[Stages-2][StreamW-1:AckMemberW];
+      act_member_q <= AckGroupSize'(1) << stage_stream[Stages-2][AckMemberW-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      ack_hot_o[s] = act_group_q[s/AckGroupSize] && act_member_q[s%AckGroupSize];
+    end
+  end
+
   assign ack_valid_o = do_step;
-  assign ack_stream_o = act_stream;
   assign ack_late_o = (act_op == OpLate);
   assign ack_good_o = (act_op == OpGood);
   assign ack_rearm_o = (act_op == OpRearm);
@@ -458,5 +483,6 @@ module sl_wd_service
   end
 
   `SL_ASSERT(a_busy_held, busy_q == busy_held, clk_i, rst_n_i)
+  `SL_ASSERT(a_ack_hot, !act || ack_hot_o == NumStreams'(1) << act_stream, clk_i, rst_n_i)
 
 endmodule

@@ -31,7 +31,7 @@ module sl_wd_streams
     input  logic                            clear_all_i,
     // Service requests and their acknowledgements
     input  logic                            ack_valid_i,
-    input  logic           [   StreamW-1:0] ack_stream_i,
+    input  logic           [NumStreams-1:0] ack_hot_i,
     input  logic                            ack_late_i,
     input  logic                            ack_good_i,
     input  logic                            ack_rearm_i,
@@ -164,7 +164,7 @@ module sl_wd_streams
       late_clash[s]  = 1'b0;
 
       // Acknowledged service requests
-      if (ack_valid_i && ack_stream_i == id) begin
+      if (ack_valid_i && ack_hot_i[s]) begin
         if (ack_late_i) svc_late_d[s] = 1'b0;
         if (ack_good_i) svc_good_d[s] = 1'b0;
         if (ack_rearm_i) svc_rearm_d[s] = 1'b0;
