@@ -23,6 +23,7 @@ module sl_buf_reader
     output sl_tx_cell_t                    eg_cell_o       [  NumCtx],
     input  logic            [  NumCtx-1:0] eg_ready_i,
     input  logic            [FifoCntW-1:0] eg_free_i       [  NumCtx],
+    input  logic            [NumPorts-1:0] eg_pre_sending_i,
     // releases
     output logic                           ret_valid_o,
     output logic            [   CellW-1:0] ret_cell_o,
@@ -87,6 +88,8 @@ module sl_buf_reader
   // A read is issued only with a free egress slot beyond the cell still on its
   // way and the one pushed last cycle, because the slot count lags a push.
   logic [NumCtx-1:0] eligible;
+  logic [NumCtx-1:0] lead;
+  logic [NumCtx-1:0] lead_eligible;
   logic [  CtxW-1:0] rr_ptr_q;
   logic [  CtxW-1:0] grant;
   logic              grant_valid;
@@ -94,14 +97,21 @@ module sl_buf_reader
   logic [  CtxW-1:0] rd_req_ctx_q;
   logic [ CellW-1:0] rd_req_cell_q;
 
+  // Each port's line is fed first, from the preemptable context while a
+  // fragment is sent and from the express context otherwise. A context that
+  // fills behind the line takes only spare reads, because with both classes
+  // busy on every port a plain round robin over 16 contexts falls below line
+  // rate.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       eligible[c] = st_q[c] == StActive && !pend_q[c] && !abandon_q[c] && ctx_up[c] &&
           left_q[c] != '0 &&
           eg_free_i[c] > FifoCntW'(eg_valid_o[c]) + FifoCntW'(pushed_q[c]);
+      lead[c] = eg_pre_sending_i[c>>1] == (c % NumClasses == ClassPreempt);
     end
+    lead_eligible = eligible & lead;
     grant_valid = |eligible;
-    grant       = rr_pick(eligible, rr_ptr_q);
+    grant = (|lead_eligible) ? rr_pick(lead_eligible, rr_ptr_q) : rr_pick(eligible, rr_ptr_q);
   end
 
   assign rd_req_o.valid = rd_req_valid_q;
@@ -313,6 +323,7 @@ module sl_buf_reader
   `SL_ASSERT(a_resp_pending, rd_resp_i.valid |-> pend_q[rd_resp_i.ctx], clk_i, rst_n_i)
   `SL_ASSERT(a_resp_last, rd_resp_i.valid |-> rd_resp_i.link.last == resp_last, clk_i, rst_n_i)
   `SL_ASSERT(a_eg_onehot, $onehot0(eg_valid_o), clk_i, rst_n_i)
+  `SL_ASSERT(a_lead_first, grant_valid && |lead_eligible |-> lead[grant], clk_i, rst_n_i)
   `SL_ASSERT_HANDSHAKE(a_rel_hs, rel_valid_o, rel_ready_i, rel_o, clk_i, rst_n_i)
   `SL_ASSERT_HANDSHAKE(a_dec_hs, dec_valid_o, dec_ready_i, dec_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_start_known, rd_start_valid_i, clk_i, rst_n_i)

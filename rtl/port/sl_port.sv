@@ -32,6 +32,7 @@ module sl_port
     output logic                            time_locked_o,
     output logic           [ FrameNumW-1:0] sfd_count_o,
     output logic                            underrun_o,
+    output logic                            tx_pre_sending_o,
     output logic           [   TxSentW-1:0] tx_sent_frames_o,
     output logic           [        LenW:0] tx_sent_bytes_o,
     output logic           [   TxLostW-1:0] tx_lost_o,
@@ -119,6 +120,7 @@ module sl_port
   // Delimiter count
   logic           [ FrameNumW-1:0] rx_sfd_gray;
   logic                            tx_underrun;
+  logic                            tx_pre_sending;
 
   // Frame counts into the core
   logic                            rx_refused;
@@ -383,7 +385,8 @@ module sl_port
       .xgmii_txd_o     (xgmii_txd_o),
       .xgmii_txc_o     (xgmii_txc_o),
       .underrun_o      (tx_underrun),
-      .sent_o          (tx_sent)
+      .sent_o          (tx_sent),
+      .pre_sending_o   (tx_pre_sending)
   );
 
   // ===========================================================================
@@ -512,6 +515,17 @@ module sl_port
       .dst_rst_n_i(rst_core_n_i),
       .port_up_i  (port_up_o),
       .event_o    (underrun_o)
+  );
+
+  // ===========================================================================
+  // Class on the line into the core
+  // ===========================================================================
+
+  sl_sync u_pre_sending_sync (
+      .clk_i  (clk_core_i),
+      .rst_n_i(rst_core_n_i),
+      .d_i    (tx_pre_sending),
+      .q_o    (tx_pre_sending_o)
   );
 
   // ===========================================================================

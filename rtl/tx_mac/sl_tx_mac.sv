@@ -24,7 +24,8 @@ module sl_tx_mac
     output logic           [XgmiiDataW-1:0] xgmii_txd_o,
     output logic           [ XgmiiCtlW-1:0] xgmii_txc_o,
     output logic                            underrun_o,
-    output logic           [NumClasses-1:0] sent_o
+    output logic           [NumClasses-1:0] sent_o,
+    output logic                            pre_sending_o
 );
 
   // The port settings belong to the receive side of the emergency-stop path
@@ -105,6 +106,24 @@ module sl_tx_mac
   // A frame cut short by an underrun or an abort has already ended on the
   // line, and counts once its last cell has been discarded
   assign sent_o = frame_sent | discard_end;
+
+  // ===========================================================================
+  // Class on the line
+  // ===========================================================================
+
+  // Set while a preemptable fragment is passed to the framer. The core serves
+  // the crossing of the class on the line ahead of the other.
+  logic pre_sending_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pre_sending_q <= 1'b0;
+    end else if (word_valid && word_ready) begin
+      pre_sending_q <= word.preemptable && !word.eof;
+    end
+  end
+
+  assign pre_sending_o = pre_sending_q;
 
   // ===========================================================================
   // Assertions on the transmitted stream
