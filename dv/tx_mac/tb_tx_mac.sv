@@ -93,6 +93,7 @@ module tb_tx_mac;
   logic           [ XgmiiCtlW-1:0] txc;
   logic                            underrun;
   logic           [NumClasses-1:0] sent;
+  logic                            pre_sending;
 
   assign cfg = '0;
 
@@ -113,7 +114,8 @@ module tb_tx_mac;
       .xgmii_txd_o     (txd),
       .xgmii_txc_o     (txc),
       .underrun_o      (underrun),
-      .sent_o          (sent)
+      .sent_o          (sent),
+      .pre_sending_o   (pre_sending)
   );
 
   // ===========================================================================
