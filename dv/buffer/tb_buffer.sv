@@ -114,7 +114,7 @@ module tb_buffer;
   sl_tx_cell_t                   eg_cell         [  NumCtx];
   logic           [  NumCtx-1:0] eg_ready;
   logic           [FifoCntW-1:0] eg_free         [  NumCtx];
-  logic           [NumPorts-1:0] eg_pre_sending;
+  logic           [  NumCtx-1:0] eg_want;
   logic           [CellCntW-1:0] free_count;
 
   initial clk = 1'b0;
@@ -145,7 +145,7 @@ module tb_buffer;
       .eg_cell_o       (eg_cell),
       .eg_ready_i      (eg_ready),
       .eg_free_i       (eg_free),
-      .eg_pre_sending_i(eg_pre_sending),
+      .eg_want_i       (eg_want),
       .free_count_o    (free_count)
   );
 
@@ -973,10 +973,10 @@ module tb_buffer;
       eg_ready[k] <= port_up[k>>1] && !(down_until[k>>1] != 0);
     end
 
-    // The class on each line changes now and then, so the reader's order
-    // of service moves between the two contexts of a port
-    for (int p = 0; p < NumPorts; p++) begin
-      if (chance(2)) eg_pre_sending[p] <= !eg_pre_sending[p];
+    // The classes that want each line change now and then, so the reader's
+    // order of service moves between the two contexts of a port
+    for (int k = 0; k < NumCtx; k++) begin
+      if (chance(2)) eg_want[k] <= !eg_want[k];
     end
   endtask
 
@@ -1281,7 +1281,7 @@ module tb_buffer;
       eg_free[k] = FifoCntW'(EgDepth);
       rd_start[k>>1] = '0;
     end
-    eg_pre_sending = '0;
+    eg_want = '0;
     for (int p = 0; p < NumPorts; p++) begin
       in_fid[p] = -1;
       in_left[p] = 0;

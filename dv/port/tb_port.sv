@@ -66,7 +66,7 @@ module tb_port;
   logic                            time_locked;
   logic           [ FrameNumW-1:0] sfd_count;
   logic                            underrun;
-  logic                            tx_pre_sending;
+  logic           [NumClasses-1:0] tx_want;
   logic           [   TxSentW-1:0] tx_sent_frames;
   logic           [        LenW:0] tx_sent_bytes;
   logic           [   TxLostW-1:0] tx_lost;
@@ -109,7 +109,7 @@ module tb_port;
       .time_locked_o    (time_locked),
       .sfd_count_o      (sfd_count),
       .underrun_o       (underrun),
-      .tx_pre_sending_o (tx_pre_sending),
+      .tx_want_o        (tx_want),
       .tx_sent_frames_o (tx_sent_frames),
       .tx_sent_bytes_o  (tx_sent_bytes),
       .tx_lost_o        (tx_lost),

@@ -93,7 +93,7 @@ module tb_tx_mac;
   logic           [ XgmiiCtlW-1:0] txc;
   logic                            underrun;
   logic           [NumClasses-1:0] sent;
-  logic                            pre_sending;
+  logic           [NumClasses-1:0] want;
 
   assign cfg = '0;
 
@@ -115,7 +115,7 @@ module tb_tx_mac;
       .xgmii_txc_o     (txc),
       .underrun_o      (underrun),
       .sent_o          (sent),
-      .pre_sending_o   (pre_sending)
+      .want_o          (want)
   );
 
   // ===========================================================================

@@ -23,7 +23,7 @@ module sl_buf_reader
     output sl_tx_cell_t                    eg_cell_o       [  NumCtx],
     input  logic            [  NumCtx-1:0] eg_ready_i,
     input  logic            [FifoCntW-1:0] eg_free_i       [  NumCtx],
-    input  logic            [NumPorts-1:0] eg_pre_sending_i,
+    input  logic            [  NumCtx-1:0] eg_want_i,
     // releases
     output logic                           ret_valid_o,
     output logic            [   CellW-1:0] ret_cell_o,
@@ -97,17 +97,17 @@ module sl_buf_reader
   logic [  CtxW-1:0] rd_req_ctx_q;
   logic [ CellW-1:0] rd_req_cell_q;
 
-  // Each port's line is fed first, from the preemptable context while a
-  // fragment is sent and from the express context otherwise. A context that
-  // fills behind the line takes only spare reads, because with both classes
-  // busy on every port a plain round robin over 16 contexts falls below line
-  // rate.
+  // A context leads when its class wants the line or the other class of its
+  // port does not, and leading contexts are served first. A context that
+  // fills behind the class on the line then takes only spare reads, because
+  // with both classes busy on every port a plain round robin over 16
+  // contexts falls below line rate.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       eligible[c] = st_q[c] == StActive && !pend_q[c] && !abandon_q[c] && ctx_up[c] &&
           left_q[c] != '0 &&
           eg_free_i[c] > FifoCntW'(eg_valid_o[c]) + FifoCntW'(pushed_q[c]);
-      lead[c] = eg_pre_sending_i[c>>1] == (c % NumClasses == ClassPreempt);
+      lead[c] = eg_want_i[c] || !eg_want_i[c^1];
     end
     lead_eligible = eligible & lead;
     grant_valid = |eligible;

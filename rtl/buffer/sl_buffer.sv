@@ -36,7 +36,7 @@ module sl_buffer
     output sl_tx_cell_t                   eg_cell_o       [  NumCtx],
     input  logic           [  NumCtx-1:0] eg_ready_i,
     input  logic           [FifoCntW-1:0] eg_free_i       [  NumCtx],
-    input  logic           [NumPorts-1:0] eg_pre_sending_i,
+    input  logic           [  NumCtx-1:0] eg_want_i,
     output logic           [CellCntW-1:0] free_count_o
 );
 
@@ -158,7 +158,7 @@ module sl_buffer
       .eg_cell_o       (eg_cell_o),
       .eg_ready_i      (eg_ready_i),
       .eg_free_i       (eg_free_i),
-      .eg_pre_sending_i(eg_pre_sending_i),
+      .eg_want_i       (eg_want_i),
       .ret_valid_o     (rd_ret_valid),
       .ret_cell_o      (rd_ret_cell),
       .rel_valid_o     (rel_valid[RelReader]),

@@ -32,7 +32,7 @@ module sl_port
     output logic                            time_locked_o,
     output logic           [ FrameNumW-1:0] sfd_count_o,
     output logic                            underrun_o,
-    output logic                            tx_pre_sending_o,
+    output logic           [NumClasses-1:0] tx_want_o,
     output logic           [   TxSentW-1:0] tx_sent_frames_o,
     output logic           [        LenW:0] tx_sent_bytes_o,
     output logic           [   TxLostW-1:0] tx_lost_o,
@@ -120,7 +120,7 @@ module sl_port
   // Delimiter count
   logic           [ FrameNumW-1:0] rx_sfd_gray;
   logic                            tx_underrun;
-  logic                            tx_pre_sending;
+  logic           [NumClasses-1:0] tx_want;
 
   // Frame counts into the core
   logic                            rx_refused;
@@ -386,7 +386,7 @@ module sl_port
       .xgmii_txc_o     (xgmii_txc_o),
       .underrun_o      (tx_underrun),
       .sent_o          (tx_sent),
-      .pre_sending_o   (tx_pre_sending)
+      .want_o          (tx_want)
   );
 
   // ===========================================================================
@@ -518,15 +518,17 @@ module sl_port
   );
 
   // ===========================================================================
-  // Class on the line into the core
+  // Classes that want the line, into the core
   // ===========================================================================
 
-  sl_sync u_pre_sending_sync (
-      .clk_i  (clk_core_i),
-      .rst_n_i(rst_core_n_i),
-      .d_i    (tx_pre_sending),
-      .q_o    (tx_pre_sending_o)
-  );
+  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_want_sync
+    sl_sync u_want_sync (
+        .clk_i  (clk_core_i),
+        .rst_n_i(rst_core_n_i),
+        .d_i    (tx_want[class_idx]),
+        .q_o    (tx_want_o[class_idx])
+    );
+  end
 
   // ===========================================================================
   // Assertions

@@ -127,7 +127,7 @@ module sl_tsn_switch
   sl_tx_cell_t                     eg_cell         [       NumCtx];
   logic            [   NumCtx-1:0] eg_ready;
   logic            [ FifoCntW-1:0] eg_free         [       NumCtx];
-  logic            [ NumPorts-1:0] tx_pre_sending;
+  logic            [   NumCtx-1:0] tx_want;
   logic            [ CellCntW-1:0] free_count;
 
   logic            [NumQueues-1:0] q_nonempty      [     NumPorts];
@@ -196,7 +196,7 @@ module sl_tsn_switch
         .time_locked_o    (time_locked[p]),
         .sfd_count_o      (sfd_count[p]),
         .underrun_o       (underrun[p]),
-        .tx_pre_sending_o (tx_pre_sending[p]),
+        .tx_want_o        (tx_want[NumClasses*p+:NumClasses]),
         .tx_sent_frames_o (tx_sent_frames[p]),
         .tx_sent_bytes_o  (tx_sent_bytes[p]),
         .tx_lost_o        (tx_lost[p]),
@@ -318,7 +318,7 @@ module sl_tsn_switch
       .eg_cell_o       (eg_cell),
       .eg_ready_i      (eg_ready),
       .eg_free_i       (eg_free),
-      .eg_pre_sending_i(tx_pre_sending),
+      .eg_want_i       (tx_want),
       .free_count_o    (free_count)
   );
 

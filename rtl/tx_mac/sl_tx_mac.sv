@@ -25,7 +25,7 @@ module sl_tx_mac
     output logic           [ XgmiiCtlW-1:0] xgmii_txc_o,
     output logic                            underrun_o,
     output logic           [NumClasses-1:0] sent_o,
-    output logic                            pre_sending_o
+    output logic           [NumClasses-1:0] want_o
 );
 
   // The port settings belong to the receive side of the emergency-stop path
@@ -65,6 +65,7 @@ module sl_tx_mac
   sl_tx_word_t                  word;
   logic                         word_ready;
   logic                         slot;
+  logic        [NumClasses-1:0] want;
 
   // Frames counted at their Terminate, or as their last cell is discarded
   logic        [NumClasses-1:0] frame_sent;
@@ -88,7 +89,8 @@ module sl_tx_mac
       .word_o          (word),
       .word_ready_i    (word_ready),
       .underrun_o      (underrun_o),
-      .discard_end_o   (discard_end)
+      .discard_end_o   (discard_end),
+      .want_o          (want)
   );
 
   sl_tx_frame u_frame (
@@ -108,22 +110,22 @@ module sl_tx_mac
   assign sent_o = frame_sent | discard_end;
 
   // ===========================================================================
-  // Class on the line
+  // Classes that want the line
   // ===========================================================================
 
-  // Set while a preemptable fragment is passed to the framer. The core serves
-  // the crossing of the class on the line ahead of the other.
-  logic pre_sending_q;
+  // Registered for the synchronizers into the core, where the reader serves
+  // the crossings of these classes first
+  logic [NumClasses-1:0] want_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      pre_sending_q <= 1'b0;
-    end else if (word_valid && word_ready) begin
-      pre_sending_q <= word.preemptable && !word.eof;
+      want_q <= '0;
+    end else begin
+      want_q <= want;
     end
   end
 
-  assign pre_sending_o = pre_sending_q;
+  assign want_o = want_q;
 
   // ===========================================================================
   // Assertions on the transmitted stream

@@ -25,7 +25,8 @@ module sl_tx_src
     output sl_tx_word_t                     word_o,
     input  logic                            word_ready_i,
     output logic                            underrun_o,
-    output logic           [NumClasses-1:0] discard_end_o
+    output logic           [NumClasses-1:0] discard_end_o,
+    output logic           [NumClasses-1:0] want_o
 );
 
   // ===========================================================================
@@ -520,6 +521,22 @@ module sl_tx_src
   assign word_o        = out_q;
   assign underrun_o    = underrun_q;
   assign discard_end_o = discard_end;
+
+  // ===========================================================================
+  // Classes that want the line
+  // ===========================================================================
+
+  // The express class wants the line while it is sent or ready to start. The
+  // preemptable class wants it while it is sent, or on a free line when it
+  // can start or resume and no express frame or stop is ready.
+  logic express_wants;
+  logic preempt_wants;
+
+  assign express_wants = (active_q == SrcExpress) || cell_start[ClassExpress];
+  assign preempt_wants = (active_q == SrcPreempt) || ((active_q == SrcNone) && (pre_resume || pre_start)
+                         && !cell_start[ClassExpress] && !estop_start);
+  assign want_o[ClassExpress] = express_wants;
+  assign want_o[ClassPreempt] = preempt_wants;
 
   // ===========================================================================
   // Assertions
