@@ -707,6 +707,11 @@ the complement of the correct FCS, so that every receiver discards it. The
 rest of its cells are discarded as they arrive. This never happens at line
 rate with no egress oversubscribed.
 
+The buffer reads one cell per core cycle for all transmit crossings together.
+A crossing is served first when its class is being sent or is ready to take
+the line, and also when the other class of its port is neither. The other
+crossings share the reads that are left.
+
 7.4 Preemption
 --------------
 

@@ -18,15 +18,6 @@ The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS. The tests below fail against
 this release.
 
-* Test ``top_spec_underrun_large_s2609``: with queue 0 preemptable and
-  every port broadcasting express and preemptable frames at 0.9 / 7 of line
-  rate, so that no egress is oversubscribed, the copies of one frame end
-  with a complemented FCS on all seven egress ports, and preemptable
-  fragments end without a valid trailer. Interface section 7.3 says that an
-  underrun never happens at line rate with no egress oversubscribed. The
-  same happens at 0.5 / 7 of line rate and with the port clocks at 0 and
-  -100 ppm. With every queue express, the same loads, and even a broadcast
-  at full line rate, cut no frame, and neither does the small build.
 * Test ``top_wd_port_reset_early_large_s2123``: port 1 is reset 1 to 6
   port cycles after the start of an on-time stream frame. For a reset up to
   5 cycles after the start, the receive MAC stops before the frame's header
@@ -97,9 +88,10 @@ in this release.
 * Interrupt bit 6 (transmit underrun) is checked at the top level only in
   ``top_spec_underrun``, where it must be set exactly when a transmit line
   shows a frame cut outside a reset. The specification names no load that
-  must cause an underrun. In the large build the underruns of the failing
-  test above set the bit, and a write of one cleared it. In the small build
-  no load of the test caused one, and the bit stayed clear.
+  must cause an underrun. With the listed seeds no load of the test caused
+  one in either build, not even the broadcast at line rate with every egress
+  oversubscribed, so the bit was seen to stay clear but never set at the top
+  level.
 
 3. Limits and open issues
 =========================
