@@ -618,6 +618,7 @@ module sl_tx_src
              pause_q |-> active_q != SrcPreempt && ctx_q[ClassPreempt].phase == PhData, clk_i,
              rst_n_i)
   `SL_ASSERT(a_hold_no_start, hold_i && starting |-> src != SrcPreempt, clk_i, rst_n_i)
+  `SL_ASSERT(a_start_wanted, starting && src != SrcEstop |-> want_o[cls], clk_i, rst_n_i)
   `SL_ASSERT(a_discard_taken, (discard_end_o & ~cell_ready_o) == '0, clk_i, rst_n_i)
 
   `SL_ASSERT(a_estop_taken_valid, estop_ready_o |-> estop_valid_i, clk_i, rst_n_i)
