@@ -166,17 +166,17 @@ Area is that of the cells and the RAM macros in um2.
 Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate  Make target
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 sl_rx_mac           13,084    1,891.8       0       -   2,056    2,164     2,048  ``make synth-sl_rx_mac``
-sl_tx_mac            5,432      768.8       0       -   1,771      899       606  ``make synth-sl_tx_mac``
+sl_tx_mac            5,469      773.5       0       -   1,795      813       380  ``make synth-sl_tx_mac``
 sl_time_core        10,480    1,855.4       0   -36.5       -    1,530        28  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
 sl_egress_sched     56,351   11,188.2       8    23.3       -      869        88  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
-sl_port             74,181   11,075.6       0     948     643      885       485  ``make synth-sl_port``
+sl_port             75,056   11,242.1       0     793     623      855       553  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
 sl_watchdog        240,215   49,945.5      56   -53.2       -    1,280       5.8  ``make synth-sl_watchdog``
-sl_buffer           68,218  114,262.0      84     284       -      830       259  ``make synth-sl_buffer``
+sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,277,079  330,629.3     245  -193.2     466    1,415         2  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
@@ -187,12 +187,14 @@ is met by eleven of the thirteen units alone. The watchdog misses it by 53.2
 ps and the time core by 36.5 ps. The whole switch misses it by 193.2 ps at 617
 endpoints, 590 of them in the watchdog's wheel. The whole switch was run on
 the RTL of this release except the last change of the watchdog's counters and
-service engine, whose paths it shows met or not at all, and the change that
-voids the classification results of a port that is down. The classifier's row
-also predates that change, which adds one gate to its result output. An
-earlier run of the whole switch, before the scheduler's remainder and the
-watchdog's arm unit, lane and service engine were changed, gave -462.7 ps at
-4,389 endpoints.
+service engine, whose paths it shows met or not at all, the change that
+voids the classification results of a port that is down and the buffer's read
+order by the classes that want each line. The classifier's row also predates
+the voided results, which add one gate to its result output. The rows of the
+transmit MAC, the port and the buffer were measured after the change of the
+read order. An earlier run of the whole switch, before the scheduler's
+remainder and the watchdog's arm unit, lane and service engine were changed,
+gave -462.7 ps at 4,389 endpoints.
 
 The paths that miss the core clock are listed in the following table, with
 the worst slack in ps of each group of endpoints, for the unit alone in its
