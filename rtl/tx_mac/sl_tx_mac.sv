@@ -24,7 +24,8 @@ module sl_tx_mac
     output logic           [XgmiiDataW-1:0] xgmii_txd_o,
     output logic           [ XgmiiCtlW-1:0] xgmii_txc_o,
     output logic                            underrun_o,
-    output logic           [NumClasses-1:0] sent_o
+    output logic           [NumClasses-1:0] sent_o,
+    output logic           [NumClasses-1:0] want_o
 );
 
   // The port settings belong to the receive side of the emergency-stop path
@@ -64,6 +65,7 @@ module sl_tx_mac
   sl_tx_word_t                  word;
   logic                         word_ready;
   logic                         slot;
+  logic        [NumClasses-1:0] want;
 
   // Frames counted at their Terminate, or as their last cell is discarded
   logic        [NumClasses-1:0] frame_sent;
@@ -87,7 +89,8 @@ module sl_tx_mac
       .word_o          (word),
       .word_ready_i    (word_ready),
       .underrun_o      (underrun_o),
-      .discard_end_o   (discard_end)
+      .discard_end_o   (discard_end),
+      .want_o          (want)
   );
 
   sl_tx_frame u_frame (
@@ -105,6 +108,24 @@ module sl_tx_mac
   // A frame cut short by an underrun or an abort has already ended on the
   // line, and counts once its last cell has been discarded
   assign sent_o = frame_sent | discard_end;
+
+  // ===========================================================================
+  // Classes that want the line
+  // ===========================================================================
+
+  // Registered for the synchronizers into the core, where the reader serves
+  // the crossings of these classes first
+  logic [NumClasses-1:0] want_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      want_q <= '0;
+    end else begin
+      want_q <= want;
+    end
+  end
+
+  assign want_o = want_q;
 
   // ===========================================================================
   // Assertions on the transmitted stream
