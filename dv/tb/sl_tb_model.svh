@@ -544,12 +544,14 @@ class sl_tb_model;
       int early_late = frame.wd.allowed & (VerdictBitEarly | VerdictBitLate);
       if (early_late != 0 && early_late == frame.wd.allowed) begin
         frame.drop_reason = DropWatchdog;
+        frame.wd.drop_sure = 1'b1;
         wd.drop_watchdog[stream].lo++;
         wd.drop_watchdog[stream].hi++;
         return;
       end
       if (early_late != 0) begin
         wd_may_drop = 1'b1;
+        frame.wd.drop_may = 1'b1;
         wd.drop_watchdog[stream].hi++;
         if (frame.generate_seq || frame.recover)
           sl_tb_log::error($sformatf("model: %s may be dropped on its verdict, which leaves its sequence number unknown",
@@ -639,6 +641,23 @@ class sl_tb_model;
                                                   frame.seq_out);
     end
     return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // A frame cut by a reset of its port
+  // ===========================================================================
+
+  // A reset up to this many port cycles after the delimiter comes before the
+  // frame's first word, and with it the header record, is formed
+  localparam int RecordCutCycles = 5;
+
+  // Port cycles are counted from the edge that samples the delimiter to the
+  // edge after which the reset is asserted
+  function void record_cut(sl_tb_frame frame, realtime at, realtime period_ns);
+    if (frame.ended || frame.wd == null) return;
+    if (int'((at - frame.t_sfd) / period_ns) > RecordCutCycles) return;
+    wd.forget(frame.wd);
+    frame.wd = null;
   endfunction
 
   // ===========================================================================

@@ -304,8 +304,9 @@ class sl_tb_scoreboard;
 
   // A port reset loses the frame on its receive line, frames that may not have
   // reached the core yet, and everything queued for its transmit side
-  function void ingress_reset(int port, sl_tb_frame current);
+  function void ingress_reset(int port, sl_tb_frame current, realtime period_ns);
     realtime now = $realtime;
+    foreach (recent[port][i]) model.record_cut(recent[port][i], now, period_ns);
     foreach (recent[port][i]) begin
       sl_tb_frame frame = recent[port][i];
       if (frame.started && (!frame.ended || now - frame.t_end < reset_reach_ns)) begin

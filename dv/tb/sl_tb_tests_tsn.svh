@@ -882,6 +882,12 @@ class sl_tb_test_wd_port_reset extends sl_tb_test_wd;
         if (c == cases - 1) wait_ns(2100.0);
       end
       reset_port(Port, 8, 1'b1, null);
+      measured($sformatf(
+               "case %0d: reset %0d port cycles after the delimiter, header record %s",
+               c,
+               int'((env.drivers[Port].reset_start - frame.t_sfd) / env.port_vif[Port].period_ns),
+               frame.wd == null ? "cut" : "kept"
+               ));
       settle_port(Port);
       wait_until(sim_at(real'(start + Window)) + 3000.0);
     end

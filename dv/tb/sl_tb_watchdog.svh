@@ -72,6 +72,8 @@ class sl_tb_wd_judgement;
   int             given = -1;
   real            given_stamp;
   bit             failed;
+  bit             drop_sure;
+  bit             drop_may;
   sl_tb_wd_window window;
 endclass
 
@@ -520,6 +522,21 @@ class sl_tb_watchdog;
     end
     if (j.allowed & VerdictBitNone) no_verdict[s].hi--;
     if (j.allowed == VerdictBitNone) no_verdict[s].lo--;
+  endfunction
+
+  // Frame cut before its header record was formed. It never reaches the
+  // watchdog, so it has no verdict, no drop on a verdict, no WD_NO_VERDICT
+  // count and no part in its window.
+  function void forget(sl_tb_wd_judgement j);
+    int s = j.stream;
+    retract(j);
+    if (j.drop_sure) drop_watchdog[s].lo--;
+    if (j.drop_sure || j.drop_may) drop_watchdog[s].hi--;
+    foreach (judged[s][i])
+    if (judged[s][i] == j) begin
+      judged[s].delete(i);
+      break;
+    end
   endfunction
 
   // A judged frame ended with a frame error or overflow, or was cut

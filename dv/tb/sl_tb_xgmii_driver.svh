@@ -147,7 +147,7 @@ class sl_tb_xgmii_driver;
       vif.rst_n <= 1'b0;
       if (clock_model != null) clock_model.port_reset(port, 1'b1);
       if (resets++ > 0 && cov != null) cov.port_reset(reset_phase());
-      sb.ingress_reset(port, current);
+      sb.ingress_reset(port, current, vif.period_ns);
       if (reset_cut && current != null) begin
         current.cut = 1'b1;
         lanes.delete();
