@@ -835,8 +835,8 @@ class sl_tb_test_wd_port_reset extends sl_tb_test_wd;
   localparam int     Port = 1;
   localparam int     FrameBytes = 282;
 
-  // Resets 1 to 6 port cycles after the frame start come before its header
-  // record reaches the core, the later ones after it
+  // Each reset lands this many port cycles after the delimiter. Up to 5 it
+  // cuts the frame before its header record is formed.
   localparam int     EarlyOffsets[6] = '{1, 2, 3, 4, 5, 6};
   localparam int     Offsets[8] = '{7, 8, 10, 12, 16, 24, 30, 34};
 
