@@ -27,16 +27,6 @@ this release.
   same happens at 0.5 / 7 of line rate and with the port clocks at 0 and
   -100 ppm. With every queue express, the same loads, and even a broadcast
   at full line rate, cut no frame, and neither does the small build.
-* Test ``top_wd_port_reset_early_large_s2123``: port 1 is reset 1 to 6
-  port cycles after the start of an on-time stream frame. For a reset up to
-  5 cycles after the start, the receive MAC stops before the frame's header
-  record reaches the core, so the frame gets no verdict, and the window is
-  flagged within 80 ns of its close. The testbench's model decides at the
-  frame's start that its header arrives and reports the missing verdict
-  event. Interface section 9.1 does not list a frame cut by a reset before
-  its record among the frames without a verdict.
-* Test ``top_wd_port_reset_early_small_s2223``: the same cases in the small
-  build, with the same result.
 
 2. Features not finished
 ========================

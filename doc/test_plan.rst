@@ -405,7 +405,11 @@ lines that begin with ``MEASURED`` and the test name.
        and 2.1 us after it, each on its own stream, missing flags against
        80 ns of the close
    * - ``top_wd_port_reset_early``
-     - The same, with the reset 1 to 6 port cycles after the frame's start
+     - The same, with the reset 1 to 6 port cycles after the frame's
+       delimiter. A reset up to 5 cycles after it cuts the frame before its
+       header record is formed, so the frame must get no verdict and no
+       ``WD_NO_VERDICT`` count, and its window must be flagged within 80 ns
+       of the close. A reset 6 cycles after it leaves the on-time verdict.
    * - ``top_preempt_loopback``, ``top_preempt_line_rate``
      - Fragments looped from one port into another and reassembled, express
        waits, and line rate with mixed classes
