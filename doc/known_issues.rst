@@ -15,19 +15,8 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. The tests below fail against
-this release.
-
-* Test ``top_wd_port_reset_early_large_s2123``: port 1 is reset 1 to 6
-  port cycles after the start of an on-time stream frame. For a reset up to
-  5 cycles after the start, the receive MAC stops before the frame's header
-  record reaches the core, so the frame gets no verdict, and the window is
-  flagged within 80 ns of its close. The testbench's model decides at the
-  frame's start that its header arrives and reports the missing verdict
-  event. Interface section 9.1 does not list a frame cut by a reset before
-  its record among the frames without a verdict.
-* Test ``top_wd_port_reset_early_small_s2223``: the same cases in the small
-  build, with the same result.
+A listed test that passes is reported as XPASS. No test is listed in this
+release.
 
 2. Features not finished
 ========================
