@@ -24,34 +24,17 @@ release.
 Every feature of the specification is built. The items below are not done
 in this release.
 
-* The core clock is missed before layout at the slow corner by the paths
-  below, in the report of ``make synth`` (``doc/synthesis.rst`` section 4).
-  The synthesis program's own layout estimate meets the clock in each of
-  these designs. The port clocks are met everywhere.
-
-  * Time core alone (``make synth-sl_time_core``): the upper part of the
-    offset, ``dep_cy_q`` to ``off_q``, misses by 36.5 ps after two changes
-    to that path.
-  * Watchdog alone (``make synth-sl_watchdog SYNTH_UNITS=sl_watchdog``):
-    misses by 53.2 ps at 79 endpoints. Engine time into the held interval of
-    the time unit (``u_time.engine_q`` to ``u_time.amb_hi_q``) misses by
-    53.2 ps, where engine time drives 137 loads through one inverter, the
-    wheel walker's cursor (``u_wheel.walk_q`` to itself) by 5.4 ps and the
-    arm unit's remainder (``u_arm.sched_q`` to ``u_arm.rem_q``) by 0.6 ps.
-    These units had not changed since a run in which all three met, and the
-    paths of the service engine and the counters fixed since then pass.
-    Between runs with no change to a unit, its paths moved by up to hundreds
-    of picoseconds.
-    The best run of the watchdog alone met the clock with 4.5 ps to spare,
-    before the verdict lane and the counters were changed.
-  * Whole switch (``make synth-sl_tsn_switch``): worst slack -193.2 ps at
-    617 endpoints. The time core's offset and departure carry miss by up to
-    193.2 ps, the watchdog's wheel links from the close RAM's bank select by
-    up to 148.1 ps and its lane fit compare by 151.5 ps, and the stop path's
-    lane words by 56.6 ps (``doc/synthesis.rst`` section 4). The scheduler's
-    remainder, which missed by 462.7 ps in an earlier run, now meets the
-    clock. The run was made before the last change of the watchdog's
-    counters and service engine.
+* The whole switch misses the core clock before layout at the slow corner
+  by 94.7 ps at four endpoints (``make synth-sl_tsn_switch``,
+  ``doc/synthesis.rst`` section 4). All four are in the time core's copy of
+  ptp time, from the offset into a part's 32-bit carry chain (``off_q`` to
+  ``copy_cy_q`` and ``copy_part_q``), a path that the time core alone meets
+  with 144.7 ps to spare. The best run of the whole switch missed by
+  41.4 ps at six endpoints, before the last changes of the scheduler, the
+  time core and the watchdog. The time core's paths have had two rounds of
+  changes, so this miss is listed rather than fixed in this release. Every
+  unit alone meets the core clock, the port clocks are met everywhere, and
+  the layout estimate of the whole switch meets the clock with 7.9 ps.
 * Placement and routing (``make pnr``), hold timing, the fast corner and the
   equivalence check of the netlists have not been run.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)

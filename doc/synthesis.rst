@@ -156,124 +156,95 @@ clock tree synthesis and routing, and an equivalence check of the netlists.
 ==========
 
 The following table gives the results of ``make synth``, measured on the
-large build with the RTL of this release. Each row is measured by the make
-target in its last column. Slack is the worst setup slack of the register
-endpoints of the core clock, of the port clocks and of the output ports, in
-ps, and the estimate is the slack of the synthesis program's layout estimate.
-Area is that of the cells and the RAM macros in um2.
+large build. Each row is measured by the make target in its last column.
+Slack is the worst setup slack of the register endpoints of the core clock,
+of the port clocks and of the output ports, in ps, and the estimate is the
+slack of the synthesis program's layout estimate. Area is that of the cells
+and the RAM macros in um2.
 
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate  Make target
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 sl_rx_mac           13,084    1,891.8       0       -   2,056    2,164     2,048  ``make synth-sl_rx_mac``
 sl_tx_mac            5,469      773.5       0       -   1,795      813       380  ``make synth-sl_tx_mac``
-sl_time_core        10,480    1,855.4       0   -36.5       -    1,530        28  ``make synth-sl_time_core``
+sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     56,351   11,188.2       8    23.3       -      869        88  ``make synth-sl_egress_sched``
+sl_egress_sched     55,853   11,158.8       8    15.1       -      869        94  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             75,056   11,242.1       0     793     623      855       553  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
-sl_estop           130,081   18,104.8       0      89       -      486        18  ``make synth-sl_estop``
-sl_watchdog        240,215   49,945.5      56   -53.2       -    1,280       5.8  ``make synth-sl_watchdog``
+sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
+sl_watchdog        250,529   50,750.4      56   101.6       -    1,274       6.8  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,277,079  330,629.3     245  -193.2     466    1,415         2  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
-Every path of the port clocks and every output meets its clock. The core clock
-is met by eleven of the thirteen units alone. The watchdog misses it by 53.2
-ps and the time core by 36.5 ps. The whole switch misses it by 193.2 ps at 617
-endpoints, 590 of them in the watchdog's wheel. The whole switch was run on
-the RTL of this release except the last change of the watchdog's counters and
-service engine, whose paths it shows met or not at all, the change that
-voids the classification results of a port that is down and the buffer's read
-order by the classes that want each line. The classifier's row also predates
-the voided results, which add one gate to its result output. The rows of the
-transmit MAC, the port and the buffer were measured after the change of the
-read order. An earlier run of the whole switch, before the scheduler's
-remainder and the watchdog's arm unit, lane and service engine were changed,
-gave -462.7 ps at 4,389 endpoints.
+Every path of the port clocks and every output meets its clock, and every
+unit alone meets the core clock. The whole switch misses the core clock by
+94.7 ps at four endpoints, all in the time core. The rows of the whole
+switch, the time core, the scheduler, the stop path, the watchdog, the
+transmit MAC, the port, the buffer and the queue manager were measured on
+the RTL of this release. The classifier's row predates one gate added to its
+result output, and the rows of the receive MAC, the replica, the register
+block and the sequence unit come from earlier runs on RTL that has not
+changed since. The worst core path of the scheduler alone (15.1 ps) starts
+at a configuration input, whose delay in the unit's constraints stands for
+the register block outside it.
 
-The paths that miss the core clock are listed in the following table, with
-the worst slack in ps of each group of endpoints, for the unit alone in its
-latest run and in the whole switch. "Met" marks a path that does not fail in
-that run.
+Synthesis of the whole switch is flat, and the program trades the time left
+on a path for area, so paths that pass alone with 100 ps to spare can fail in
+the whole switch, and paths near the clock move between runs with no change
+of their RTL. The whole switch was run five times while the paths it showed
+were fixed. Its results are listed in the following table.
 
-===========  ==========================================================  ========  =======
-Unit         Path (start to end)                                         Alone     Switch
-===========  ==========================================================  ========  =======
-time core    ``dep_cy_q`` to ``off_q``                                   -36.5     -193.2
-time core    ``ptp_q`` to ``dep_cy_q``                                   met       -164.9
-watchdog     lane ``s2_sum_lo_q`` to ``s3_fits_q``                       met       -151.5
-watchdog     wheel RAM bank select to ``u_wheel.prev_q``                 met       -148.1
-watchdog     wheel RAM bank select to ``u_wheel.next_q``                 met       -94.6
-time core    ``next_rate_q`` to ``conv1_q``                              met       -75.1
-time core    ``ptp_q`` to ``dep_lo_q``                                   met       -71.1
-stop path    ``u_entries.older_q`` to a lane's ``word_q``                met       -56.6
-watchdog     ``u_time.engine_q`` to ``u_time.amb_hi_q``                  -53.2     met
-time core    scheduler's ``now_q`` to ``diff_hi_q``                      met       -45.9
-watchdog     ``u_service.off_close_hi_q`` to ``u_service.close_q``       met       -37.6
-time core    ``land_q`` to ``copy_cy_q``, ``copy_hi_q``                  met       -30.1
-watchdog     wheel RAM bank select to ``u_wheel.cursor_q``               met       -24.1
-watchdog     ``u_wheel.walk_q`` to itself                                -5.4      met
-watchdog     ``u_arm.sched_q`` to ``u_arm.rem_q``                        -0.6      met
-===========  ==========================================================  ========  =======
+===  ===================================================  ========  =========
+Run  RTL                                                  Core      Endpoints
+===  ===================================================  ========  =========
+1    before the fixes below                               -180.2    44
+2    time core departure, rate and offset paths, stop     -142.6    41
+     lane owner
+3    watchdog wheel, lane, service, arm and time paths,   -41.4     6
+     scheduler division step
+4    scheduler window, time core slope, walker slots      -75.1     6
+5    watchdog stop pick and late-tag decode, buffer read  -94.7     4
+     order, voided results (this release)
+===  ===================================================  ========  =========
 
-The scheduler's division step subtracts the cycle time from the partial
-remainder in two halves of 16 bits. The low half of the next step is formed
-for both outcomes of the current one, each into its own register, and the
-outcome picks one of them in the next cycle. No carry chain of the step then
-spans the remainder, and synthesis cannot share the two low halves behind an
-operand select. The scheduler alone meets the core clock by 23.3 ps, at the
-gate window's pipeline, and no path of the gate start fails. The whole switch
-has not been run since this change. The time core's offset
-path adds the departure carry to the upper part of the offset in the cycle
-after it is formed. The wheel's paths start at the bank select of the close
-RAM's read data, which feeds the link registers of every stream.
+The paths that failed in the last three runs are listed in the following
+table, with the worst slack in ps of each group of endpoints. "Met" marks a
+path that does not fail in that run.
 
-Synthesis does not buffer nets of high fan-out, so the register copies that
-keep such nets short in the queue manager and the buffer are written in the
-RTL. Several of the paths above pass such nets from a state register.
+===========  ==========================================================  =======  =======  =======
+Unit         Path (start to end)                                         Run 3    Run 4    Run 5
+===========  ==========================================================  =======  =======  =======
+time core    ``off_q`` to ``copy_cy_q``                                  met      met      -94.7
+time core    ``off_q`` to ``copy_part_q``                                met      met      -34.7
+watchdog     ``inj_pend_q`` to ``inj_cand_stream_q``                     met      -75.1    met
+watchdog     ``u_service.stage_stream`` to ``u_streams.late_tag_q``      met      -71.6    met
+scheduler    ``u_window.used_q`` to ``u_window.pipe_q``                  -41.4    met      met
+time core    ``rate_q`` to ``slope_q``                                   -24.7    met      met
+watchdog     ``u_time.engine_q`` to ``u_wheel.walk_next_q``              -16.5    met      met
+===========  ==========================================================  =======  =======  =======
 
-The watchdog's row was measured on its latest RTL. The arm unit's sums are
-registered a cycle ahead of the state that takes them, each into its own
-register, so synthesis can no longer share their carry chains behind an
-operand select. The wheel walker's cursor no longer waits on the link
-handshake of the service engine, the service engine keeps its pipeline
-streams in a register, and the step bounds are formed from a copy of engine
-time. Synthesis builds adders as ripple-carry chains and folds a carry select
-formed within one stage back into one chain, so the verdict lane's
-first-stage sums (the high halves of stamp and correction, and the low-half
-offset from the open) are split into blocks whose upper parts are registered
-for both carries and selected in the next stage.
+The time core keeps its copy of ptp time in three parts of 32 bits, and the
+carry out of each part is added to the part above at the next edge. Each
+part sums the copy, the rate and the gated offset in carry-save form ahead
+of a 32-bit carry chain, which misses the clock in the whole switch. The time
+core alone meets the clock on this path with 144.7 ps to spare.
 
-With all of these changes in the RTL, the watchdog alone first missed the
-core clock by 19.1 ps at one endpoint, from the late-window select of the
-service engine (``u_service.back_q``) into the close offset
-(``off_close_q``). Synthesis had shared the three subtractors of a late
-close behind that select, which drives 36 loads and 53 more through one
-inverter, ahead of a 35-bit carry chain. Each choice of the offset now has
-its own register, and the next stage selects one through a one-hot select
-with a register copy for every 12 bits. The counters met the clock in that
-run but had missed it by 119 ps and 634 ps in earlier runs without a change,
-where the sum drove the write data of 16 macros and the next sum's register
-without buffering. The write to the counter RAM is now registered once more,
-a read of a counter that the step two ahead writes takes the value from
-that register, and the source select of the old value has a copy per byte.
-One update per cycle and the result of a read in the cycle of an increment
-are kept.
-
-In the run of the row no path of the service engine or the counters fails.
-The watchdog misses the core clock by 53.2 ps at 79 endpoints, all in units
-that were not changed. Engine time (``u_time.engine_q``) drives 137 loads
-through one inverter into the 64-bit comparison that loads the held interval
-(``u_time.amb_hi_q``, 65 endpoints), the wheel walker's cursor misses by
-5.4 ps and the arm unit's remainder by 0.6 ps. These three met the clock in
-the first run, because synthesis trades the time left on a path for area and
-paths near the clock move by tens of picoseconds from run to run. The layout
-estimate meets the clock with 5.8 ps.
+The fixes of this release follow three rules, because synthesis builds
+every adder and comparison as a ripple chain, folds a carry select formed
+within one stage back into one chain, and does not buffer nets of high
+fan-out. Long sums are split into blocks whose upper parts are registered
+for both carries and selected in the next stage, or are built as prefix
+trees in the RTL (the watchdog's ``fast_sum`` and ``time_below``). Nets of
+high fan-out are driven by register copies written in the RTL, one per
+group of loads. Wide picks and decodes (the first pending stop over 256
+streams, the service engine's stream decode) are split into two registered
+levels.
 
 5. Reports
 ==========
