@@ -37,3 +37,7 @@ SYNTH_DEFINES     ?= SL_RAM_MACROS
 SYNTH_RUN         ?= $(SYNTH_PROGRAM) tools/synth.tcl threads $(SYNTH_THREADS) \
                      libs '$(SYNTH_LIBS)' macro_libs '$(SYNTH_MACRO_LIBS)' macros '$(SYNTH_MACROS)' \
                      define '$(SYNTH_DEFINES)' dont_use '$(SYNTH_DONT_USE)'
+
+# Steps of synthesis kept for an equivalence check, when SYNTH_STAGES is set:
+# $(1) output folder
+synth_stages       = $(if $(SYNTH_STAGES),stages $(1)/stages)

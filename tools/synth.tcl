@@ -4,7 +4,8 @@
 
 # Run as: gatesyn tools/synth.tcl key value ..
 # Keys: top, list, sdc, out, threads, define, libs, macro_libs, macros (cell
-# names of the RAM macros), dont_use. The RAM wrappers are read with their
+# names of the RAM macros), dont_use, stages (a folder for the steps that an
+# equivalence check takes as hints). The RAM wrappers are read with their
 # macro define, and the macros stay cells that the macro libraries time.
 
 # -----------------------------------------------------------------------------
@@ -14,7 +15,7 @@
 if {[llength $argv] % 2} {
   error "synth.tcl: arguments come as key value pairs"
 }
-set opt [dict create define {} threads 1 dont_use {} macro_libs {} macros {}]
+set opt [dict create define {} threads 1 dont_use {} macro_libs {} macros {} stages {}]
 foreach {key value} $argv {
   dict set opt $key $value
 }
@@ -98,7 +99,11 @@ set_memory_limit 16384
 
 read_sdc [dict get $opt sdc]
 
-synthesize -effort medium
+set synth_args [list -effort medium]
+if {[dict get $opt stages] ne ""} {
+  lappend synth_args -stages [dict get $opt stages]
+}
+synthesize {*}$synth_args
 
 # -----------------------------------------------------------------------------
 # Reports
