@@ -49,6 +49,8 @@ help:
 	@echo "make mutants  the mutants of units that have joined, each against its test"
 	@echo "make formal  the formal property sets of formal/*.sby"
 	@echo "make synth  synthesis and timing of the units and the switch (outside CI)"
+	@echo "make pnr    placement and routing of the units without RAM macros (outside CI)"
+	@echo "make equiv  equivalence of the routed units with their RTL, after make pnr (outside CI)"
 	@echo "make model  the Murphi protocol models (outside CI)"
 	@echo "make gatesim  the testbench on the netlist of synth-$(TOP) (outside CI)"
 	@echo "make clean  remove $(BUILD_DIR)/"
@@ -198,6 +200,7 @@ $(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%:
 	@echo "synth $*"
 	$(SYNTH_RUN) top $* list $(FILELIST) out $(SYNTH_DIR)/$* \
 	  sdc $(if $(filter $(TOP),$*),syn/constraints.sdc,syn/unit.sdc) \
+	  $(call synth_stages,$(SYNTH_DIR)/$*) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log >&2; exit 1; }
 
@@ -281,6 +284,86 @@ gatesim-idle: gatesim-inputs
 
 gatesim-test: gatesim-inputs
 	$(call run_gatesim,test,+TEST=$(GATESIM_TEST),1)
+
+# -----------------------------------------------------------------------------
+# Placement and routing, run outside CI
+# -----------------------------------------------------------------------------
+
+include tools/pnr.mk
+
+# The switch is far past the size that is laid out whole, so its units are
+# laid out one at a time. Units with RAM macros are not in this list, as they
+# need macro placement.
+PNR_UNITS     ?= sl_regs sl_tx_mac sl_time_replica sl_time_core sl_rx_mac sl_port
+PNR_ALL_UNITS := $(sort $(PNR_UNITS) sl_port sl_estop)
+PNR_DIR       ?= $(BUILD_DIR)/pnr
+PNR_TIMEOUT   ?= 7200
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(PYTHON) pnr/summary.py $(PNR_DIR) $(PNR_UNITS)
+
+# Each unit is synthesized again first, so the layout follows its RTL
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	$(call require,$(PNR_PROGRAM))
+	@test -f $(PNR_FLOW_HOME)/Makefile \
+	  || { echo "error: no flow Makefile in '$(PNR_FLOW_HOME)'" >&2; exit 1; }
+	$(MAKE) --no-print-directory synth-$* SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=1
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*"
+	@start=$$(date +%s); status=0; \
+	timeout $(PNR_TIMEOUT) $(PNR_RUN) UNIT=$* WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  $(abspath $(PNR_DIR)/$*)/$(call pnr_flow_target,$*) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	  echo "error: layout of $* did not finish within $(PNR_TIMEOUT) s" >&2; exit 1; \
+	elif [ $$status -ne 0 ]; then \
+	  tail -30 $(PNR_DIR)/$*/flow.log >&2; exit 1; \
+	fi; \
+	echo "runtime=$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt
+	@cp $(PNR_DIR)/$*/$(call pnr_reports,$*)/pnr_summary.txt $(PNR_DIR)/$*/summary.txt
+	@cat $(PNR_DIR)/$*/runtime.txt >> $(PNR_DIR)/$*/summary.txt
+	@$(PYTHON) pnr/summary.py $(PNR_DIR) $*
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlists, run outside CI
+# -----------------------------------------------------------------------------
+
+include tools/equiv.mk
+
+# Each check compares the routed netlist of make pnr-UNIT with the RTL. The
+# check runs in the real path of its folder, with its inputs one folder below.
+EQUIV_DIR         ?= $(BUILD_DIR)/equiv
+EQUIV_DUAL_UNITS  := sl_time_replica sl_port
+equiv_clocks       = $(if $(filter $(1),$(EQUIV_DUAL_UNITS)),clk_core_i clk_port_i,clk_i)
+
+.PHONY: equiv $(addprefix equiv-,$(PNR_ALL_UNITS))
+
+equiv: $(addprefix equiv-,$(PNR_UNITS))
+
+$(addprefix equiv-,$(PNR_ALL_UNITS)): equiv-%:
+	$(call require,$(EQUIV_PROGRAM))
+	$(call require,$(SYNTH_PROGRAM))
+	@test -f $(PNR_DIR)/$*/$(call pnr_netlist,$*) \
+	  || { echo "error: no routed netlist of $*, run make pnr-$* first" >&2; exit 1; }
+	@test -d $(SYNTH_DIR)/$*/stages \
+	  || { echo "error: no synthesis steps of $*, run make pnr-$* first" >&2; exit 1; }
+	@rm -rf $(EQUIV_DIR)/$* && mkdir -p $(EQUIV_DIR)/$*/in
+	@echo "equiv $*"
+	$(call equiv_reference,$*,$(FILELIST),$(EQUIV_DIR)/$*) > $(EQUIV_DIR)/$*/ref.log 2>&1 \
+	  || { tail -20 $(EQUIV_DIR)/$*/ref.log >&2; exit 1; }
+	@cp $(PNR_DIR)/$*/$(call pnr_netlist,$*) $(EQUIV_DIR)/$*/in/net.v
+	@cp -r $(SYNTH_DIR)/$*/stages $(EQUIV_DIR)/$*/in/stages
+	$(call equiv_job,$*,$(call equiv_clocks,$*),$(EQUIV_DIR)/$*)
+	@cd $$(realpath $(EQUIV_DIR)/$*) && status=0 && \
+	  $(EQUIV_RUN) > run.log 2>&1 || status=$$?; \
+	  echo "status=$$status" > status.txt; \
+	  tail -5 run.log; \
+	  if [ $$status -ne 0 ]; then \
+	    echo "error: equivalence of $* not proved (exit $$status), see $(EQUIV_DIR)/$*/run.log" >&2; exit 1; \
+	  fi
+	@echo "equiv $*: passed"
 
 # -----------------------------------------------------------------------------
 # Protocol models, run outside CI
