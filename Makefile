@@ -294,8 +294,8 @@ include tools/pnr.mk
 # The switch is far past the size that is laid out whole, so its units are
 # laid out one at a time. Units with RAM macros are not in this list, as they
 # need macro placement.
-PNR_UNITS     ?= sl_regs sl_tx_mac sl_time_replica sl_time_core sl_rx_mac sl_port
-PNR_ALL_UNITS := $(sort $(PNR_UNITS) sl_port sl_estop)
+PNR_ALL_UNITS := sl_regs sl_tx_mac sl_time_replica sl_time_core sl_rx_mac sl_port sl_estop
+PNR_UNITS     ?= $(PNR_ALL_UNITS)
 PNR_DIR       ?= $(BUILD_DIR)/pnr
 PNR_TIMEOUT   ?= 7200
 
