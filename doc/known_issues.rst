@@ -63,8 +63,22 @@ in this release.
     remainder, which missed by 462.7 ps in an earlier run, now meets the
     clock. The run was made before the last change of the watchdog's
     counters and service engine.
-* Placement and routing (``make pnr``), hold timing, the fast corner and the
-  equivalence check of the netlists have not been run.
+* Placement and routing (``make pnr``) was run unit by unit on the seven
+  units without RAM macros: ``sl_regs``, ``sl_tx_mac``, ``sl_rx_mac``,
+  ``sl_time_core``, ``sl_time_replica``, ``sl_port`` and ``sl_estop``
+  (``doc/layout.rst``). Each is fully routed with no design rule violation
+  and meets setup and hold at the slow and fast corners, and its routed
+  netlist was proved equal to its RTL (``make equiv``). The units with RAM
+  macros (classifier, scheduler, sequence unit, watchdog, buffer and queue
+  manager) were not run, because their macros need macro placement, which
+  the layout configuration does not give yet. The whole switch is not laid
+  out, as it is far past the size of a single layout.
+  No gate-level simulation of a routed netlist and no GDS merge were run.
+* The clock uncertainty of 50 ps applies to hold as well as to setup, so
+  the fast corner needs hold buffers on most register-to-register paths.
+  The port took 34,705 hold buffers for 19,844 registers and the stop path
+  64,980 for 22,607 (``doc/layout.rst`` section 4). Hold is met at both
+  corners with these buffers.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
   runs with zero delay. On the large build's netlist the target's ``idle``
   and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,

@@ -149,8 +149,10 @@ estimate meets can show a small negative slack in the report. The report's
 slack is the figure of record, and ``make synth`` fails on it. The estimate
 is given beside it in the results.
 
-The following were not run: hold timing, a fast-corner check, placement,
-clock tree synthesis and routing, and an equivalence check of the netlists.
+The following were not run in synthesis: hold timing, a fast-corner check,
+placement, clock tree synthesis and routing, and an equivalence check of the
+netlists. The layout of the units without RAM macros, with these checks, is
+described in ``doc/layout.rst``.
 
 4. Results
 ==========
