@@ -99,7 +99,7 @@ Unit             Synthesis cells  Layout cells  Hold buffers  Die (um2)  Util. (
 sl_regs                    3,007         6,066         1,759    1,397.3       60.4  6,091 of 6,091        0       137  ``make pnr-sl_regs``
 sl_tx_mac                  5,507         8,900         1,926    2,309.7       53.4  9,216 of 9,216        0       141  ``make pnr-sl_tx_mac``
 sl_time_replica            7,701        11,800         2,760    3,403.0       50.5  12,479 of 12,479      0       151  ``make pnr-sl_time_replica``
-sl_time_core              10,411        16,392         3,785    5,299.7       49.8  16,650 of 16,650      0       142  ``make pnr-sl_time_core``
+sl_time_core              10,509        16,512         3,800    5,334.5       49.8  16,795 of 16,795      0        94  ``make pnr-sl_time_core``
 sl_rx_mac                 12,725        20,310         5,552    5,182.8       53.4  19,841 of 19,841      0       200  ``make pnr-sl_rx_mac``
 sl_port                   74,917       118,866        34,705   29,447.2       52.9  117,988 of 117,988    0       774  ``make pnr-sl_port``
 sl_estop                 131,189       219,363        64,980   46,994.0       56.3  215,656 of 215,656    0     1,209  ``make pnr-sl_estop``
@@ -114,7 +114,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  Make target
 sl_regs             696.8     76.9   1,235.8      9.4  ``make pnr-sl_regs``
 sl_tx_mac         1,207.5     64.4   1,993.1     10.0  ``make pnr-sl_tx_mac``
 sl_time_replica   1,253.6     72.7   1,492.1      8.9  ``make pnr-sl_time_replica``
-sl_time_core        336.6     69.0   1,343.2      8.5  ``make pnr-sl_time_core``
+sl_time_core        344.6     73.1   1,418.2      7.2  ``make pnr-sl_time_core``
 sl_rx_mac         1,971.3     66.5   2,254.2      5.6  ``make pnr-sl_rx_mac``
 sl_port             622.2     61.7   1,182.2      4.0  ``make pnr-sl_port``
 sl_estop            200.1     70.5     606.2      7.5  ``make pnr-sl_estop``
@@ -125,7 +125,7 @@ setup and hold at both corners. The stop path (``sl_estop``) and the
 port (``sl_port``) are past 40,000 cells, and each was laid out whole as a
 unit. The smallest setup slacks are those of the stop path and the time
 core. The time core's synthesis in the same run met the core clock with
-139.4 ps at the slow corner.
+144.7 ps at the slow corner.
 
 Hold buffers make up most of the growth from synthesis to layout. The
 uncertainty of 50 ps counts against hold, and the fast corner's
@@ -159,13 +159,13 @@ The following table gives the results.
 ===============  ======  ======  ========  ==============================
 Unit             Clocks  Result  Time (s)  Make target
 ===============  ======  ======  ========  ==============================
-sl_regs               1  equal         13  ``make equiv-sl_regs``
-sl_tx_mac             1  equal         31  ``make equiv-sl_tx_mac``
-sl_time_replica       2  equal         50  ``make equiv-sl_time_replica``
-sl_time_core          1  equal         20  ``make equiv-sl_time_core``
-sl_rx_mac             1  equal         24  ``make equiv-sl_rx_mac``
-sl_port               2  equal        196  ``make equiv-sl_port``
-sl_estop              1  equal        489  ``make equiv-sl_estop``
+sl_regs               1  equal          5  ``make equiv-sl_regs``
+sl_tx_mac             1  equal         11  ``make equiv-sl_tx_mac``
+sl_time_replica       2  equal         31  ``make equiv-sl_time_replica``
+sl_time_core          1  equal          9  ``make equiv-sl_time_core``
+sl_rx_mac             1  equal         15  ``make equiv-sl_rx_mac``
+sl_port               2  equal         86  ``make equiv-sl_port``
+sl_estop              1  equal        262  ``make equiv-sl_estop``
 ===============  ======  ======  ========  ==============================
 
 6. Not run
