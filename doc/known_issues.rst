@@ -66,9 +66,15 @@ in this release.
 * Placement and routing (``make pnr``) was run unit by unit on the seven
   units without RAM macros: ``sl_regs``, ``sl_tx_mac``, ``sl_rx_mac``,
   ``sl_time_core``, ``sl_time_replica``, ``sl_port`` and ``sl_estop``
-  (``doc/layout.rst``). Each is fully routed with no design rule violation
-  and meets setup and hold at the slow and fast corners, and its routed
-  netlist was proved equal to its RTL (``make equiv``). The units with RAM
+  (``doc/layout.rst``). Each is fully routed with no design rule violation.
+  All but the port meet setup and hold at the slow and fast corners, and
+  their routed netlists were proved equal to their RTL (``make equiv``).
+  The port (``make pnr-sl_port``) misses hold at the fast corner by 1.4 ps
+  at 492 endpoints, in the flop arrays of its crossing FIFOs and the
+  replica's loop, after the last change of the transmit MAC. It met hold
+  with 4.0 ps before that change, and a second run with a hold margin of
+  20 ps missed by 4.5 ps. Its routed netlist on the current RTL was not
+  checked for equivalence. The units with RAM
   macros (classifier, scheduler, sequence unit, watchdog, buffer and queue
   manager) were not run, because their macros need macro placement, which
   the layout configuration does not give yet. The whole switch is not laid
@@ -76,9 +82,8 @@ in this release.
   No gate-level simulation of a routed netlist and no GDS merge were run.
 * The clock uncertainty of 50 ps applies to hold as well as to setup, so
   the fast corner needs hold buffers on most register-to-register paths.
-  The port took 34,705 hold buffers for 19,844 registers and the stop path
-  64,980 for 22,607 (``doc/layout.rst`` section 4). Hold is met at both
-  corners with these buffers.
+  The port took 37,198 hold buffers for 19,850 registers and the stop path
+  64,980 for 22,607 (``doc/layout.rst`` section 4).
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
   runs with zero delay. On the large build's netlist the target's ``idle``
   and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,

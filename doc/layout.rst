@@ -97,11 +97,11 @@ cores, on a shared machine.
 Unit             Synthesis cells  Layout cells  Hold buffers  Die (um2)  Util. (%)  Routed nets         DRC  Time (s)  Make target
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
 sl_regs                    3,007         6,066         1,759    1,397.3       60.4  6,091 of 6,091        0       137  ``make pnr-sl_regs``
-sl_tx_mac                  5,507         8,900         1,926    2,309.7       53.4  9,216 of 9,216        0       141  ``make pnr-sl_tx_mac``
+sl_tx_mac                  5,469         8,906         1,927    2,301.6       53.5  9,222 of 9,222        0        69  ``make pnr-sl_tx_mac``
 sl_time_replica            7,701        11,800         2,760    3,403.0       50.5  12,479 of 12,479      0       151  ``make pnr-sl_time_replica``
 sl_time_core              10,509        16,512         3,800    5,334.5       49.8  16,795 of 16,795      0        94  ``make pnr-sl_time_core``
 sl_rx_mac                 12,725        20,310         5,552    5,182.8       53.4  19,841 of 19,841      0       200  ``make pnr-sl_rx_mac``
-sl_port                   74,917       118,866        34,705   29,447.2       52.9  117,988 of 117,988    0       774  ``make pnr-sl_port``
+sl_port                   75,056       121,712        37,198   29,462.3       53.8  120,834 of 120,834    0       433  ``make pnr-sl_port``
 sl_estop                 131,189       219,363        64,980   46,994.0       56.3  215,656 of 215,656    0     1,209  ``make pnr-sl_estop``
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
 
@@ -112,16 +112,23 @@ following table.
 Unit             WC setup  WC hold  BC setup  BC hold  Make target
 ===============  ========  =======  ========  =======  ============================
 sl_regs             696.8     76.9   1,235.8      9.4  ``make pnr-sl_regs``
-sl_tx_mac         1,207.5     64.4   1,993.1     10.0  ``make pnr-sl_tx_mac``
+sl_tx_mac         1,389.2     58.0   1,997.3      9.8  ``make pnr-sl_tx_mac``
 sl_time_replica   1,253.6     72.7   1,492.1      8.9  ``make pnr-sl_time_replica``
 sl_time_core        344.6     73.1   1,418.2      7.2  ``make pnr-sl_time_core``
 sl_rx_mac         1,971.3     66.5   2,254.2      5.6  ``make pnr-sl_rx_mac``
-sl_port             622.2     61.7   1,182.2      4.0  ``make pnr-sl_port``
+sl_port             572.8     53.2   1,187.8     -1.4  ``make pnr-sl_port``
 sl_estop            200.1     70.5     606.2      7.5  ``make pnr-sl_estop``
 ===============  ========  =======  ========  =======  ============================
 
-Every listed unit is fully routed with no design rule violation and meets
-setup and hold at both corners. The stop path (``sl_estop``) and the
+Every listed unit is fully routed with no design rule violation. Every
+unit but the port meets setup and hold at both corners. The port misses
+hold at the fast corner by 1.4 ps, at the flop arrays of its crossing
+FIFOs (``u_hdr_fifo.mem_q``, ``u_cell_fifo.mem_q``, ``u_estop_in_fifo.mem_q``)
+and the replica's loop registers, 492 endpoints in all, most of them by
+less than 0.05 ps. On the RTL before the last change of the transmit MAC
+it met hold there with 4.0 ps. A second run with a hold margin of 20 ps in
+place of 10 ps missed by 4.5 ps, so the setting was kept and the miss is
+open. The stop path (``sl_estop``) and the
 port (``sl_port``) are past 40,000 cells, and each was laid out whole as a
 unit. The smallest setup slacks are those of the stop path and the time
 core. The time core's synthesis in the same run met the core clock with
@@ -132,7 +139,7 @@ uncertainty of 50 ps counts against hold, and the fast corner's
 clock-to-output delay of a register is about 37 ps, so nearly every
 register-to-register path of the fast corner is padded, as is every input
 that meets its register with 20 ps of minimum delay. The port took
-34,705 hold buffers for 19,844 registers, and the stop path 64,980 for
+37,198 hold buffers for 19,850 registers, and the stop path 64,980 for
 22,607. A separate hold uncertainty in the constraints would remove most of
 them.
 
@@ -154,19 +161,22 @@ matching arm. In the two-clock units the check of glitches on clocks and
 resets is turned off, so the check says nothing about the crossings, which
 the constraints also cut.
 
-The following table gives the results.
+The following table gives the results. The port's routed netlist of the
+run in section 4 was not checked, because the run missed hold and time ran
+out. Its netlist on the RTL before the last change of the transmit MAC was
+proved equal in 86 s.
 
-===============  ======  ======  ========  ==============================
-Unit             Clocks  Result  Time (s)  Make target
-===============  ======  ======  ========  ==============================
-sl_regs               1  equal          5  ``make equiv-sl_regs``
-sl_tx_mac             1  equal         11  ``make equiv-sl_tx_mac``
-sl_time_replica       2  equal         31  ``make equiv-sl_time_replica``
-sl_time_core          1  equal          9  ``make equiv-sl_time_core``
-sl_rx_mac             1  equal         15  ``make equiv-sl_rx_mac``
-sl_port               2  equal         86  ``make equiv-sl_port``
-sl_estop              1  equal        262  ``make equiv-sl_estop``
-===============  ======  ======  ========  ==============================
+===============  ======  =======  ========  ==============================
+Unit             Clocks  Result   Time (s)  Make target
+===============  ======  =======  ========  ==============================
+sl_regs               1  equal           5  ``make equiv-sl_regs``
+sl_tx_mac             1  equal          13  ``make equiv-sl_tx_mac``
+sl_time_replica       2  equal          31  ``make equiv-sl_time_replica``
+sl_time_core          1  equal           9  ``make equiv-sl_time_core``
+sl_rx_mac             1  equal          15  ``make equiv-sl_rx_mac``
+sl_port               2  not run         -  ``make equiv-sl_port``
+sl_estop              1  equal         262  ``make equiv-sl_estop``
+===============  ======  =======  ========  ==============================
 
 6. Not run
 ==========
