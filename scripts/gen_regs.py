@@ -373,7 +373,7 @@ def define(name, value):
     text = f"#define {name}"
     if value.startswith("\\"):
         return text + " " + value + "\n"
-    return text.ljust(COLUMN) + value + "\n"
+    return text.ljust(COLUMN - 1) + " " + value + "\n"
 
 
 def render():

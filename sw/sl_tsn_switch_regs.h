@@ -195,7 +195,7 @@
 #define SL_PORT_LATENCY_COMP(p)     (SL_PORT(p) + 0x044u)
 #define SL_PORT_HOLD_ADVANCE(p)     (SL_PORT(p) + 0x048u)
 #define SL_PORT_QUEUE_LIMIT(p, q)   (SL_PORT(p) + 0x080u + 4u * (q))
-#define SL_PORT_QUEUE_OCCUPANCY(p, q)(SL_PORT(p) + 0x0C0u + 4u * (q))
+#define SL_PORT_QUEUE_OCCUPANCY(p, q) (SL_PORT(p) + 0x0C0u + 4u * (q))
 #define SL_PORT_QUEUE_DEPTH(p, q)   (SL_PORT(p) + 0x0E0u + 4u * (q))
 #define SL_PORT_GATE_CTRL(p)        (SL_PORT(p) + 0x100u)
 #define SL_PORT_GATE_STATUS(p)      (SL_PORT(p) + 0x104u)
@@ -231,7 +231,7 @@
 
 /* Gate list entries, administrative and operational */
 #define SL_GATE(p)                  (SL_GATE_BASE + (p) * SL_GATE_STRIDE)
-#define SL_GATE_ADMIN_INTERVAL(p, e)(SL_GATE(p) + 8u * (e))
+#define SL_GATE_ADMIN_INTERVAL(p, e) (SL_GATE(p) + 8u * (e))
 #define SL_GATE_ADMIN_GATES(p, e)   (SL_GATE(p) + 8u * (e) + 4u)
 #define SL_GATE_OPER_INTERVAL(p, e) (SL_GATE(p) + 0x400u + 8u * (e))
 #define SL_GATE_OPER_GATES(p, e)    (SL_GATE(p) + 0x404u + 8u * (e))
@@ -291,7 +291,7 @@
  * the stream */
 #define SL_WD_CTRL_S_ENABLE         (1u << 0)
 #define SL_WD_CTRL_S_CRITICAL       (1u << 1)
-#define SL_WD_CTRL_S_THRESHOLD_SHIFT8u
+#define SL_WD_CTRL_S_THRESHOLD_SHIFT 8u
 #define SL_WD_CTRL_S_THRESHOLD_MASK 0x0000FF00u
 #define SL_WD_PERIOD_MIN            1024u
 
