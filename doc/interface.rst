@@ -220,7 +220,7 @@ The delimiter byte, in preamble position 7, gives the kind of frame.
 
 Stream frames may carry a redundancy tag of six bytes. It follows the VLAN
 tag when the frame has one (bytes 16 to 21) and the source address otherwise
-(bytes 12 to 17). All fields are big-endian.
+(bytes 12 to 17). A VLAN tag has the TPID 0x8100. All fields are big-endian.
 
 .. list-table:: Redundancy tag
    :header-rows: 1
@@ -307,7 +307,9 @@ the first error that applies in the order below decides how it is counted.
 
 The stored frame runs from the destination address to the byte before the
 FCS with any redundancy tag removed. Its length is the frame's length in every
-counter and in the cell count, ``cells = ceil(length / 32)``.
+counter and in the cell count, ``cells = ceil(length / 32)``. A frame with an
+XGMII error, an oversize, a fragment error or a cell that found the buffer full
+adds between 0 and its wire length less the FCS to ``RX_BYTES``.
 
 5.2 Reassembly
 --------------
@@ -460,14 +462,15 @@ A frame is a stream frame when either of the following holds:
   stream whose forwarding entry is valid (``FWD_CTRL.valid``).
 * It carries no redundancy tag, and its key {DA, VID} matches a key
   installed for a stream whose forwarding entry is valid. VID is the VLAN
-  identifier, or 0 for an untagged frame.
+  identifier, or 0 for a frame without a VLAN tag (section 4.2).
 
 Every other frame is a non-stream frame. A redundancy tag with any other
 handle is still removed.
 
 Keys are installed by stream over the register port (section 13.5). The
 hardware places each key in one of two four-way tables or in a 16-entry
-overflow table, so every stream of the table can hold a key. A key is unique:
+overflow table. A key finds no room only when its set in table A, its set in
+table B and the overflow table are all full. A key is unique:
 installing a key that another stream holds fails with ``KEY_STATUS.no_room``.
 
 6.2 Destinations and queue
@@ -647,7 +650,8 @@ most one such frame per port.
 
 Each port has a gate control list of up to 64 entries, each an interval in
 ns, eight gate bits (one per queue) and a hold bit, with a base time and a
-cycle time. Cycles start at base + n x cycle. The entries run in order from
+cycle time. Cycles start at base + n x cycle for every n >= 0, and none
+starts before the base. The entries run in order from
 each cycle start. An entry is cut at the end of the cycle, and when the
 entries end before it, the gates of the last entry stay until the cycle ends.
 A port whose gate engine is disabled (``GATE_CTRL[0]`` clear, the reset state)
@@ -681,6 +685,11 @@ took effect.
 A gate or hold change never comes early and comes at most 12.5 ns late, when
 every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
 of a cycle or by a change, can delay the entries after it by up to 25 ns more.
+The transmit MAC sees hold through the port's synchronizer, so a preemptable
+fragment can still start up to 38.1 ns after hold rises in the list, and
+``HOLD_ADVANCE`` is set to allow for this. The figure is the sum of the
+12.5 ns above, up to three port cycles in the synchronizer and one port cycle
+to the Start character.
 Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
 
 When core time jumps so that the current entry ended more than one cycle ago
@@ -729,7 +738,9 @@ unsplittable tail of 127 bytes, its mCRC and one gap of at most 15 bytes, 146
 bytes or 116.8 ns in all. The wait is measured from the port cycle in which
 the express frame is ready (whole, or two cells in its crossing) to its Start
 character, less the 16 bytes that a frame takes from ready to Start on an idle
-line. A frame is committed one port cycle before its Start character, and
+line. At the ports, an express frame's Start character comes at most 116.8 ns
+plus two port cycles later than on an idle egress. A frame is committed one
+port cycle before its Start character, and
 anything that becomes ready after that waits for it.
 
 A reset of the port truncates the fragment on the wire, which ends in Idle
@@ -814,8 +825,9 @@ lock 0 and gets no verdict.
 ------------------------
 
 Each stream has a start time S, a period P, a window length W, an enable, a
-critical flag and a miss threshold (section 13.5). Window k of the stream
-opens at S + kP and closes at S + kP + W. A stream frame whose stamp t lies in
+critical flag and a miss threshold (section 13.5). Window k of the stream,
+for k >= 0, opens at S + kP and closes at S + kP + W. A stream frame whose
+stamp t lies in
 [open, close) of a window is on time for that window. A frame in the first
 half of the gap after a close is late for that window, and a frame in the
 second half is early for the next window. The midpoint is close + (P - W) / 2
@@ -826,8 +838,9 @@ judged after it is therefore compared in the time base after the step. A
 window that closes without a good or pending on-time frame is missing.
 
 The first window that a stream considers after its configuration is committed
-is the first window whose close lies after the commit. Replicas are judged one
-by one, so both replicas of a frame can be on time for the same window.
+is the first window whose close lies after the commit, or window 0 when S lies
+after the commit. Replicas are judged one by one, so both replicas of a frame
+can be on time for the same window.
 
 A stream frame gets no verdict, and is never dropped by the watchdog, when
 any of the following holds:
@@ -1075,7 +1088,9 @@ its ingress port. A later change of the mask or of a port's state does not
 change that set. The stop bypasses the buffer and every queue. Each egress
 takes the stops bound to it in order of arrival, lower port first on a tie
 and an injected stop after the ports, and copies each stop cut-through with
-its own read pointer. A stop therefore waits only for stops bound to the same
+its own read pointer. Arrival and ties are seen in the core, so stops whose
+first bytes arrive on different ports within 20 ns of each other can leave in
+either order. A stop therefore waits only for stops bound to the same
 egress, and no stop is dropped because another is in flight. Each source
 keeps up to four stops. A fifth stop on a source whose four stops are all
 still being copied takes the place of the oldest, whose remaining copies are
@@ -1085,15 +1100,17 @@ The egress MAC starts a stop once three words, or the whole frame, are in its
 crossing, ahead of any frame that has not started. Words of a stop cross at
 one per port cycle without gaps, so three words cover the jitter of both
 crossings and 200 ppm between the port clocks over the longest stop, and the
-crossing never runs dry on an idle network. A stop word that carries
-the ingress error ends the stop at once with the complemented FCS and without
-padding. It waits for an express
-frame already on the wire and preempts a preemptable frame at the earliest
-legal point. The FCS is regenerated.
+crossing never runs dry on an idle network. An ingress error (section 10.2)
+ends every copy after the last word of the stop that reached the core, with
+the complemented FCS and without padding. A stop waits
+for an express frame already on the wire and preempts a preemptable frame at
+the earliest legal point. The FCS is regenerated.
 
-The first byte of a stop leaves within 100 ns of its first byte arriving when
+The first byte of the DA of a stop leaves within 100 ns of its arrival when
 the egress is idle, and within 250 ns with maximum-size preemptable frames on
-every egress.
+every egress. Both instants are timed as in section 8.3, at the port-clock
+edge of the XGMII word that holds the byte (sampled on receive, launched on
+transmit), plus 0.8 ns for each lane before it.
 
 10.2 Errors
 -----------
@@ -1103,6 +1120,11 @@ receiver discards it, in the cases below:
 
 * The ingress FCS was bad, or the ingress port went down during the stop. All
   copies end this way.
+* The stop had an XGMII error. All copies end this way. A control character
+  other than Error ends them at its word, and an Error character is carried
+  as a data byte to the end of the stop.
+* The stop is shorter than 64 bytes on the wire. Its copies keep its length,
+  without padding.
 * The stop is longer than 256 bytes from the DA to the end of its payload
   (260 bytes on the wire). Its first 256 bytes are sent, and it is counted in
   ``ESTOP_TOO_LONG``.
@@ -1262,9 +1284,8 @@ in the table below.
    * - Interrupt event in the cycle its status bit is cleared
      - The bit stays set
    * - Two emergency stops at once, or a stop and an injected stop
-     - Each egress takes them in order of arrival, lower port first on a
-       tie, the injected stop after the ports. Neither waits for an egress
-       that the other does not use.
+     - Each egress takes them in the order of section 10.1. Neither waits
+       for an egress that the other does not use.
    * - A stream frame is judged in the cycle its window retires
      - The verdict is applied first, then the retirement
    * - A frame outcome arrives in the cycle its window's bound expires
@@ -1277,8 +1298,8 @@ in the table below.
        judged
      - Frames judged after the write's response use the new entry
    * - Gate change request while a change is pending
-     - The later request has no effect, and the write of the enable bit in
-       it takes effect
+     - The later request has no effect. It answers SLVERR if it clears the
+       enable bit (section 13.10).
    * - Template written while an injected stop is requested
      - A stop uses the template as it stood when its request was taken
 
@@ -1296,7 +1317,9 @@ whose ``wstrb`` is not 0xF, answers SLVERR (0b10) and changes nothing. Other
 accesses answer OKAY, except the writes to read-only registers and the refused
 writes that this section and the register tables name. Reserved bits read as zero and ignore writes.
 ``awprot`` and ``arprot`` are ignored. An access to a unit's registers is
-answered within 64 core cycles, or with SLVERR if the unit does not answer.
+answered within 64 core cycles, counted from the cycle in which the last
+handshake of the access completes to the first cycle of its response, or with
+SLVERR if the unit does not answer.
 The unit keeps such a request until it answers, and that late answer is
 dropped. A write answered with SLVERR this way can still take effect. A later
 access to the same unit waits until the late answer has arrived, and answers
@@ -1593,7 +1616,7 @@ belong to the watchdog (section 13.7) and 0x38 to 0x3F to the sequence unit
      - ``FWD_CTRL``
      - RW
      - [2:0] queue, [8] sequence generation, [9] recovery, [10] drop on
-       verdict, [23:16] tag mask (ports that get a redundancy tag), [31]
+       verdict, [15+P:16] tag mask (ports that get a redundancy tag), [31]
        valid. A write commits ``FWD_MASK`` and ``FWD_CTRL`` together.
 
 The key and forwarding registers reset to zero, so no stream is valid after
@@ -1618,7 +1641,7 @@ Port p has the counters below at 0x50000 + p x 0x100.
        whatever their outcome (section 6.4)
    * - 0x04, 0x08
      - ``RX_BYTES_LO``, ``_HI``
-     - Stored length of the frames that reached the core
+     - Stored length of the frames that reached the core (section 5.1)
    * - 0x10
      - ``DROP_FRAME_ERR``
      - Reason 1, ingress port p
@@ -1686,7 +1709,8 @@ The watchdog's global registers are listed below.
 
 Stream s has the watchdog registers below at 0x20000 + s x 0x40. A write of
 ``WD_CTRL_S`` commits the four words before it together with it and arms the
-stream. An enable with P or W out of range stores enable 0.
+stream. An enable with P or W out of range stores enable 0. ``WD_START_LO``,
+``WD_START_HI``, ``WD_PERIOD``, ``WD_WINDOW`` and ``WD_CTRL_S`` reset to 0.
 
 .. list-table:: Watchdog stream registers
    :header-rows: 1
@@ -1796,7 +1820,8 @@ from the first byte of the DA, and byte 4i is in bits [7:0] of word i.
 The sequence unit has one global register, ``SEQ_TICK`` at 0x300 (RW, reset
 1000). It holds the tick period of the recovery timers in ns, counted in whole
 core cycles, and 0 stops the timers. Stream s has the registers below at
-0x20000 + s x 0x40. A write of ``SEQ_CTRL`` resets the stream's recovery
+0x20000 + s x 0x40. The reset value of ``SEQ_CTRL`` is 0. A write of
+``SEQ_CTRL`` resets the stream's recovery
 state, so its next frame is accepted, and leaves its generator as it is.
 
 .. list-table:: Sequence stream registers
@@ -1843,9 +1868,9 @@ list answer SLVERR. Writes to the read-only registers are ignored.
      - 0
      - [0] enable the gate engine. Clearing it opens every gate, drops hold,
        cancels a pending change and leaves no active list. [1] change
-       request, written 1 to request and read 1 while pending. A request
-       while the engine is disabled answers SLVERR, and one while a change
-       is pending has no effect.
+       request, written 1 to request and read 1 while pending. A write that
+       sets the request bit and clears the enable bit answers SLVERR and
+       changes nothing. A request while a change is pending has no effect.
    * - 0x104
      - ``GATE_STATUS``
      - RO
