@@ -1125,6 +1125,8 @@ receiver discards it, in the cases below:
   as a data byte to the end of the stop.
 * The stop is shorter than 64 bytes on the wire. Its copies keep its length,
   without padding.
+* The stop is longer on the wire than ``MAX_FRAME_LEN``. All copies end this
+  way, which matters only when ``MAX_FRAME_LEN`` is set below 260 bytes.
 * The stop is longer than 256 bytes from the DA to the end of its payload
   (260 bytes on the wire). Its first 256 bytes are sent, and it is counted in
   ``ESTOP_TOO_LONG``.
