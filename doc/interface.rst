@@ -197,6 +197,14 @@ in any lane. Idle (0x07, control) fills every other lane. The Error character
 frame, makes the frame an XGMII error. The FCS is the Ethernet CRC-32 over
 the frame from the destination address to the last byte before the FCS.
 
+After the delimiter, a frame ends at the first control character other than
+Error. In the preamble and the delimiter, a control character other than
+Terminate counts as an Error character, and the frame goes on. A Terminate
+there ends the frame before its first byte. Such a frame is an express frame
+with an XGMII error and a void header record, stamped with the time at which
+its delimiter byte would have arrived. A word starts at most one frame, so a
+Start in lane 4 begins no frame when lane 0 of the same word holds a Start.
+
 The delimiter byte, in preamble position 7, gives the kind of frame.
 
 .. list-table:: Delimiter codes

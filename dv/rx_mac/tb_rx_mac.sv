@@ -331,10 +331,23 @@ module tb_rx_mac;
   int         k_err = 0;
   int         k_estop = 0;
   int         k_lane_any = 0;
+  int         k_pre_ctl = 0;
   bit         k_stray = 1'b1;
 
   function automatic bit pct(int percent);
     return $urandom_range(99) < percent;
+  endfunction
+
+  // A control character for the preamble: a named one or any code
+  function automatic bit [7:0] random_ctl();
+    case ($urandom_range(5))
+      0: return XgmiiSequence;
+      1: return XgmiiIdle;
+      2: return XgmiiStart;
+      3: return XgmiiTerminate;
+      4: return XgmiiError;
+      default: return 8'($urandom);
+    endcase
   endfunction
 
   function automatic tb_frame gen();
@@ -377,11 +390,12 @@ module tb_rx_mac;
           f.smd_code = $urandom_range(3);
           f.frag_code = $urandom_range(3);
         end
-        9: f.noise = 1'b1;
+        9: f.add_pre_ctl($urandom_range(7, 1), random_ctl());
         10: f.ctl_pos = $urandom_range(f.len - 1);
         default: f.len = $urandom_range(24);
       endcase
     end
+    if (pct(k_pre_ctl)) f.add_pre_ctl($urandom_range(7, 1), random_ctl());
     // Between the fragments of a frame only express frames are sent
     if (!k_stray) f.kind = FrameExpress;
     return f;
@@ -394,9 +408,9 @@ module tb_rx_mac;
     model.cfg = cfg;
     f.build();
     f.predict(cfg);
-    if (!f.noise && !link_up) begin
+    if (!link_up) begin
       model.link_down();
-    end else if (!f.noise && f.kind == FrameExpress) begin
+    end else if (f.kind == FrameExpress) begin
       if (f.estop) begin
         f.estop_fate = FateMust;
       end else begin
@@ -406,7 +420,7 @@ module tb_rx_mac;
         f.ended     = 1'b1;
         expect_q[0].push_back(f);
       end
-    end else if (!f.noise) begin
+    end else begin
       model.fragment(f);
       foreach (model.news[i]) expect_q[1].push_back(model.news[i]);
     end
@@ -449,7 +463,8 @@ module tb_rx_mac;
     FaultXgmii,
     FaultFrameCount,
     FaultFragCount,
-    FaultTruncate
+    FaultTruncate,
+    FaultPreCtl
   } frag_fault_e;
 
   int k_pre_len_min = 64;
@@ -489,7 +504,7 @@ module tb_rx_mac;
     tb_frame whole;
     int cuts[$];
     whole = whole_frame(len);
-    whole.noise = 1'b0;
+    whole.clear_pre_ctl();
     if (pct(k_short)) short_cuts(len, max_frags, cuts);
     else random_cuts(len, max_frags, cuts);
     if (pct(k_plant)) whole.plant_at = cuts;
@@ -532,6 +547,7 @@ module tb_rx_mac;
         keep = $urandom_range(n - 1, 1);
         while (f.wbytes.size() > keep) void'(f.wbytes.pop_back());
       end
+      FaultPreCtl: f.add_pre_ctl($urandom_range(7, 1), random_ctl());
       default: ;
     endcase
     return 1'b1;
@@ -539,7 +555,7 @@ module tb_rx_mac;
 
   function automatic frag_fault_e random_fault();
     if (!pct(k_fault)) return FaultNone;
-    return frag_fault_e'($urandom_range(int'(FaultTruncate), int'(FaultLose)));
+    return frag_fault_e'($urandom_range(int'(FaultPreCtl), int'(FaultLose)));
   endfunction
 
   // Sends the fragments of pf from first to last (exclusive), express frames
@@ -675,7 +691,7 @@ module tb_rx_mac;
     foreach (sent[i]) begin
       if (sent[i].estop_fate != FateNone) estop_exp.push_back(sent[i]);
       if (sent[i].cell_fate == FateMaybe || sent[i].estop_fate == FateMaybe) have_maybe = 1'b1;
-      if (!sent[i].noise && !sent[i].sfd_seen) fail({"frame never driven: ", sent[i].describe()});
+      if (!sent[i].sfd_seen) fail({"frame never driven: ", sent[i].describe()});
     end
     for (int c = 0; c < NumClasses; c++)
     for (int i = 0; i < expect_q[c].size(); i++)
@@ -810,7 +826,7 @@ module tb_rx_mac;
     drain_and_check();
     f = gen();
     f.len = 1000 + $urandom_range(500);
-    f.noise = 1'b0;
+    f.clear_pre_ctl();
     send(f);
     if (f.estop_fate == FateMust) f.estop_fate = FateMaybe;
     all_maybe();
@@ -1128,6 +1144,98 @@ module tb_rx_mac;
   endtask
 
   // ===========================================================================
+  // Control characters in the preamble
+  // ===========================================================================
+
+  int pre_cases = 0;
+
+  // A frame end held for the next cycle right behind another, as when a
+  // Terminate in the preamble follows the end of a lane-4 frame
+  int tails_back_to_back = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_decode.tail_q.valid && u_dut.u_decode.tail_d.valid) tails_back_to_back++;
+  end
+
+  // Outcome that the specification gives a frame or fragment with a control
+  // character in its preamble: an XGMII error, counted once and with a header
+  // record like any other frame. A Terminate ends the frame before its first
+  // byte, and a delimiter that never arrives or is a control character makes
+  // an express frame of it.
+  function automatic void expect_pre_ctl(tb_frame f, bit [7:0] code, int pos, string who);
+    bit to_express;
+    to_express = (f.wire_kind == FrameExpress) || (pos == 7) || (code == XgmiiTerminate);
+    if (!to_express) return;
+    if (f.kind != FrameExpress) fail({who, ": not taken as an express frame"});
+    if (f.err != RxErrXgmii) fail($sformatf("%s: model gives error %0d", who, f.err));
+    if (f.estop_fate == FateNone && f.cell_fate != FateMust) fail({who, ": not expected"});
+    if (code == XgmiiTerminate && f.wbytes.size() != 0) fail({who, ": bytes after a Terminate"});
+  endfunction
+
+  // code at position pos of an express frame, a start fragment or the first
+  // continuation, behind a Start in lane 0 or lane 4. A second control
+  // character may be given as well.
+  task automatic pre_ctl_case(sl_frame_kind_e kind, bit lane4, int pos, bit [7:0] code,
+                              int pos2 = -1, bit [7:0] code2 = XgmiiIdle);
+    tb_frame  f;
+    tb_pframe pf;
+    string    who;
+    who = $sformatf("kind %0d lane4 %0d code %02h at %0d", kind, lane4, code, pos);
+    if (pos2 >= 0) who = {who, $sformatf(" and %02h at %0d", code2, pos2)};
+    pre_cases++;
+    if (kind == FrameExpress) begin
+      f = whole_frame($urandom_range(160, 0));
+      if (pct(30)) f.da = cfg.estop_da;
+    end else begin
+      make_idle();
+      pf = pframe_at_least((kind == FramePreCont) ? 3 : 2);
+      f  = pf.frags[(kind == FramePreCont) ? 1 : 0];
+    end
+    f.lane4    = lane4;
+    f.lane_any = 1'b0;
+    f.add_pre_ctl(pos, code);
+    if (pos2 >= 0) f.add_pre_ctl(pos2, code2);
+    if (kind == FrameExpress) send(f);
+    else send_frags(pf, 0, -1, 1'b0);
+    expect_pre_ctl(f, code, pos, who);
+
+    // The preemptable frame that the fragment belonged to
+    if (kind == FramePreStart && f.kind == FrameExpress) begin
+      expect_outcome(pf, 1, RxErrFragment, 1'b1, who);
+    end else if (kind == FramePreStart) begin
+      expect_outcome(pf, 1, RxErrXgmii, 1'b0, who);
+    end else if (kind == FramePreCont && (f.kind == FrameExpress || pos == 6)) begin
+      expect_outcome(pf, 1, RxErrFragment, 1'b0, who);
+    end else if (kind == FramePreCont) begin
+      expect_outcome(pf, 1, RxErrXgmii, 1'b0, who);
+    end
+  endtask
+
+  task automatic test_pre_ctl();
+    bit [7:0] codes[$];
+    codes = '{XgmiiSequence, XgmiiIdle, XgmiiStart, XgmiiTerminate, XgmiiError, 8'h5C, 8'hE6};
+    foreach (codes[c]) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int pos = 1; pos <= 7; pos++) begin
+          for (int kind = 0; kind < 3; kind++) begin
+            pre_ctl_case(sl_frame_kind_e'(kind), lane[0], pos, codes[c]);
+            if (pct(30)) send_random(1);
+          end
+        end
+        drain_and_check();
+      end
+    end
+
+    // A Start behind a Terminate in the word of a lane-0 Start begins no frame
+    for (int pos = 1; pos <= 3; pos++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        pre_ctl_case(sl_frame_kind_e'(kind), 1'b0, pos, XgmiiTerminate, 4, XgmiiStart);
+      end
+    end
+    drain_and_check();
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
 
@@ -1326,6 +1434,22 @@ module tb_rx_mac;
         k_fault = 5;
         test_frag(300, 5);
       end
+      "pre_ctl": begin
+        cfg.estop_enable = 1'b1;
+        k_len_max = 300;
+        test_pre_ctl();
+      end
+      "pre_ctl_b2b": begin
+        cfg.estop_enable = 1'b1;
+        k_len_min = 0;
+        k_len_max = 96;
+        k_gap_zero = 100;
+        k_lane_any = 80;
+        k_err = 10;
+        k_estop = 10;
+        k_pre_ctl = 40;
+        send_random(3000);
+      end
       "short_frag": begin
         k_short = 60;
         k_between = 40;
@@ -1387,6 +1511,9 @@ module tb_rx_mac;
     if (!overflow_mode && refused_frames != 0)
       fail($sformatf("%0d frames refused with room in the cell crossing", refused_frames));
     if (test_name == "short_frag" && model.short_frags == 0) fail("no short fragment sent");
+    if (test_name == "pre_ctl" && pre_cases == 0) fail("no preamble case sent");
+    if (test_name == "pre_ctl_b2b" && tails_back_to_back == 0)
+      fail("no frame end held right behind another");
     if (test_name == "drop_close" && close_alone == 0) fail("no close on a word of its own");
     if (test_name == "frag_oversize" && seen_err[1][RxErrOversize] == 0)
       fail("no oversize preemptable frame seen");

@@ -60,10 +60,13 @@ package tb_rx_mac_pkg;
     int pre_bad_pos;
     bit pre_fe;
     bit bad_sfd;
-    bit noise;
     int ctl_pos;
+    // Control characters in preamble positions 1 to 7, the delimiter being 7
+    int pre_ctl_pos[$];
+    bit [7:0] pre_ctl_code[$];
     byte unsigned wbytes[$];
     byte unsigned drive_bytes[$];
+    sl_frame_kind_e wire_kind;
 
     // Filled by the driver
     bit actual_lane4;
@@ -110,10 +113,39 @@ package tb_rx_mac_pkg;
       hdr_src     = this;
     endfunction
 
+    function void add_pre_ctl(int pos, bit [7:0] code);
+      pre_ctl_pos.push_back(pos);
+      pre_ctl_code.push_back(code);
+    endfunction
+
+    function void clear_pre_ctl();
+      pre_ctl_pos  = {};
+      pre_ctl_code = {};
+    endfunction
+
+    function bit pre_ctl_at(int pos, output bit [7:0] code);
+      foreach (pre_ctl_pos[i]) begin
+        if (pre_ctl_pos[i] == pos) begin
+          code = pre_ctl_code[i];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A Terminate in the preamble ends the frame before its first byte. Only
+    // a Start in the word of a lane-0 Start may follow it, because a later
+    // Start would begin a frame of its own.
+    function bit pre_ended();
+      foreach (pre_ctl_code[i]) if (pre_ctl_code[i] == XgmiiTerminate) return 1'b1;
+      return 1'b0;
+    endfunction
+
     function void build();
       byte unsigned content[$];
       bit [31:0] fcs;
       int body;
+      wire_kind = kind;
       if (given) begin
         place_faults();
         return;
@@ -169,7 +201,9 @@ package tb_rx_mac_pkg;
       if (fe_pos >= 0 && fe_pos < wbytes.size()) wbytes[fe_pos] = XgmiiError;
       // An idle inside the data ends the frame there, the rest is noise
       drive_bytes = wbytes;
-      if (ctl_pos >= 0 && ctl_pos < wbytes.size()) begin
+      if (pre_ended()) begin
+        wbytes = {};
+      end else if (ctl_pos >= 0 && ctl_pos < wbytes.size()) begin
         while (wbytes.size() > ctl_pos) void'(wbytes.pop_back());
       end else begin
         ctl_pos = -1;
@@ -182,11 +216,14 @@ package tb_rx_mac_pkg;
     function void predict(sl_port_cfg_t cfg);
       int L;
       bit crc_ok;
+      bit [7:0] code;
       byte unsigned tmp[$];
       L = wbytes.size();
-      xgmii = (pre_bad_pos >= 0) || bad_sfd || (fe_pos >= 0 && fe_pos < L) || (ctl_pos >= 0);
-      count_ok = !(pre_bad_pos == 6);
-      if (bad_sfd) kind = FrameExpress;
+      xgmii = (pre_bad_pos >= 0) || bad_sfd || (fe_pos >= 0 && fe_pos < L) || (ctl_pos >= 0) ||
+          (pre_ctl_pos.size() != 0);
+      count_ok = !(pre_bad_pos == 6) && !pre_ctl_at(6, code);
+      // A delimiter that never arrives, or is not a data byte, gives an express frame
+      if (bad_sfd || pre_ctl_at(7, code) || pre_ended()) kind = FrameExpress;
       crc_ok = (ref_crc_register(wbytes) == RefResidue);
       estop = (kind == FrameExpress) && cfg.estop_enable && L >= 6 &&
           {wbytes[0], wbytes[1], wbytes[2], wbytes[3], wbytes[4], wbytes[5]} == cfg.estop_da;
@@ -584,6 +621,8 @@ package tb_rx_mac_pkg;
     function void add_frame(tb_frame f);
       longint start;
       bit [7:0] sfd;
+      bit [7:0] sfd_code;
+      bit sfd_ctl;
       bit min_gap;
       start = ((last_term / 4) + 1) * 4;
       if (start < pos) start = ((pos + 3) / 4) * 4;
@@ -602,10 +641,11 @@ package tb_rx_mac_pkg;
       put(XgmiiStart, 1'b1);
       for (int p = 1; p <= 6; p++) begin
         bit [7:0] value;
+        bit [7:0] code;
         bit ctl;
         value = PreambleByte;
         ctl   = 1'b0;
-        if (p == 6 && f.kind == FramePreCont) value = FragCount[f.frag_code];
+        if (p == 6 && f.wire_kind == FramePreCont) value = FragCount[f.frag_code];
         if (p == f.pre_bad_pos) begin
           if (f.pre_fe) begin
             value = XgmiiError;
@@ -614,19 +654,21 @@ package tb_rx_mac_pkg;
             value = value ^ 8'h10;
           end
         end
-        if (f.noise && p == 3) begin
-          value = XgmiiIdle;
+        if (f.pre_ctl_at(p, code)) begin
+          value = code;
           ctl   = 1'b1;
         end
         put(value, ctl);
       end
-      case (f.kind)
+      case (f.wire_kind)
         FramePreStart: sfd = SmdStart[f.smd_code];
         FramePreCont:  sfd = SmdCont[f.smd_code];
         default:       sfd = SfdExpress;
       endcase
       if (f.bad_sfd) sfd = 8'hD4;
-      put(sfd, 1'b0, f.id);
+      sfd_ctl = f.pre_ctl_at(7, sfd_code);
+      if (sfd_ctl) sfd = sfd_code;
+      put(sfd, sfd_ctl, f.id);
       foreach (f.drive_bytes[i]) begin
         if (i == f.ctl_pos) put(XgmiiIdle, 1'b1);
         else put(f.drive_bytes[i], (i == f.fe_pos));

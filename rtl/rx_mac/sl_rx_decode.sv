@@ -26,6 +26,7 @@ module sl_rx_decode
   localparam logic [XgmiiLanes-1:0] LanesAboveZero = 8'hFE;
   localparam logic [XgmiiLanes-1:0] LanesAboveFour = 8'hE0;
   localparam logic [XgmiiLanes-1:0] LanesUpperHalf = 8'hF0;
+  localparam logic [XgmiiLanes-1:0] LanesLowerHalf = 8'h0F;
 
   typedef enum logic [1:0] {
     DecIdle,
@@ -47,11 +48,14 @@ module sl_rx_decode
     logic           ok;
   } sfd_t;
 
+  // A tail with late_start set ends a lane-4 frame that a Terminate cut in
+  // its first word, and takes the start information of its own cycle
   typedef struct packed {
     logic                 valid;
     logic                 first;
     logic [WordByteW-1:0] nbytes;
     logic                 err;
+    logic                 late_start;
   } tail_t;
 
   // ===========================================================================
@@ -74,33 +78,54 @@ module sl_rx_decode
     return hit.found ? ((XgmiiLanes'(1) << hit.lane) - XgmiiLanes'(1)) : '1;
   endfunction
 
-  // Delimiter byte and the preamble byte before it
-  function automatic sfd_t sfd_decode(logic [7:0] sfd, logic [7:0] pos6, logic ctl);
+  // Delimiter byte and the preamble byte before it. A control character
+  // there is no code, whatever its value.
+  function automatic sfd_t sfd_decode(logic [7:0] sfd, logic sfd_ctl, logic [7:0] pos6,
+                                      logic pos6_ctl);
     sfd_t result;
     result                   = '0;
     result.kind              = FrameExpress;
     result.fragment_count_ok = 1'b0;
     for (int c = 0; c < 4; c++) begin
-      if (pos6 == FragCount[c]) begin
+      if (!pos6_ctl && (pos6 == FragCount[c])) begin
         result.fragment_count    = 2'(c);
         result.fragment_count_ok = 1'b1;
       end
     end
     result.ok = (sfd == SfdExpress) && (pos6 == PreambleByte);
     for (int c = 0; c < 4; c++) begin
-      if (sfd == SmdStart[c]) begin
+      if (!sfd_ctl && (sfd == SmdStart[c])) begin
         result.kind        = FramePreStart;
         result.frame_count = 2'(c);
         result.ok          = (pos6 == PreambleByte);
       end
-      if (sfd == SmdCont[c]) begin
+      if (!sfd_ctl && (sfd == SmdCont[c])) begin
         result.kind        = FramePreCont;
         result.frame_count = 2'(c);
         result.ok          = result.fragment_count_ok;
       end
     end
-    result.ok &= !ctl;
+    result.ok &= !sfd_ctl && !pos6_ctl;
     return result;
+  endfunction
+
+  // Start of a frame that a Terminate ended inside its preamble
+  function automatic sl_rx_start_t cut_start(sl_rx_start_t start);
+    sl_rx_start_t cut;
+    cut         = start;
+    cut.kind    = FrameExpress;
+    cut.pre_err = 1'b1;
+    return cut;
+  endfunction
+
+  function automatic tail_t empty_tail(logic late_start);
+    tail_t tail;
+    tail            = '0;
+    tail.valid      = 1'b1;
+    tail.first      = 1'b1;
+    tail.err        = 1'b1;
+    tail.late_start = late_start;
+    return tail;
   endfunction
 
   // ===========================================================================
@@ -145,56 +170,71 @@ module sl_rx_decode
     end
   end
 
+  // After the delimiter the first control character other than Error ends
+  // the frame. Inside the preamble only a Terminate does, and every other
+  // control character there is an error of the frame.
   lane_hit_t                  hit_all;
-  lane_hit_t                  hit_pre0;
-  logic                       end_upper;
   logic      [XgmiiLanes-1:0] below_all;
   logic                       term_at_hit;
+  lane_hit_t                  hit_hi;
+  logic      [XgmiiLanes-1:0] below_hi;
+  logic                       term_at_hi;
+  logic                       cut_pre0;
+  logic                       cut_pre4_lo;
+  logic                       cut_pre4_hi;
 
   assign hit_all     = first_lane(lane_end);
-  assign hit_pre0    = first_lane(lane_end & LanesAboveZero);
-  assign end_upper   = |(lane_end & LanesAboveFour);
   assign below_all   = lanes_below(hit_all);
   assign term_at_hit = lane_term[hit_all.lane];
+  assign hit_hi      = first_lane(lane_end & LanesUpperHalf);
+  assign below_hi    = lanes_below(hit_hi);
+  assign term_at_hi  = lane_term[hit_hi.lane];
+  assign cut_pre0    = |(lane_term & LanesAboveZero);
+  assign cut_pre4_lo = |(lane_term & LanesLowerHalf);
+  assign cut_pre4_hi = |(lane_term & LanesAboveFour);
 
   // ===========================================================================
   // Start information
   // ===========================================================================
 
-  dec_state_e                   state_q;
-  dec_state_e                   state_d;
-  logic                         pre_hi_ok_q;
-  logic                         pre_hi_ok_d;
-  logic         [    HalfW-1:0] prev_hi_q;
+  dec_state_e               state_q;
+  dec_state_e               state_d;
+  logic                     pre_hi_ok_q;
+  logic                     pre_hi_ok_d;
+  logic         [HalfW-1:0] prev_hi_q;
 
-  sfd_t                         sfd_lane7;
-  sfd_t                         sfd_lane3;
-  logic         [TimeFracW+2:0] sfd_frac;
-  sl_rx_start_t                 fresh;
+  sfd_t                     sfd_lane7;
+  sfd_t                     sfd_lane3;
+  sl_rx_start_t             start_lane0;
+  sl_rx_start_t             start_lane4;
 
-  assign sfd_lane7 = sfd_decode(rxd_q[63:56], rxd_q[55:48], rxc_q[6] | rxc_q[7]);
-  assign sfd_lane3 = sfd_decode(rxd_q[31:24], rxd_q[23:16], rxc_q[2] | rxc_q[3]);
-  assign sfd_frac  = (state_q == DecPre4) ? SfdFracLane3 : SfdFracLane7;
+  assign sfd_lane7 = sfd_decode(rxd_q[63:56], rxc_q[7], rxd_q[55:48], rxc_q[6]);
+  assign sfd_lane3 = sfd_decode(rxd_q[31:24], rxc_q[3], rxd_q[23:16], rxc_q[2]);
+
+  // Each start lane has a stamp adder of its own, because a lane-0 start can
+  // come in the cycle in which a lane-4 frame cut in its first word is stamped
+  always_comb begin
+    start_lane0.ts.epoch          = time_q.epoch;
+    start_lane0.ts.locked         = time_q.locked;
+    start_lane0.ts.stamp          = time_q.stamp + $bits(sl_time_t)'(SfdFracLane7);
+    start_lane0.kind              = sfd_lane7.kind;
+    start_lane0.frame_count       = sfd_lane7.frame_count;
+    start_lane0.fragment_count    = sfd_lane7.fragment_count;
+    start_lane0.fragment_count_ok = sfd_lane7.fragment_count_ok;
+    start_lane0.lane4             = 1'b0;
+    start_lane0.pre_err           = !((&lane_pre[5:1]) && sfd_lane7.ok);
+  end
 
   always_comb begin
-    fresh.ts.epoch  = time_q.epoch;
-    fresh.ts.locked = time_q.locked;
-    fresh.ts.stamp  = time_q.stamp + $bits(sl_time_t)'(sfd_frac);
-    if (state_q == DecPre4) begin
-      fresh.kind              = sfd_lane3.kind;
-      fresh.frame_count       = sfd_lane3.frame_count;
-      fresh.fragment_count    = sfd_lane3.fragment_count;
-      fresh.fragment_count_ok = sfd_lane3.fragment_count_ok;
-      fresh.lane4             = 1'b1;
-      fresh.pre_err           = !(pre_hi_ok_q && lane_pre[0] && lane_pre[1] && sfd_lane3.ok);
-    end else begin
-      fresh.kind              = sfd_lane7.kind;
-      fresh.frame_count       = sfd_lane7.frame_count;
-      fresh.fragment_count    = sfd_lane7.fragment_count;
-      fresh.fragment_count_ok = sfd_lane7.fragment_count_ok;
-      fresh.lane4             = 1'b0;
-      fresh.pre_err           = !((&lane_pre[5:1]) && sfd_lane7.ok);
-    end
+    start_lane4.ts.epoch          = time_q.epoch;
+    start_lane4.ts.locked         = time_q.locked;
+    start_lane4.ts.stamp          = time_q.stamp + $bits(sl_time_t)'(SfdFracLane3);
+    start_lane4.kind              = sfd_lane3.kind;
+    start_lane4.frame_count       = sfd_lane3.frame_count;
+    start_lane4.fragment_count    = sfd_lane3.fragment_count;
+    start_lane4.fragment_count_ok = sfd_lane3.fragment_count_ok;
+    start_lane4.lane4             = 1'b1;
+    start_lane4.pre_err           = !(pre_hi_ok_q && lane_pre[0] && lane_pre[1] && sfd_lane3.ok);
   end
 
   // ===========================================================================
@@ -214,8 +254,10 @@ module sl_rx_decode
   sl_rx_word_t  out_word;
   sl_rx_start_t out_start;
   logic         err_in_frame;
+  logic         err_in_upper;
 
   assign err_in_frame = |(lane_error & below_all) | (hit_all.found & !term_at_hit);
+  assign err_in_upper = |(lane_error & LanesUpperHalf & below_hi) | (hit_hi.found & !term_at_hi);
 
   always_comb begin
     state_d      = state_q;
@@ -237,49 +279,48 @@ module sl_rx_decode
       out_word.nbytes = tail_q.nbytes;
       out_word.data   = {{HalfW{1'b0}}, prev_hi_q};
       out_word.err    = tail_q.err;
+      if (tail_q.late_start) begin
+        out_start = cut_start(start_lane4);
+      end
     end
 
     unique case (state_q)
       DecIdle: begin
-        if (lane_start[0]) begin
-          if (hit_pre0.found) begin
-            // A control character inside the preamble makes the start noise
-            lane4_check = (hit_pre0.lane <= LaneW'(HalfLanes));
-          end else begin
-            state_d      = DecData0;
-            start_pend_d = fresh;
-            first_pend_d = 1'b1;
-            err_carry_d  = 1'b0;
-          end
+        // A word with a Start in lane 0 begins no second frame. A frame cut
+        // by a Terminate in its preamble leaves in the next cycle, behind
+        // any tail leaving now.
+        if (lane_start[0] && cut_pre0) begin
+          tail_d       = empty_tail(1'b0);
+          start_pend_d = cut_start(start_lane0);
+        end else if (lane_start[0]) begin
+          state_d      = DecData0;
+          start_pend_d = start_lane0;
+          first_pend_d = 1'b1;
+          err_carry_d  = 1'b0;
         end else begin
           lane4_check = 1'b1;
         end
       end
 
       DecPre4: begin
-        if (hit_all.found && (hit_all.lane < LaneW'(HalfLanes))) begin
-          state_d     = DecIdle;
-          lane4_check = 1'b1;
-        end else if (hit_all.found) begin
-          state_d = DecIdle;
-          if (hit_all.lane == LaneW'(HalfLanes)) begin
-            out_valid       = 1'b1;
-            out_word.first  = 1'b1;
-            out_word.last   = 1'b1;
-            out_word.nbytes = '0;
-            out_word.err    = !term_at_hit;
-            out_start       = fresh;
-            lane4_check     = 1'b1;
-          end else begin
-            tail_d.valid  = 1'b1;
-            tail_d.first  = 1'b1;
-            tail_d.nbytes = WordByteW'(hit_all.lane) - WordByteW'(HalfLanes);
-            tail_d.err    = err_in_frame;
-            start_pend_d  = fresh;
-          end
+        state_d = DecIdle;
+        if (cut_pre4_lo || (hit_hi.found && (hit_hi.lane == LaneW'(HalfLanes)))) begin
+          out_valid       = 1'b1;
+          out_word.first  = 1'b1;
+          out_word.last   = 1'b1;
+          out_word.nbytes = '0;
+          out_word.err    = cut_pre4_lo || !term_at_hi;
+          out_start       = cut_pre4_lo ? cut_start(start_lane4) : start_lane4;
+          lane4_check     = 1'b1;
+        end else if (hit_hi.found) begin
+          tail_d.valid  = 1'b1;
+          tail_d.first  = 1'b1;
+          tail_d.nbytes = WordByteW'(hit_hi.lane) - WordByteW'(HalfLanes);
+          tail_d.err    = err_in_upper;
+          start_pend_d  = start_lane4;
         end else begin
           state_d      = DecData4;
-          start_pend_d = fresh;
+          start_pend_d = start_lane4;
           first_pend_d = 1'b1;
           err_carry_d  = |(lane_error & LanesUpperHalf);
         end
@@ -325,10 +366,16 @@ module sl_rx_decode
       default: state_d = DecIdle;
     endcase
 
-    // Start in lane 4, possibly right behind a frame end in the lower half
-    if (lane4_check && lane_start[HalfLanes] && !end_upper) begin
-      state_d     = DecPre4;
-      pre_hi_ok_d = &lane_pre[XgmiiLanes-1:HalfLanes+1];
+    // Start in lane 4, possibly right behind a frame end in the lower half.
+    // A Terminate in its first word ends the frame, which leaves next cycle
+    // with the stamp that its delimiter would have had.
+    if (lane4_check && lane_start[HalfLanes]) begin
+      if (cut_pre4_hi) begin
+        tail_d = empty_tail(1'b1);
+      end else begin
+        state_d     = DecPre4;
+        pre_hi_ok_d = &lane_pre[XgmiiLanes-1:HalfLanes+1];
+      end
     end
   end
 
@@ -380,6 +427,9 @@ module sl_rx_decode
   // ===========================================================================
 
   `SL_ASSERT(TailOnlyWhenIdle, tail_q.valid |-> (state_q == DecIdle), clk_i, rst_n_i)
+  `SL_ASSERT(LateStartEmpty,
+             tail_q.late_start |-> tail_q.valid && tail_q.first && (tail_q.nbytes == '0), clk_i,
+             rst_n_i)
   `SL_ASSERT(WordBytesRange, word_valid_q |-> (word_q.nbytes <= WordByteW'(WordBytes)), clk_i,
              rst_n_i)
   `SL_ASSERT(NonLastWordFull,
