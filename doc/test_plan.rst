@@ -531,6 +531,13 @@ reference model.
        600 ns or more before a move or 200 ns after its install was read
        back are checked by the scoreboard. Each frame in between must leave
        on the ports of exactly one stream or of the default mask.
+   * - ``top_errors_preamble``
+     - Frames of 100 bytes from port 0, each with one control character in
+       its preamble, behind a Start in lane 0 and in lane 4: 0x9C in
+       positions 1, 3 and 5 and in the delimiter, and Idle, Start, Terminate
+       and Error in position 3 and in the delimiter. Each must raise
+       ``RX_FRAMES`` and ``DROP_FRAME_ERR`` by one and leave nowhere, and a
+       good frame must leave afterwards.
 
 The rules below have no top-level test with an exact expected value.
 

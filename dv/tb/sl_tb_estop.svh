@@ -115,7 +115,8 @@ class sl_tb_estop;
     stop.ingress   = frame.ingress;
     stop.t_decided = $realtime;
     for (int i = 0; i < frame.data.size() - FcsBytes; i++) stop.data.push_back(frame.data[i]);
-    stop.bad_end  = !sl_tb_crc::check(frame.data) || frame.xgmii_error_at >= 0;
+    stop.bad_end  = !sl_tb_crc::check(frame.data) || frame.xgmii_error_at >= 0 ||
+        frame.preamble_ctl_at >= 0;
     stop.too_long = frame.len > LengthLimit + FcsBytes;
     stop.may_cut  = stop.too_long;
     if (stop.too_long) stop.bad_end = 1'b1;

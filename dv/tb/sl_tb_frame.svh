@@ -114,6 +114,8 @@ class sl_tb_frame;
   int                 xgmii_error_at = -1;
   bit [7:0]           preamble6 = sl_pkg::PreambleByte;
   bit [7:0]           delimiter = sl_pkg::SfdExpress;
+  int                 preamble_ctl_at = -1;
+  bit [7:0]           preamble_ctl = sl_pkg::XgmiiSequence;
 
   // Placement on the wire
   int                 gap = 12;
@@ -200,6 +202,11 @@ class sl_tb_frame;
     if (bad_fcs) value ^= 32'h1 << $urandom_range(31, 0);
     for (int i = 0; i < 4; i++) bytes.push_back(value[8*i+:8]);
     data = bytes;
+  endfunction
+
+  // A Terminate in the preamble ends the frame before its first byte
+  function bit preamble_cut();
+    return preamble_ctl_at >= 0 && preamble_ctl == sl_pkg::XgmiiTerminate;
   endfunction
 
   function string describe();

@@ -455,6 +455,18 @@ class sl_tb_model;
       return;
     end
 
+    // A control character in the preamble or the delimiter is an XGMII
+    // error, and a Terminate there leaves an empty express frame
+    if (frame.preamble_ctl_at >= 0 && frame.delimiter != SfdExpress)
+      sl_tb_log::error($sformatf("model: %s has a control character in the preamble of a fragment, which the testbench does not model",
+                                 frame.describe()));
+    if (frame.preamble_cut()) begin
+      frame.counted_certain = 1'b1;
+      frame.drop_reason     = DropFrameErr;
+      count_frame_error(port);
+      return;
+    end
+
     // Emergency stops bypass the buffer. A fragment is never a stop.
     for (int i = 0; i < 6 && i < data.size(); i++) da = {da[39:0], data[i]};
     if (estop_enable && da == estop_da && data.size() >= 6 && frame.delimiter == SfdExpress) begin
@@ -506,7 +518,7 @@ class sl_tb_model;
 
     // Frame errors
     if (frame.len < MinFrameBytes || frame.len > max_frame_len || !sl_tb_crc::check(data) ||
-        frame.xgmii_error_at >= 0) begin
+        frame.xgmii_error_at >= 0 || frame.preamble_ctl_at >= 0) begin
       frame.drop_reason = DropFrameErr;
       frame_err[port].lo++;
       frame_err[port].hi++;

@@ -84,6 +84,8 @@ class sl_tb_xgmii_driver;
     foreach (frame.data[i]) lanes.push_back({1'b0, frame.data[i]});
     if (frame.xgmii_error_at >= 0 && frame.xgmii_error_at < frame.data.size())
       lanes[8+frame.xgmii_error_at] = {1'b1, XgmiiError};
+    if (frame.preamble_ctl_at >= 1 && frame.preamble_ctl_at <= 7)
+      lanes[frame.preamble_ctl_at] = {1'b1, frame.preamble_ctl};
     lanes.push_back({1'b1, XgmiiTerminate});
 
     // The word holding the delimiter is sampled at the edge after it is driven
@@ -178,7 +180,8 @@ class sl_tb_xgmii_driver;
         lane_code = lanes.pop_front();
         if (lane_index == 8) current.t_first_byte = $realtime + 0.8 * lane;
         lane_index++;
-        if (lane_code == {1'b1, XgmiiTerminate}) begin
+        // The last lane ends the frame, whatever control characters came before
+        if (lane_code == {1'b1, XgmiiTerminate} && lanes.size() == 0) begin
           current.t_end = $realtime;
           current.ended = 1'b1;
           last_end      = $realtime;

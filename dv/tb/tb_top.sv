@@ -206,6 +206,7 @@ module tb_top;
     #1;
     env  = new(port_vif, core_if, time_vif);
     test = sl_tb_make_test(name, env);
+    if (test == null) test = sl_tb_make_rx_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
