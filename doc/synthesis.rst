@@ -167,7 +167,7 @@ and the RAM macros in um2.
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate  Make target
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
-sl_rx_mac           13,084    1,891.8       0       -   2,056    2,164     2,048  ``make synth-sl_rx_mac``
+sl_rx_mac           12,930    1,869.1       0       -   2,568    2,007     1,961  ``make synth-sl_rx_mac``
 sl_tx_mac            5,469      773.5       0       -   1,795      813       380  ``make synth-sl_tx_mac``
 sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
