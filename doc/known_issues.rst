@@ -127,6 +127,11 @@ in this release.
   derived. The receive crossing's synchronizers and the round-robin of 16
   writer contexts can together take longer in the worst case, which no test
   has reached.
+* The receive decoder begins at most one frame per XGMII word, so a Start
+  in lane 4 of a word whose lane 0 holds a Start begins no frame, even when
+  a Terminate in the preamble has already ended the lane-0 frame (interface
+  section 4.1). The bytes of such a lane-4 frame are ignored up to the next
+  Start, and it is not counted.
 * A reassembly has no timeout, so a frame abandoned by its transmitter keeps
   a crossing slot and its cells until the next start fragment or a reset. A
   continuation without its start has its bytes stored before it is dropped.
