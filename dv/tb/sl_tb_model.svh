@@ -97,6 +97,7 @@ class sl_tb_model;
   bit [NumPorts-1:0]      default_mask[NumPorts];
   bit [23:0]              pcp_map[NumPorts];
   bit [NumQueues-1:0]     queue_preempt[NumPorts];
+  realtime                preempt_changed[NumPorts][NumQueues];
   longint                 queue_limit[NumPorts][NumQueues];
   bit [31:0]              stage_da_lo[NumStreams];
   bit [31:0]              stage_da_hi[NumStreams];
@@ -186,7 +187,10 @@ class sl_tb_model;
       default_mask[p]  = '1;
       pcp_map[p]       = PcpMapIdentity;
       queue_preempt[p] = '0;
-      for (int q = 0; q < NumQueues; q++) queue_limit[p][q] = NumCells;
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_limit[p][q]     = NumCells;
+        preempt_changed[p][q] = -1.0;
+      end
     end
     for (int s = 0; s < NumStreams; s++) begin
       stage_da_lo[s]    = '0;
@@ -256,7 +260,11 @@ class sl_tb_model;
       offset = (addr - 20'h1_0000) % 20'h400;
       if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
       else if (offset == 'h004) pcp_map[port] = data[23:0];
-      else if (offset == 'h040) queue_preempt[port] = data[NumQueues-1:0];
+      else if (offset == 'h040) begin
+        for (int q = 0; q < NumQueues; q++)
+          if (data[q] != queue_preempt[port][q]) preempt_changed[port][q] = $realtime;
+        queue_preempt[port] = data[NumQueues-1:0];
+      end
       else if (offset >= 'h080 && offset < 'h0A0) queue_limit[port][(offset-'h080)/4] = data;
     end else if (addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40) begin
       stream = (addr - 20'h2_0000) / 20'h40;
@@ -282,6 +290,12 @@ class sl_tb_model;
         default: ;
       endcase
     end
+  endfunction
+
+  // A frame that started before the last change of its queue's class may
+  // have been selected under either setting (interface section 12)
+  function bit class_open(int port, int queue, sl_tb_frame frame);
+    return preempt_changed[port][queue] >= 0.0 && frame.t_start < preempt_changed[port][queue];
   endfunction
 
   // ===========================================================================

@@ -708,6 +708,7 @@ class sl_tb_scoreboard;
   // as fragments where the port requires it.
   function void check_format(int port, sl_tb_expect entry, sl_tb_tx_frame tx);
     bit preemptable = model.queue_preempt[port][entry.queue];
+    if (model.class_open(port, entry.queue, entry.frame)) return;
     if (tx.preemptable && !preemptable) begin
       sl_tb_log::error($sformatf("egress port %0d: %s of express queue %0d left as %0d preemptable fragments",
                                  port, entry.frame.describe(), entry.queue, tx.fragments));
