@@ -49,7 +49,10 @@ The testbench parts are listed in the table below.
      - Mirrors every register write answered OKAY, and decides each frame
        when it starts on the wire: frame errors, stream identification by
        redundancy tag or {DA, VID} key, destination mask, queue, drop reason
-       and the bytes expected at every destination.
+       and the bytes expected at every destination. Its gate lists give the
+       gates, hold and eligibility of section 7.2 of the specification, with
+       the fit taken against the time at which a gate really closes and the
+       gates and hold kept from a time step until the list restarts.
    * - Scoreboard
      - Matches every egress frame to its frame by an identifier in the
        payload, checks it byte for byte, checks order per ingress port and
@@ -531,6 +534,43 @@ reference model.
        600 ns or more before a move or 200 ns after its install was read
        back are checked by the scoreboard. Each frame in between must leave
        on the ports of exactly one stream or of the default mask.
+   * - ``top_wd_pending_outcome``
+     - A stream with a period of 1,074 ns and a window of 400 ns gets ten
+       frames of 1,518 bytes from two ports in turn, each with its delimiter
+       17 to 40 ns before a close, so that each outcome arrives after the next
+       close, and a 64-byte frame early in the window after. Every frame must
+       be judged on time, no window may be flagged or counted missing, and
+       ``WD_STATUS`` must show no miss 300 ns after any close.
+   * - ``top_wd_pending_critical``
+     - The same on a critical stream with a threshold of 1 and injected
+       stops enabled. No alarm may be raised and no stop injected.
+   * - ``top_wd_pending_failed``
+     - The same with a bad FCS on the ten long frames. Each of their windows
+       must be flagged missing once, after the Terminate of its frame and
+       within 2,080 ns of its close, with one missing event.
+   * - ``top_gate_long_open``
+     - A list of ten 110 ns entries in which express queue 5 is shut in the
+       last entry only. A frame of 600 stored bytes, followed by three of 64
+       bytes, ends 150 ns before its gate opens, as it opens and 600 ns after.
+       Each frame must start after an instant at which it was eligible by the
+       fit of interface section 7.2 against the real close, and at most
+       129.3 ns after the first such instant following its admission, which
+       is taken as 400 ns after its Terminate.
+   * - ``top_gate_step_hold``, ``top_gate_step_back``
+     - A list of two 600 ns entries, gates 0F and gates F0 with hold, and
+       preemptable frames of queue 0 waiting. A step of +50 us with
+       ``HOLD_ADVANCE`` 0, or of -50 us with ``HOLD_ADVANCE`` 100, comes
+       150 ns into entry 0. ``GATE_STATUS`` is read throughout and must show
+       the model's gates and hold, which stay as they were from the step
+       until the restart. Until hold is due in the restarted list, no
+       fragment may end with an mCRC and the line may not idle for more than
+       200 ns.
+   * - ``top_class_change_order``
+     - Egress port 1 sends a 1,518-byte frame of preemptable queue 2.
+       ``QUEUE_PREEMPT`` is cleared 20 to 300 ns after its Start, and an
+       88-byte frame of the same queue follows it from the same port. In each
+       of eight rounds the later frame must start after the last fragment of
+       the earlier one ends, and the scoreboard checks their order.
 
 The rules below have no top-level test with an exact expected value.
 
@@ -540,8 +580,6 @@ The rules below have no top-level test with an exact expected value.
   placed from the ports.
 * A write of ``WD_CTRL_S`` or ``SEQ_CTRL`` while frames of the stream are
   judged. The tests write these registers only between frames.
-* ``QUEUE_PREEMPT`` written while a frame of the queue is sent, because the
-  scoreboard judges the class of a frame by the setting at its start.
 * A template written in the cycle an injected stop is requested.
 * Enqueue and dequeue on one queue in one cycle, and a reference count set
   and decremented in one cycle, which the ports cannot aim at.
