@@ -20,17 +20,6 @@ for {set p 0} {$p < $num_ports} {incr p} {
   lappend port_clocks port_clk_$p
 }
 
-# Each port clock comes from its own recovered or local reference, so no two
-# clocks of the switch have a phase relation. Every path between them crosses
-# through a synchronizer, a Gray-coded FIFO pointer or a snapshot handshake,
-# and is cut here. The FIFO storage is read only after the Gray pointer has
-# passed its synchronizer, which holds the word still for two read clocks.
-set clock_groups [list -group [get_clocks clk_core]]
-foreach clock $port_clocks {
-  lappend clock_groups -group [get_clocks $clock]
-}
-set_clock_groups -asynchronous -name async_domains {*}$clock_groups
-
 set_clock_uncertainty 50 [all_clocks]
 
 # -----------------------------------------------------------------------------
@@ -97,3 +86,87 @@ set_load 4 [all_outputs]
 # synchronizer in the receiving domain, so the path from the reset pins to the
 # synchronizer is not timed. Paths from the synchronized resets are timed.
 set_false_path -from [get_ports {rst_core_n_i port_rst_n_i[*]}]
+
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+
+# Each port clock comes from its own recovered or local reference, so no two
+# clocks of the switch have a phase relation. Every path between the core and a
+# port ends at a synchronizer, or is read only after a synchronized pointer or
+# request has passed, so it is bounded below as a delay of its own rather than
+# timed against an edge of the other clock. The FIFO storage is read only after
+# the Gray pointer has passed its synchronizer, which holds the word still for
+# two read clocks. Clock groups would cut these bounds as well, so none are
+# set. No path runs between two port clocks, and none is cut. The table of
+# bounds is in doc/synthesis.rst.
+
+# Registers of the patterns that one of the clocks drives
+proc crossing_cells {patterns clocks} {
+  set clocked {}
+  foreach cell [all_registers -clock $clocks -cells] {
+    dict set clocked [get_full_name $cell] 1
+  }
+  set cells {}
+  foreach cell [get_cells -quiet $patterns] {
+    if {[dict exists $clocked [get_full_name $cell]]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+# A bound that finds no register is an error, not a bound of nothing. The
+# path group of the same name lets reports find its paths.
+proc crossing_bound {name delay from to} {
+  if {![llength $from] || ![llength $to]} {
+    error "crossing bound $name finds no register"
+  }
+  set_max_delay $delay -ignore_clock_latency -from $from -to $to
+  group_path -name $name -from $from -to $to
+}
+
+# First stages of the synchronizers, and the registers read across
+set port_scope    "g_port\[*\].u_port."
+set replica_scope "${port_scope}u_time_replica."
+set pointer_sync  [list ${port_scope}*.g_rd_wr_sync\[*\].u_sync.stage_q\[0\]* \
+                        ${port_scope}*.g_wr_rd_sync\[*\].u_sync.stage_q\[0\]* \
+                        ${port_scope}*.g_sync\[*\].u_sync.stage_q\[0\]*]
+set level_sync    [list ${port_scope}*.u_link_peer.stage_q\[0\]* \
+                        ${port_scope}*.u_dst_req_sync.stage_q\[0\]* \
+                        ${port_scope}*.u_src_ack_sync.stage_q\[0\]* \
+                        ${port_scope}u_hold_sync.stage_q\[0\]* \
+                        ${port_scope}g_want_sync\[*\].u_want_sync.stage_q\[0\]* \
+                        ${replica_scope}u_req_sync.stage_q\[0\]* \
+                        ${replica_scope}u_echo_sync.stage_q\[0\]* \
+                        ${replica_scope}u_locked_sync.stage_q\[0\]*]
+set reset_sync    [list ${port_scope}*.u_link_rst.u_sync.stage_q\[*\]*]
+set data          [list ${port_scope}*.mem_q\[*\]* ${port_scope}u_cfg_snapshot.src_data_q\[*\]* \
+                        ${replica_scope}hold_q\[*\]* ${replica_scope}hold_valid_q*]
+
+set directions [list to_port clk_core $core_period $port_clocks $port_period \
+                     to_core $port_clocks $port_period clk_core $core_period]
+foreach {direction source source_period target target_period} $directions {
+  # Gray pointer and count bits: a skew of one source period at most
+  crossing_bound crossing_pointer_$direction $source_period \
+    [get_clocks $source] [crossing_cells $pointer_sync $target]
+
+  # Single-bit levels: the synchronizer's latency counts in target cycles
+  crossing_bound crossing_level_$direction $target_period \
+    [get_clocks $source] [crossing_cells $level_sync $target]
+
+  # Peer reset into a link's reset synchronizer: the link drops first
+  crossing_bound crossing_reset_$direction $target_period \
+    [get_clocks $source] [crossing_cells $reset_sync $target]
+
+  # Storage, snapshot and message: settled before the request is seen
+  crossing_bound crossing_data_$direction $target_period \
+    [crossing_cells $data $source] [get_clocks $target]
+}
+
+# Hold between edges of unrelated clocks means nothing, and a synchronizer's
+# first stage may go metastable by design
+foreach clock $port_clocks {
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks $clock]
+  set_false_path -hold -from [get_clocks $clock] -to [get_clocks clk_core]
+}
