@@ -14,7 +14,11 @@ set port_period 6400
 create_clock -name clk_core -period $core_period [get_ports clk_core_i]
 create_clock -name clk_port -period $port_period [get_ports clk_port_i]
 
-set_clock_uncertainty 50 [all_clocks]
+# Hold compares a launch and a capture on the same edge, so period jitter does
+# not count against it. Its smaller uncertainty is kept for clock skew that the
+# timer does not model and for the drift of extraction after hold repair.
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold  20 [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Port delays
