@@ -38,6 +38,11 @@ SYNTH_RUN         ?= $(SYNTH_PROGRAM) tools/synth.tcl threads $(SYNTH_THREADS) \
                      libs '$(SYNTH_LIBS)' macro_libs '$(SYNTH_MACRO_LIBS)' macros '$(SYNTH_MACROS)' \
                      define '$(SYNTH_DEFINES)' dont_use '$(SYNTH_DONT_USE)'
 
+# A constraint that gatesyn cannot run is dropped with the warning SDC-002
+# only, and registers that no clock reaches are left untimed with SDC-003. The
+# make target fails on any such warning in the log.
+SYNTH_SDC_WARNING ?= ^Warning: \[SDC-[0-9]+\]
+
 # Steps of synthesis kept for an equivalence check, when SYNTH_STAGES is set:
 # $(1) output folder
 synth_stages       = $(if $(SYNTH_STAGES),stages $(1)/stages)
