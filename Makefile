@@ -203,6 +203,10 @@ $(addprefix synth-,$(SYNTH_UNITS) $(TOP)): synth-%:
 	  $(call synth_stages,$(SYNTH_DIR)/$*) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log >&2; exit 1; }
+	@if grep -E '$(SYNTH_SDC_WARNING)' $(SYNTH_DIR)/$*/synth.log >&2; then \
+	  echo "error: synthesis of $* did not run every constraint, see $(SYNTH_DIR)/$*/synth.log" >&2; \
+	  exit 1; \
+	fi
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation, run outside CI
