@@ -35,27 +35,23 @@ in this release.
   changes, so this miss is listed rather than fixed in this release. Every
   unit alone meets the core clock, the port clocks are met everywhere, and
   the layout estimate of the whole switch meets the clock with 7.9 ps.
-* Placement and routing (``make pnr``) was run unit by unit on the seven
-  units without RAM macros: ``sl_regs``, ``sl_tx_mac``, ``sl_rx_mac``,
-  ``sl_time_core``, ``sl_time_replica``, ``sl_port`` and ``sl_estop``
-  (``doc/layout.rst``). Each is fully routed with no design rule violation.
-  All but the port meet setup and hold at the slow and fast corners, and
-  their routed netlists were proved equal to their RTL (``make equiv``).
-  The port (``make pnr-sl_port``) misses hold at the fast corner by 1.4 ps
-  at 492 endpoints, in the flop arrays of its crossing FIFOs and the
-  replica's loop, after the last change of the transmit MAC. It met hold
-  with 4.0 ps before that change, and a second run with a hold margin of
-  20 ps missed by 4.5 ps. Its routed netlist on the current RTL was not
-  checked for equivalence. The units with RAM
-  macros (classifier, scheduler, sequence unit, watchdog, buffer and queue
-  manager) were not run, because their macros need macro placement, which
-  the layout configuration does not give yet. The whole switch is not laid
-  out, as it is far past the size of a single layout.
-  No gate-level simulation of a routed netlist and no GDS merge were run.
-* The clock uncertainty of 50 ps applies to hold as well as to setup, so
-  the fast corner needs hold buffers on most register-to-register paths.
-  The port took 37,198 hold buffers for 19,850 registers and the stop path
-  64,980 for 22,607 (``doc/layout.rst`` section 4).
+* Placement and routing was run unit by unit (``make pnr-UNIT``) on the
+  seven units without RAM macros: ``sl_regs``, ``sl_tx_mac``,
+  ``sl_rx_mac``, ``sl_time_core``, ``sl_time_replica``, ``sl_port`` and
+  ``sl_estop`` (``doc/layout.rst``). Each is fully routed with no design
+  rule violation, meets setup and hold at the slow and fast corners and its
+  crossing bounds, and its routed netlist was proved equal to its RTL
+  (``make equiv-UNIT``). The units with RAM macros (classifier, scheduler,
+  sequence unit, watchdog, buffer and queue manager) were not run, because
+  their macros need macro placement, which the layout configuration does
+  not give yet. The whole switch is not laid out, as it is far past the size
+  of a single layout. No gate-level simulation of a routed netlist and no
+  GDS merge were run.
+* The whole switch has not been synthesized with the crossing bounds that
+  replaced its clock groups (``make synth-sl_tsn_switch``). Its constraints
+  were read on their own by the synthesis program, and every bound found
+  its registers in all eight ports. Its row in ``doc/synthesis.rst``
+  section 4 comes from the run with clock groups.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
   runs with zero delay. On the large build's netlist the target's ``idle``
   and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,
@@ -132,3 +128,10 @@ in this release.
   continuation without its start has its bytes stored before it is dropped.
 * The RAM macro models have timing at one corner only, which synthesis also
   uses at the slow corner.
+* The crossing bounds ignore clock latency, so they limit the data path of
+  each bit and not the skew of the clock tree between the registers that
+  launch the bits of one pointer, or between the first synchronizer stages.
+  The flow's final report of the port gives a worst clock skew of 26 ps on
+  the core clock and 21 ps on the port clock, against a bound of 2.5 ns of
+  which the port's worst pointer path takes 245 ps. The whole switch is not
+  laid out, so its bounds have not been timed after layout.

@@ -74,74 +74,120 @@ syn/layout_dual.sdc   2.5, 6.4 ns   ``clk_core_i``,              sl_time_replica
 ====================  ============  ===========================  ==========================
 
 Every input and output has a maximum delay of 30 % of its clock's period and
-a separate minimum delay (20 ps at inputs, 0 at outputs). A clock uncertainty
-of 50 ps is applied. In the two-clock units the XGMII lanes, the port reset
-and the replica's time belong to the port clock, and the two clocks are
-asynchronous groups, as in synthesis.
+a separate minimum delay (20 ps at inputs, 0 at outputs). In the two-clock
+units the XGMII lanes, the port reset and the replica's time belong to the
+port clock, as in synthesis.
+
+The layout files differ from synthesis in the uncertainty of hold, and they
+time and report the crossing bounds of synthesis (``doc/synthesis.rst``
+section 1) at both corners. The following table gives the layout's clock
+exceptions and uncertainties, each with its reason.
+
+======================  =================  ==================================================
+Constraint              Value              Reason
+======================  =================  ==================================================
+Setup uncertainty       50 ps              Period jitter and clock skew that the timer does
+                                           not model.
+Hold uncertainty        20 ps              Hold compares a launch and a capture on the same
+                                           edge, so period jitter does not count against it.
+                                           The margin covers clock skew that the timer does
+                                           not model and the drift of extraction after hold
+                                           repair.
+Crossing bounds         as in synthesis    The crossing scheme rests on every pointer bit
+                                           arriving within one source period of the others,
+                                           and on each storage, snapshot or message path
+                                           being shorter than its pointer or request path
+                                           and the synchronizer.
+Hold across the clocks  false path         Hold between edges of unrelated clocks means
+                                           nothing, and a synchronizer's first stage may go
+                                           metastable by design.
+======================  =================  ==================================================
+
+The time replica has the bounds of levels both ways and of its message to
+the port clock, three in all. The port has all eight. The units with one
+clock have no crossing. The registers of the MACs that start a crossing (the
+delimiter count and the classes that want the line) are bounded in the port,
+which holds both MACs. Every bound and its path group are found by the names
+of registers, which are the same in the netlist of synthesis and in the
+routed netlist. A bound that finds no register stops the constraints with an
+error, and the final report counts the paths of each bound with the router's
+timer.
 
 4. Results
 ==========
 
 A unit passes when every signal net of two or more pins is routed, the
-design rule check of the final layout reports no violation, and the worst
-setup and hold slack is not negative at either corner. ``make pnr`` fails
-otherwise, and also when a report is missing or cannot be read.
+design rule check of the final layout reports no violation, the worst setup
+and hold slack is not negative at either corner, and in a unit with two
+clocks every crossing bound times at least one path, meets it at both
+corners, and leaves no path between the clocks without a bound. ``make pnr``
+fails otherwise, and also when a report is missing or cannot be read.
 
 The following table gives the size of each routed unit. Cells are those of
 the final layout without fill cells, so they include tap cells, clock
-buffers and the buffers of timing repair. Utilization is the area of these
-cells over the core area. The run time is that of the flow alone on three
-cores, on a shared machine.
+buffers and the buffers of timing repair. Hold buffers are those that hold
+repair inserted. Utilization is the area of these cells over the core area.
+The run time is that of the flow alone on three cores, on a shared machine
+whose load varied between the runs.
 
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
 Unit             Synthesis cells  Layout cells  Hold buffers  Die (um2)  Util. (%)  Routed nets         DRC  Time (s)  Make target
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
-sl_regs                    3,007         6,066         1,759    1,397.3       60.4  6,091 of 6,091        0       137  ``make pnr-sl_regs``
-sl_tx_mac                  5,469         8,906         1,927    2,301.6       53.5  9,222 of 9,222        0        69  ``make pnr-sl_tx_mac``
-sl_time_replica            7,701        11,800         2,760    3,403.0       50.5  12,479 of 12,479      0       151  ``make pnr-sl_time_replica``
-sl_time_core              10,509        16,512         3,800    5,334.5       49.8  16,795 of 16,795      0        94  ``make pnr-sl_time_core``
-sl_rx_mac                 12,725        20,310         5,552    5,182.8       53.4  19,841 of 19,841      0       200  ``make pnr-sl_rx_mac``
-sl_port                   75,056       121,712        37,198   29,462.3       53.8  120,834 of 120,834    0       433  ``make pnr-sl_port``
-sl_estop                 131,189       219,363        64,980   46,994.0       56.3  215,656 of 215,656    0     1,209  ``make pnr-sl_estop``
+sl_regs                    3,007         4,838           536    1,397.3       51.9  4,863 of 4,863        0       317  ``make pnr-sl_regs``
+sl_tx_mac                  5,469         7,574           598    2,301.6       47.7  7,890 of 7,890        0        56  ``make pnr-sl_tx_mac``
+sl_time_replica            7,759         9,967           862    3,406.7       45.7  10,645 of 10,645      0       308  ``make pnr-sl_time_replica``
+sl_time_core              10,509        13,448           737    5,334.5       44.3  13,731 of 13,731      0       300  ``make pnr-sl_time_core``
+sl_rx_mac                 12,930        16,578         1,640    5,235.4       45.8  16,089 of 16,089      0        68  ``make pnr-sl_rx_mac``
+sl_port                   74,509        93,772         9,826   29,566.1       45.8  92,870 of 92,870      0       445  ``make pnr-sl_port``
+sl_estop                 131,189       179,020        28,972   46,994.0       48.7  175,317 of 175,317    0     1,358  ``make pnr-sl_estop``
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
 
 The worst slacks of each unit after extraction, in ps, are given in the
-following table.
+following table. Setup includes the crossing bounds.
 
 ===============  ========  =======  ========  =======  ============================
 Unit             WC setup  WC hold  BC setup  BC hold  Make target
 ===============  ========  =======  ========  =======  ============================
-sl_regs             696.8     76.9   1,235.8      9.4  ``make pnr-sl_regs``
-sl_tx_mac         1,389.2     58.0   1,997.3      9.8  ``make pnr-sl_tx_mac``
-sl_time_replica   1,253.6     72.7   1,492.1      8.9  ``make pnr-sl_time_replica``
-sl_time_core        344.6     73.1   1,418.2      7.2  ``make pnr-sl_time_core``
-sl_rx_mac         1,971.3     66.5   2,254.2      5.6  ``make pnr-sl_rx_mac``
-sl_port             572.8     53.2   1,187.8     -1.4  ``make pnr-sl_port``
-sl_estop            200.1     70.5     606.2      7.5  ``make pnr-sl_estop``
+sl_regs             879.7     54.5   1,325.0     15.6  ``make pnr-sl_regs``
+sl_tx_mac         1,394.6     52.4   2,008.4     13.2  ``make pnr-sl_tx_mac``
+sl_time_replica   1,244.2     45.9   1,509.7      9.6  ``make pnr-sl_time_replica``
+sl_time_core        315.6     41.0   1,402.8      9.2  ``make pnr-sl_time_core``
+sl_rx_mac         2,030.0     45.1   2,279.7      9.5  ``make pnr-sl_rx_mac``
+sl_port             720.4     41.5   1,204.6      7.8  ``make pnr-sl_port``
+sl_estop            239.1     66.8     618.7     17.0  ``make pnr-sl_estop``
 ===============  ========  =======  ========  =======  ============================
 
-Every listed unit is fully routed with no design rule violation. Every
-unit but the port meets setup and hold at both corners. The port misses
-hold at the fast corner by 1.4 ps, at the flop arrays of its crossing
-FIFOs (``u_hdr_fifo.mem_q``, ``u_cell_fifo.mem_q``, ``u_estop_in_fifo.mem_q``)
-and the replica's loop registers, 492 endpoints in all, most of them by
-less than 0.05 ps. On the RTL before the last change of the transmit MAC
-it met hold there with 4.0 ps. A second run with a hold margin of 20 ps in
-place of 10 ps missed by 4.5 ps, so the setting was kept and the miss is
-open. The stop path (``sl_estop``) and the
-port (``sl_port``) are past 40,000 cells, and each was laid out whole as a
-unit. The smallest setup slacks are those of the stop path and the time
-core. The time core's synthesis in the same run met the core clock with
-144.7 ps at the slow corner.
+Every listed unit is fully routed with no design rule violation, and meets
+setup and hold at both corners. The stop path (``sl_estop``) and the port
+(``sl_port``) are past 40,000 cells, and each was laid out whole as a unit.
+The smallest setup slacks are those of the stop path and the time core.
 
-Hold buffers make up most of the growth from synthesis to layout. The
-uncertainty of 50 ps counts against hold, and the fast corner's
-clock-to-output delay of a register is about 37 ps, so nearly every
-register-to-register path of the fast corner is padded, as is every input
-that meets its register with 20 ps of minimum delay. The port took
-37,198 hold buffers for 19,850 registers, and the stop path 64,980 for
-22,607. A separate hold uncertainty in the constraints would remove most of
-them.
+The crossing bounds of the two-clock units are given in the following table,
+with the number of paths that each bound times (one for each endpoint) and
+its worst slack in ps. No path between the two clocks is left without a
+bound in either unit. The worst pointer path of the port takes 245 ps
+against its bound of 2.5 ns.
+
+===============  ========================  =====  ========  ========  ================================
+Unit             Bound                     Paths  WC slack  BC slack  Make target
+===============  ========================  =====  ========  ========  ================================
+sl_time_replica  crossing_level_to_port        1   6,256.9   6,336.5  ``make pnr-sl_time_replica``
+sl_time_replica  crossing_level_to_core        2   2,320.9   2,421.6  ``make pnr-sl_time_replica``
+sl_time_replica  crossing_data_to_port       210   6,230.4   6,322.2  ``make pnr-sl_time_replica``
+sl_port          crossing_pointer_to_port     27   2,254.9   2,392.0  ``make pnr-sl_port``
+sl_port          crossing_pointer_to_core     57   6,223.2   6,324.3  ``make pnr-sl_port``
+sl_port          crossing_level_to_port       10   5,579.5   5,617.5  ``make pnr-sl_port``
+sl_port          crossing_level_to_core       12   2,306.7   2,417.2  ``make pnr-sl_port``
+sl_port          crossing_reset_to_port       14   5,222.0   5,436.8  ``make pnr-sl_port``
+sl_port          crossing_reset_to_core       14   2,174.0   2,343.7  ``make pnr-sl_port``
+sl_port          crossing_data_to_port       913   3,720.8   5,123.1  ``make pnr-sl_port``
+sl_port          crossing_data_to_core       570   1,394.9   1,580.0  ``make pnr-sl_port``
+===============  ========================  =====  ========  ========  ================================
+
+Hold repair aims at the hold uncertainty of 20 ps and the margin of 10 ps
+at the fast corner. Its buffers are about half of the growth from synthesis
+to layout in the port and 60 % of it in the stop path, which took 28,972 hold
+buffers for 22,607 registers.
 
 5. Equivalence of the routed netlists
 =====================================
@@ -159,23 +205,21 @@ the receive MAC and the stop path, at a vector read past its end (``drain_q`` in
 unit, the frame check sequence in the transmit MAC) or at a case with no
 matching arm. In the two-clock units the check of glitches on clocks and
 resets is turned off, so the check says nothing about the crossings, which
-the constraints also cut.
+the crossing bounds of section 3 time.
 
-The following table gives the results. The port's routed netlist of the
-run in section 4 was not checked, because the run missed hold and time ran
-out. Its netlist on the RTL before the last change of the transmit MAC was
-proved equal in 86 s.
+The following table gives the results for the routed netlists of section 4.
+The time is the wall time of the check on a shared machine.
 
 ===============  ======  =======  ========  ==============================
 Unit             Clocks  Result   Time (s)  Make target
 ===============  ======  =======  ========  ==============================
-sl_regs               1  equal           5  ``make equiv-sl_regs``
-sl_tx_mac             1  equal          13  ``make equiv-sl_tx_mac``
-sl_time_replica       2  equal          31  ``make equiv-sl_time_replica``
-sl_time_core          1  equal           9  ``make equiv-sl_time_core``
-sl_rx_mac             1  equal          15  ``make equiv-sl_rx_mac``
-sl_port               2  not run         -  ``make equiv-sl_port``
-sl_estop              1  equal         262  ``make equiv-sl_estop``
+sl_regs               1  equal          27  ``make equiv-sl_regs``
+sl_tx_mac             1  equal          58  ``make equiv-sl_tx_mac``
+sl_time_replica       2  equal          21  ``make equiv-sl_time_replica``
+sl_time_core          1  equal           8  ``make equiv-sl_time_core``
+sl_rx_mac             1  equal          62  ``make equiv-sl_rx_mac``
+sl_port               2  equal          58  ``make equiv-sl_port``
+sl_estop              1  equal         392  ``make equiv-sl_estop``
 ===============  ======  =======  ========  ==============================
 
 6. Not run
@@ -200,6 +244,8 @@ with the figures of section 4, ``flow.log``, and the flow's own folders of
 logs, reports and results. The hook's reports are in
 ``reports/asap7/UNIT/base``: the design rule report (``pnr_drc.rpt``), the
 five worst setup and hold paths of each path group at each corner
-(``pnr_setup_WC.rpt`` and so on), and every failing end
-(``pnr_setup_failing_WC.rpt`` and so on). An equivalence check keeps its
+(``pnr_setup_WC.rpt`` and so on), every failing end
+(``pnr_setup_failing_WC.rpt`` and so on), and the three worst paths of each
+crossing bound at each corner (``pnr_crossing_WC.rpt`` and
+``pnr_crossing_BC.rpt``). An equivalence check keeps its
 job, log and report in ``build/equiv/UNIT``.

@@ -24,18 +24,57 @@ port_clk_0..7  port_clk_i[p]   6.4 ns     receive and transmit MACs and time
 =============  ==============  =========  ======================================
 
 The constraints are ``syn/constraints.sdc`` for the switch and
-``syn/unit.sdc`` for a unit. The core clock and the eight port clocks are
-asynchronous clock groups, because every path between them crosses through a
-synchronizer, a Gray-coded FIFO pointer or a snapshot handshake. Every input
-and output has a maximum delay of 30 % of its clock's period and a separate
-minimum delay (20 ps at inputs, 0 at outputs). The raw reset pins of the
-switch are false paths, because they are asserted asynchronously and released
-through reset synchronizers. A clock uncertainty of 50 ps is applied.
+``syn/unit.sdc`` for a unit. Every input and output has a maximum delay of
+30 % of its clock's period and a separate minimum delay (20 ps at inputs, 0 at
+outputs). The raw reset pins of the switch are false paths, because they are
+asserted asynchronously and released through reset synchronizers. A clock
+uncertainty of 50 ps is applied.
 
 In a unit that has both clocks (the port and the time replica) the XGMII
 lanes, the port reset and the replica's time are timed to the port clock, and
 every other port to the core clock. A unit with one clock times all its ports
 to that clock.
+
+The core clock and the port clocks have no phase relation. Every path between
+them ends at the first stage of a synchronizer, or starts at a register that
+is read only after a synchronized pointer or request has passed. Such a path
+is not timed against an edge of the other clock. It is bounded instead by a
+maximum delay with clock latency ignored, from every register or input of the
+source clock to the first stages named, or from the registers named to every
+end of the target clock. The bounds are given in the following table, with
+the source clock's period for pointers and the target clock's period for the
+rest. Each bound is also a path group of its name, with the direction
+(``to_port`` or ``to_core``) added.
+
+=================  ===============================  ==========  ==========  ==========================================
+Bound              Paths                            Core to     Port to     Reason
+                                                    port (ns)   core (ns)
+=================  ===============================  ==========  ==========  ==========================================
+crossing_pointer   into the first stage of each     2.5         6.4         Every bit of a Gray pointer or count
+                   Gray pointer and count                                   arrives within one source period of the
+                   synchronizer                                             others, so a sample is the old or the new
+                                                                            value.
+crossing_level     into the first stage of each     6.4         2.5         A level reaches its synchronizer within
+                   link, request, acknowledge,                              one target cycle, as the stage counts of
+                   echo, hold, lock and want                                the link and pointer synchronizers assume.
+                   synchronizer
+crossing_reset     into the reset synchronizer of   6.4         2.5         A reset of the other side clears the link
+                   each crossing's link                                     within one target cycle, so the link drops
+                                                                            no later than the pointer jump of that
+                                                                            reset.
+crossing_data      from FIFO storage, the           6.4         2.5         The value settles within one target
+                   configuration snapshot and the                           cycle, well before its pointer or request
+                   replica's message to every end                           has passed a synchronizer of two stages
+                   of the target clock                                      or more.
+=================  ===============================  ==========  ==========  ==========================================
+
+Hold between the core clock and a port clock is a false path both ways,
+because hold between edges of unrelated clocks means nothing and the first
+stage of a synchronizer may go metastable by design. No clock groups are set,
+as they would also cut the bounds. No path runs between two port clocks, and
+none is cut. A bound whose registers are not found stops the constraints with
+an error. A constraint that synthesis cannot run is only a warning in its
+log, so ``make synth`` fails on any warning of the constraints.
 
 2. RAM macros
 =============
@@ -126,6 +165,8 @@ Barred cells           the platform's list: ``*x1p*``, ``*xp*``, SDF, ICG
 RAM arrays             ASAP7 RAM macros above 4,096 bits (``SL_RAM_MACROS``)
 Register arrays        built from flops up to 16,384 bits
 Timing                 setup only, ideal clocks, wires estimated by fan-out
+Clock crossings        maximum delays of section 1, where section 4 says so,
+                       else asynchronous clock groups
 Units                  each alone, with ``syn/unit.sdc``
 Whole switch           flat, in one run, with ``syn/constraints.sdc``
 Threads                3 for every run
@@ -167,14 +208,14 @@ and the RAM macros in um2.
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate  Make target
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
-sl_rx_mac           13,084    1,891.8       0       -   2,056    2,164     2,048  ``make synth-sl_rx_mac``
+sl_rx_mac           12,930    1,869.1       0       -   2,568    2,007     1,961  ``make synth-sl_rx_mac``
 sl_tx_mac            5,469      773.5       0       -   1,795      813       380  ``make synth-sl_tx_mac``
 sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
-sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
+sl_time_replica      7,759    1,182.3       0     857     766    1,576       863  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
 sl_egress_sched     55,853   11,158.8       8    15.1       -      869        94  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
-sl_port             75,056   11,242.1       0     793     623      855       553  ``make synth-sl_port``
+sl_port             74,509   11,282.7       0     841     649      838       503  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
 sl_watchdog        250,529   50,750.4      56   101.6       -    1,274       6.8  ``make synth-sl_watchdog``
@@ -186,15 +227,21 @@ sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-94.7 ps at four endpoints, all in the time core. The rows of the whole
-switch, the time core, the scheduler, the stop path, the watchdog, the
-transmit MAC, the port, the buffer and the queue manager were measured on
-the RTL of this release. The classifier's row predates one gate added to its
-result output, and the rows of the receive MAC, the replica, the register
-block and the sequence unit come from earlier runs on RTL that has not
-changed since. The worst core path of the scheduler alone (15.1 ps) starts
-at a configuration input, whose delay in the unit's constraints stands for
-the register block outside it.
+94.7 ps at four endpoints, all in the time core. The rows of the receive MAC,
+the replica and the port were measured on the RTL of this release, the last
+two with the crossing bounds of section 1. Those of the register block, the
+transmit MAC, the time core and the stop path were measured again on it with
+the same figures. The rows of the scheduler, the watchdog, the buffer and the
+queue manager were measured on the RTL of this release. The whole switch's
+row was measured before the receive MAC's last change and with clock groups
+in place of the crossing bounds, so the whole switch has not been synthesized
+with its crossing bounds. Its constraints were read on their own by the
+synthesis program, without synthesis, and every bound found its registers in
+all eight ports with no warning. The classifier's row predates one gate
+added to its result output, and the row of the sequence unit comes from an
+earlier run on RTL that has not changed since. The worst core path of the
+scheduler alone (15.1 ps) starts at a configuration input, whose delay in the
+unit's constraints stands for the register block outside it.
 
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in
