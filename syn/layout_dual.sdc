@@ -60,8 +60,8 @@ set_load 4 $outputs
 # The two clocks have no phase relation. Every path between them ends at a
 # synchronizer, or is read only after a synchronized pointer or request has
 # passed, so it is bounded below as a delay of its own, as in synthesis. Clock
-# groups would cut these bounds as well, so none are set. The table of bounds
-# is in doc/layout.rst.
+# groups would cut these bounds as well, so none are set. The bounds and
+# their reasons are tabled in doc/synthesis.rst.
 
 # Registers of the patterns that one of the clocks drives
 proc crossing_cells {patterns clocks} {
