@@ -154,6 +154,10 @@ endclass
 // =============================================================================
 
 class sl_tb_test_smoke extends sl_tb_test;
+  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_005C, 20'h0_0FFC, 20'h4_0200, 20'h7_2000,
+                            20'h6_0018, 20'h0_01FC, reg_port(0, 'h0A0),
+                            reg_port(NumPorts - 1, 'h1FC), reg_port(0, 'h3FC)};
+
   function new(sl_tb_env env, string name = "smoke", int default_frames = 4);
     super.new(env, name, default_frames);
   endfunction
@@ -199,10 +203,6 @@ class sl_tb_test_smoke extends sl_tb_test;
       env.write_expect(unmapped[i], 32'hFFFF_FFFF, 4'hF, RespSlvErr);
     end
   endtask
-
-  bit [19:0] unmapped[] = '{20'h0_0014, 20'h0_005C, 20'h0_0FFC, 20'h4_0200, 20'h7_2000,
-                            20'h6_0018, 20'h0_01FC, reg_port(0, 'h0A0),
-                            reg_port(NumPorts - 1, 'h1FC), reg_port(0, 'h3FC)};
 
   // Emergency stops with an empty ESTOP_MASK go nowhere and are counted
   task estop_frames();
