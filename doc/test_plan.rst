@@ -338,6 +338,12 @@ bounds. They are listed in the table below.
    * - Settings copied into the port domains (``MAX_FRAME_LEN``,
        ``ESTOP_*``)
      - Given 1 us after the write response before frames rely on them.
+   * - Class of a frame whose queue's ``QUEUE_PREEMPT`` bit was written
+       while it was in the switch
+     - Either setting that the bit held from the start of the frame on its
+       receive line to its start on the transmit line, because the frame
+       keeps the class of its selection (interface section 12). A write
+       may apply from its issue and surely applies from its response.
    * - Strict priority (``priority``)
      - A frame of a lower queue may start while a frame of a queue served
        first waits, if that frame ended on its receive line less than 400 ns

@@ -109,6 +109,11 @@ class sl_tb_model;
   bit [47:0]              estop_da;
   bit                     estop_enable;
 
+  // Each setting of QUEUE_PREEMPT with the issue and response of its write
+  realtime                preempt_issued[NumPorts][$];
+  realtime                preempt_answered[NumPorts][$];
+  bit [NumQueues-1:0]     preempt_value[NumPorts][$];
+
   // Units of the new features
   sl_tb_time              clock_model;
   sl_tb_watchdog          wd;
@@ -186,6 +191,7 @@ class sl_tb_model;
       default_mask[p]  = '1;
       pcp_map[p]       = PcpMapIdentity;
       queue_preempt[p] = '0;
+      note_preempt(p, '0, $realtime);
       for (int q = 0; q < NumQueues; q++) queue_limit[p][q] = NumCells;
     end
     for (int s = 0; s < NumStreams; s++) begin
@@ -215,6 +221,32 @@ class sl_tb_model;
     estop.reset_counters();
     seq.reset_counters();
     if (wd != null) wd.reset_counters();
+  endfunction
+
+  // ===========================================================================
+  // Classes of a queue over time
+  // ===========================================================================
+
+  function void note_preempt(int port, bit [NumQueues-1:0] value, realtime issued);
+    preempt_issued[port].push_back(issued);
+    preempt_answered[port].push_back($realtime);
+    preempt_value[port].push_back(value);
+  endfunction
+
+  // Classes in which a frame of the queue that arrived from 'from' and
+  // started on the line at 'to' may leave, bit 1 for the preemptable class
+  // and bit 0 for the express class. A frame takes the class in force when
+  // it is selected. A write is certain from its response and may apply from
+  // its issue.
+  function bit [1:0] classes_between(int port, int queue, realtime from, realtime to);
+    bit [1:0] classes = '0;
+    int       last = 0;
+    for (int i = 0; i < preempt_issued[port].size(); i++)
+      if (preempt_answered[port][i] <= from) last = i;
+    classes[preempt_value[port][last][queue]] = 1'b1;
+    for (int i = last + 1; i < preempt_issued[port].size(); i++)
+      if (preempt_issued[port][i] <= to) classes[preempt_value[port][i][queue]] = 1'b1;
+    return classes;
   endfunction
 
   // ===========================================================================
@@ -256,7 +288,10 @@ class sl_tb_model;
       offset = (addr - 20'h1_0000) % 20'h400;
       if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
       else if (offset == 'h004) pcp_map[port] = data[23:0];
-      else if (offset == 'h040) queue_preempt[port] = data[NumQueues-1:0];
+      else if (offset == 'h040) begin
+        queue_preempt[port] = data[NumQueues-1:0];
+        note_preempt(port, data[NumQueues-1:0], write_issued);
+      end
       else if (offset >= 'h080 && offset < 'h0A0) queue_limit[port][(offset-'h080)/4] = data;
     end else if (addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40) begin
       stream = (addr - 20'h2_0000) / 20'h40;

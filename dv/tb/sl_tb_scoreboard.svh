@@ -57,9 +57,17 @@ class sl_tb_scoreboard;
   // Ports whose preemptable queues must leave in fragment format
   bit              fragments_required[NumPorts];
 
+  // Frames that left in the class their queue had before a write of
+  // QUEUE_PREEMPT, and frames that left in another class than the frame
+  // before them from the same ingress port and queue
+  int unsigned     class_kept;
+  int unsigned     class_switches;
+  int              last_class[Lists];
+
   function new(sl_tb_model model);
     this.model = model;
     foreach (loop_to[p]) loop_to[p] = -1;
+    foreach (last_class[i]) last_class[i] = -1;
   endfunction
 
   function int index(int egress, int ingress, int queue);
@@ -705,16 +713,23 @@ class sl_tb_scoreboard;
   endfunction
 
   // Express queues leave whole in express format. Preemptable queues leave
-  // as fragments where the port requires it.
+  // as fragments where the port requires it. A frame keeps the class of its
+  // queue at its selection, which may be any setting between its arrival and
+  // its start.
   function void check_format(int port, sl_tb_expect entry, sl_tb_tx_frame tx);
-    bit preemptable = model.queue_preempt[port][entry.queue];
-    if (tx.preemptable && !preemptable) begin
+    bit [1:0] classes = model.classes_between(port, entry.queue, entry.frame.t_start, tx.t_start);
+    bit [1:0] at_start = model.classes_between(port, entry.queue, tx.t_start, tx.t_start);
+    int       list = index(port, entry.frame.ingress, entry.queue);
+    if (tx.preemptable && !classes[1]) begin
       sl_tb_log::error($sformatf("egress port %0d: %s of express queue %0d left as %0d preemptable fragments",
                                  port, entry.frame.describe(), entry.queue, tx.fragments));
-    end else if (!tx.preemptable && preemptable && fragments_required[port]) begin
+    end else if (!tx.preemptable && !classes[0] && fragments_required[port]) begin
       sl_tb_log::error($sformatf("egress port %0d: %s of preemptable queue %0d left with the express delimiter",
                                  port, entry.frame.describe(), entry.queue));
     end
+    if (!at_start[tx.preemptable]) class_kept++;
+    if (last_class[list] >= 0 && last_class[list] != int'(tx.preemptable)) class_switches++;
+    last_class[list] = int'(tx.preemptable);
   endfunction
 
   // Accepted frames of a recovery stream leave in the order they were taken
