@@ -1256,7 +1256,9 @@ in the table below.
      - The new limit applies to frames judged after the write completes
    * - ``QUEUE_PREEMPT`` written while frames are sent
      - Applies from the next dequeue decision. A frame already selected keeps
-       its class.
+       its class, and the later frames of its queue wait until it has left
+       the port, which is when its Terminate character has been sent or,
+       for a frame cut short, when its last cell has been discarded.
    * - Egress port goes down while a frame for it is being enqueued
      - Counted under reason 7 for that port
    * - Interrupt event in the cycle its status bit is cleared

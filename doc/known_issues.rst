@@ -46,7 +46,9 @@ in this release.
   replica's loop, after the last change of the transmit MAC. It met hold
   with 4.0 ps before that change, and a second run with a hold margin of
   20 ps missed by 4.5 ps. Its routed netlist on the current RTL was not
-  checked for equivalence. The units with RAM
+  checked for equivalence. The layout predates the port's outputs of the
+  counts of frames sent per class, which the scheduler reads. The units
+  with RAM
   macros (classifier, scheduler, sequence unit, watchdog, buffer and queue
   manager) were not run, because their macros need macro placement, which
   the layout configuration does not give yet. The whole switch is not laid

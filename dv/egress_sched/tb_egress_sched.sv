@@ -73,6 +73,7 @@ module tb_egress_sched;
   logic         [ NumPorts-1:0] deq_pre;
   logic         [ NumPorts-1:0] rd_start_valid;
   sl_rd_start_t                 rd_start       [NumPorts];
+  sl_sent_count_t               sent_count     [  NumCtx] = '{default: '0};
   logic         [ NumPorts-1:0] hold;
   sl_cfg_req_t                  cfg_req;
   sl_cfg_rsp_t                  cfg_rsp;
@@ -91,6 +92,7 @@ module tb_egress_sched;
       .deq_preemptable_o(deq_pre),
       .rd_start_valid_i (rd_start_valid),
       .rd_start_i       (rd_start),
+      .sent_count_i     (sent_count),
       .hold_o           (hold),
       .cfg_req_i        (cfg_req),
       .cfg_rsp_o        (cfg_rsp)
@@ -397,7 +399,6 @@ module tb_egress_sched;
   // Reference decision state, following the design's dequeues
   logic [NumQueues-1:0] model_preempt[NumPorts];
   bit model_flight[NumCtx];
-  int model_fqueue[NumCtx];
   logic [NumQueues-1:0] nonempty_prev[NumPorts];
   int len_prev[NumPorts][NumQueues];
 
@@ -490,16 +491,18 @@ module tb_egress_sched;
         for (int q = NumQueues - 1; q >= 0; q--) begin
           int elig;
           elig = 0;
-          if (q_nonempty[p][q] && model_preempt[p][q] == c
-              && !(model_flight[other] && model_fqueue[other] == q) && dut_gates[p][q]) begin
-            elig = 1;
+          if (q_nonempty[p][q] && model_preempt[p][q] == c && other_class_holds(p, c, q) != 1
+              && dut_gates[p][q]) begin
+            elig = (other_class_holds(p, c, q) == 2) ? 2 : 1;
             if (c == ClassExpress) begin
               if (!nonempty_prev[p][q]) begin
                 elig = 0;
               end else begin
-                elig = fit_of(p, q, len_prev[p][q], time_at(m - FitEdges));
-                if (elig == 0) n_fit_blocked++;
-                if (elig == 2) n_fit_uncertain++;
+                int fit;
+                fit = fit_of(p, q, len_prev[p][q], time_at(m - FitEdges));
+                if (fit == 0) n_fit_blocked++;
+                if (fit == 2) n_fit_uncertain++;
+                elig = (fit == 0) ? 0 : (fit == 2) ? 2 : elig;
               end
             end
           end
@@ -611,7 +614,6 @@ module tb_egress_sched;
           model_flight[ctx(p, c)] = 0;
         end else if (deq_valid[p] && deq_pre[p] == c) begin
           model_flight[ctx(p, c)] = 1;
-          model_fqueue[ctx(p, c)] = deq_queue[p];
         end else if (started) begin
           model_flight[ctx(p, c)] = 0;
         end
@@ -629,6 +631,7 @@ module tb_egress_sched;
         n_deq_port[p][c]++;
         if (start_wait[p][c] >= 0) fail("dequeue while the class still waits for a read start");
         if (q_len[p][deq_queue[p]].size() == 0) fail("dequeue of an empty queue");
+        note_dequeue(p, c, deq_queue[p]);
         start_wait[p][c]  = $urandom % 4;
         start_queue[p][c] = deq_queue[p];
       end
@@ -644,6 +647,7 @@ module tb_egress_sched;
       // a port that is down keeps its queued frames and gets no read start
       if (!port_up[p]) begin
         for (int c = 0; c < NumClasses; c++) start_wait[p][c] = -1;
+        drop_outbound(p);
       end
       // one read start per port and cycle
       for (int c = 0; c < NumClasses; c++) begin
@@ -654,6 +658,7 @@ module tb_egress_sched;
           rd_start[p].preemptable = 1'(c);
           rd_start[p].queue_id = QueueW'(start_queue[p][c]);
           void'(q_len[p][start_queue[p][c]].pop_front());
+          note_start(p, c);
           busy[ctx(p, c)] = 1 + $urandom % 6;
           fifo_level[ctx(p, c)] = $urandom % 4;
           start_wait[p][c] = -1;
@@ -681,7 +686,9 @@ module tb_egress_sched;
         rd_idle[x] = (busy[x] == 0) && !(($urandom % 100) < idle_pct);
         eg_free[x] = FifoCntW'(TxCellFifoDepth - fifo_level[x]);
         if (($urandom % 100) < low_free_pct) eg_free[x] = FifoCntW'($urandom % FreeMin);
+        if (outbound_full(x)) eg_free[x] = FifoCntW'(FreeMin - 1);
       end
+      drive_sends(p);
       last_start_valid[p] = rd_start_valid[p];
       last_start[p] = rd_start[p];
       last_up[p] = port_up[p];
@@ -1417,7 +1424,6 @@ module tb_egress_sched;
       fifo_level[x] = 0;
       eg_free[x] = FifoCntW'(TxCellFifoDepth);
       model_flight[x] = 0;
-      model_fqueue[x] = 0;
     end
     for (int c = 0; c < NumClasses; c++) n_deq[c] = 0;
     n_both = 0;
@@ -1446,6 +1452,7 @@ module tb_egress_sched;
     if (test == "r2") test_r2();
     if (test == "fit") test_fit();
     if (test == "step") test_step();
+    if (test == "order") test_order();
 
     repeat (10) @(negedge clk);
     if (errors == 0) begin
@@ -1463,5 +1470,214 @@ module tb_egress_sched;
     $display("TEST FAILED: watchdog after %0d cycles", MaxCycles);
     $fatal(1, "watchdog");
   end
+
+  // ===========================================================================
+  // Frames of a class on their way to the line
+  // ===========================================================================
+
+  // Each class keeps its dequeued frames in order until the port counts them
+  // as sent, some cycles after their read start. A queue moved to the other
+  // class by QUEUE_PREEMPT must wait there until its frames of the old class
+  // have been sent. A send frees the queue within SendSettleEdges edges.
+  localparam int unsigned SendMaxCycles = 24;
+  localparam int unsigned OutboundMax = 5;
+  localparam int SendSettleEdges = 4;
+
+  typedef struct {
+    int queue;
+    bit started;
+    int delay;
+  } outbound_t;
+
+  outbound_t outbound        [NumCtx][$];
+  int        freed_edge      [NumCtx][NumQueues] = '{default: '{default: -100}};
+  int        send_quota      [NumCtx] = '{default: -1};
+  int        n_class_waits = 0;
+  int        n_deq_queue     [NumPorts][NumClasses][NumQueues] = '{default: '{default: '{default: 0}}};
+
+  // 1: the other class still has a frame of the queue, 2: it sent the last
+  // one so lately that the queue may still show busy
+  function automatic int other_class_holds(int p, int c, int q);
+    int other;
+    other = ctx(p, 1 - c);
+    for (int i = 0; i < outbound[other].size(); i++) if (outbound[other][i].queue == q) return 1;
+    if (edge_count - freed_edge[other][q] < SendSettleEdges) return 2;
+    return 0;
+  endfunction
+
+  function automatic void note_dequeue(int p, int c, int q);
+    outbound_t frame;
+    if (other_class_holds(p, c, q) == 1)
+      fail($sformatf("port %0d: queue %0d dequeued by class %0d while the other class still has a frame of it on its way",
+                     p, q, c));
+    frame.queue = q;
+    frame.started = 0;
+    frame.delay = 0;
+    outbound[ctx(p, c)].push_back(frame);
+    n_deq_queue[p][c][q]++;
+  endfunction
+
+  function automatic void note_start(int p, int c);
+    int x;
+    x = ctx(p, c);
+    for (int i = 0; i < outbound[x].size(); i++) begin
+      if (!outbound[x][i].started) begin
+        outbound[x][i].started = 1;
+        outbound[x][i].delay = $urandom_range(SendMaxCycles, 0);
+        return;
+      end
+    end
+    fail($sformatf("port %0d: read start of class %0d without a dequeue", p, c));
+  endfunction
+
+  // A port reset loses the frames on their way and restarts the sent count
+  function automatic void drop_outbound(int p);
+    for (int c = 0; c < NumClasses; c++) begin
+      int x;
+      x = ctx(p, c);
+      if (outbound[x].size() != 0 || ($urandom % 4) == 0) sent_count[x] = sl_sent_count_t'($urandom);
+      outbound[x].delete();
+    end
+  endfunction
+
+  function automatic bit outbound_full(int x);
+    return outbound[x].size() >= OutboundMax;
+  endfunction
+
+  // Frames are sent in dequeue order, each once its own delay has passed
+  function automatic void drive_sends(int p);
+    for (int c = 0; c < NumClasses; c++) begin
+      int x;
+      x = ctx(p, c);
+      for (int i = 0; i < outbound[x].size(); i++)
+        if (outbound[x][i].started && outbound[x][i].delay > 0) outbound[x][i].delay--;
+      if (outbound[x].size() != 0 && outbound[x][0].started && outbound[x][0].delay == 0 &&
+          send_quota[x] != 0) begin
+        freed_edge[x][outbound[x][0].queue] = edge_count;
+        void'(outbound[x].pop_front());
+        sent_count[x] = sent_count[x] + 1'b1;
+        if (send_quota[x] > 0) send_quota[x]--;
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        if (port_up[p] && q_nonempty[p][q] && model_preempt[p][q] == c &&
+            other_class_holds(p, c, q) == 1)
+          n_class_waits++;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test: queue order across a change of QUEUE_PREEMPT
+  // ===========================================================================
+
+  localparam int OrderQueue = 3;
+  localparam int OtherQueue = 5;
+  localparam int OrderWaitCycles = 300;
+
+  task automatic wait_dequeue(int p, int c, int q, int count, string what);
+    for (int i = 0; i < 200; i++) begin
+      if (n_deq_queue[p][c][q] >= count) return;
+      @(negedge clk);
+    end
+    fail($sformatf("port %0d: %s, no dequeue of queue %0d by class %0d", p, what, q, c));
+  endtask
+
+  task automatic wait_sent(int x);
+    for (int i = 0; i < 200; i++) begin
+      if (outbound[x].size() == 0) return;
+      @(negedge clk);
+    end
+    fail($sformatf("context %0d: frames still on their way", x));
+  endtask
+
+  // The queue stays away from the new class while frames of the old class are
+  // on their way, and other queues of the new class are served meanwhile
+  task automatic check_kept_out(int p, int c, int q, string what);
+    int taken;
+    int other_taken;
+    taken = n_deq_queue[p][c][q];
+    other_taken = n_deq_queue[p][c][OtherQueue];
+    q_len[p][OtherQueue].push_back(200);
+    repeat (OrderWaitCycles) @(negedge clk);
+    if (n_deq_queue[p][c][q] != taken)
+      fail($sformatf("port %0d: %s, queue %0d dequeued by class %0d before the old class sent its frame",
+                     p, what, q, c));
+    if (n_deq_queue[p][c][OtherQueue] == other_taken)
+      fail($sformatf("port %0d: %s, queue %0d of the same class was not served meanwhile", p, what,
+                     OtherQueue));
+  endtask
+
+  task automatic move_queue(int p, bit preemptable);
+    cfg_expect(1, port_reg(p, OffPreempt),
+               preemptable ? (32'h1 << OrderQueue) | (32'h1 << OtherQueue) : 32'h0, 0, 0);
+  endtask
+
+  task automatic test_order();
+    int p;
+    int x_e;
+    int x_p;
+    traffic = 0;
+    check_gates_on = 1;
+    idle_pct = 0;
+    p = $urandom % NumPorts;
+    x_e = ctx(p, ClassExpress);
+    x_p = ctx(p, ClassPreempt);
+
+    // Preemptable frame on its way, queue made express, later frame waits
+    move_queue(p, 1);
+    send_quota[x_p] = 0;
+    q_len[p][OrderQueue].push_back(1500);
+    wait_dequeue(p, ClassPreempt, OrderQueue, 1, "first frame");
+    move_queue(p, 0);
+    q_len[p][OrderQueue].push_back(84);
+    check_kept_out(p, ClassExpress, OrderQueue, "to express");
+    send_quota[x_p] = 1;
+    wait_dequeue(p, ClassExpress, OrderQueue, 1, "after the preemptable frame was sent");
+
+    // Express frame on its way, queue made preemptable, later frame waits
+    send_quota[x_e] = 0;
+    repeat (20) @(negedge clk);
+    move_queue(p, 1);
+    q_len[p][OrderQueue].push_back(84);
+    check_kept_out(p, ClassPreempt, OrderQueue, "to preemptable");
+    send_quota[x_e] = -1;
+    wait_sent(x_e);
+    wait_dequeue(p, ClassPreempt, OrderQueue, 2, "after the express frame was sent");
+    send_quota[x_p] = -1;
+    wait_sent(x_p);
+
+    // Two preemptable frames on their way: the queue waits for the second
+    send_quota[x_p] = 0;
+    q_len[p][OrderQueue].push_back(600);
+    q_len[p][OrderQueue].push_back(600);
+    wait_dequeue(p, ClassPreempt, OrderQueue, 4, "two frames");
+    move_queue(p, 0);
+    q_len[p][OrderQueue].push_back(84);
+    send_quota[x_p] = 1;
+    check_kept_out(p, ClassExpress, OrderQueue, "one of two sent");
+    send_quota[x_p] = 1;
+    wait_sent(x_p);
+    wait_dequeue(p, ClassExpress, OrderQueue, 2, "after both frames were sent");
+    wait_sent(x_e);
+
+    // A port reset while the queue waits leaves nothing stuck
+    move_queue(p, 1);
+    send_quota[x_p] = 0;
+    q_len[p][OrderQueue].push_back(1500);
+    wait_dequeue(p, ClassPreempt, OrderQueue, 5, "frame before the reset");
+    move_queue(p, 0);
+    q_len[p][OrderQueue].push_back(84);
+    repeat (50) @(negedge clk);
+    port_up[p] = 1'b0;
+    repeat (12) @(negedge clk);
+    port_up[p] = 1'b1;
+    wait_dequeue(p, ClassExpress, OrderQueue, 3, "after the port reset");
+    send_quota[x_p] = -1;
+    repeat (100) @(negedge clk);
+
+    $display("order: port %0d, %0d express and %0d preemptable dequeues of queue %0d, %0d cycles of queues held for the other class",
+             p, n_deq_queue[p][ClassExpress][OrderQueue], n_deq_queue[p][ClassPreempt][OrderQueue],
+             OrderQueue, n_class_waits);
+  endtask
 
 endmodule

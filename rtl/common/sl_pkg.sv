@@ -66,6 +66,13 @@ package sl_pkg;
   localparam int unsigned TxSentW = $clog2(NumClasses + 1);
   localparam int unsigned TxLostW = $clog2(NumClasses * (TxCellFifoDepth + 1) + 1);
 
+  // Count of frames sent per class, carried into the core modulo 16, which
+  // is more than the frames that a class can have in its crossing and on
+  // the line
+  localparam int unsigned TxSentCntW = 4;
+
+  typedef logic [TxSentCntW-1:0] sl_sent_count_t;
+
   // ===========================================================================
   // Frame and cell sizes
   // ===========================================================================

@@ -8,22 +8,23 @@ module sl_egress_sched
   import sl_pkg::*;
   import sl_gate_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_n_i,
-    input  logic         [ NumPorts-1:0] port_up_i,
-    input  sl_time_t                     time_i,
-    input  logic         [NumQueues-1:0] q_nonempty_i     [NumPorts],
-    input  logic         [     LenW-1:0] q_head_len_i     [NumPorts][NumQueues],
-    input  logic         [   NumCtx-1:0] rd_idle_i,
-    input  logic         [ FifoCntW-1:0] eg_free_i        [  NumCtx],
-    output logic         [ NumPorts-1:0] deq_valid_o,
-    output logic         [   QueueW-1:0] deq_queue_o      [NumPorts],
-    output logic         [ NumPorts-1:0] deq_preemptable_o,
-    input  logic         [ NumPorts-1:0] rd_start_valid_i,
-    input  sl_rd_start_t                 rd_start_i       [NumPorts],
-    output logic         [ NumPorts-1:0] hold_o,
-    input  sl_cfg_req_t                  cfg_req_i,
-    output sl_cfg_rsp_t                  cfg_rsp_o
+    input  logic                           clk_i,
+    input  logic                           rst_n_i,
+    input  logic           [ NumPorts-1:0] port_up_i,
+    input  sl_time_t                       time_i,
+    input  logic           [NumQueues-1:0] q_nonempty_i     [NumPorts],
+    input  logic           [     LenW-1:0] q_head_len_i     [NumPorts][NumQueues],
+    input  logic           [   NumCtx-1:0] rd_idle_i,
+    input  logic           [ FifoCntW-1:0] eg_free_i        [  NumCtx],
+    output logic           [ NumPorts-1:0] deq_valid_o,
+    output logic           [   QueueW-1:0] deq_queue_o      [NumPorts],
+    output logic           [ NumPorts-1:0] deq_preemptable_o,
+    input  logic           [ NumPorts-1:0] rd_start_valid_i,
+    input  sl_rd_start_t                   rd_start_i       [NumPorts],
+    input  sl_sent_count_t                 sent_count_i     [  NumCtx],
+    output logic           [ NumPorts-1:0] hold_o,
+    input  sl_cfg_req_t                    cfg_req_i,
+    output sl_cfg_rsp_t                    cfg_rsp_o
 );
 
   // ===========================================================================
@@ -191,18 +192,17 @@ module sl_egress_sched
 
   logic [   NumCtx-1:0] inflight_q;
   logic [   NumCtx-1:0] inflight_d;
-  logic [   QueueW-1:0] inflight_queue_q[  NumCtx];
-  logic [   QueueW-1:0] inflight_queue_d[  NumCtx];
+  logic [NumQueues-1:0] queue_busy_q   [  NumCtx];
 
   logic [ NumPorts-1:0] deq_valid_q;
   logic [ NumPorts-1:0] deq_valid_d;
-  logic [   QueueW-1:0] deq_queue_q     [NumPorts];
-  logic [   QueueW-1:0] deq_queue_d     [NumPorts];
+  logic [   QueueW-1:0] deq_queue_q    [NumPorts];
+  logic [   QueueW-1:0] deq_queue_d    [NumPorts];
   logic [ NumPorts-1:0] deq_pre_q;
   logic [ NumPorts-1:0] deq_pre_d;
 
   // A head length reaches the fit check a cycle after the queue shows it
-  logic [NumQueues-1:0] nonempty_prev_q [NumPorts];
+  logic [NumQueues-1:0] nonempty_prev_q[NumPorts];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -226,19 +226,9 @@ module sl_egress_sched
       localparam int unsigned OtherCtx = p * NumClasses + (NumClasses - 1 - c);
 
       logic [NumQueues-1:0] class_mask;
-      logic [NumQueues-1:0] other_busy;
       logic [NumQueues-1:0] gate_ok;
 
       assign class_mask = (c == ClassPreempt) ? queue_preempt_q[p] : ~queue_preempt_q[p];
-
-      // A queue whose dequeue by the other class still waits for its read
-      // start is left alone, in case QUEUE_PREEMPT changed in between.
-      always_comb begin
-        other_busy = '0;
-        if (inflight_q[OtherCtx]) begin
-          other_busy[inflight_queue_q[OtherCtx]] = 1'b1;
-        end
-      end
 
       // An express frame must also end before its gate closes
       if (c == ClassExpress) begin : g_express
@@ -247,7 +237,9 @@ module sl_egress_sched
         assign gate_ok = port_gates[p];
       end
 
-      assign eligible[c] = q_nonempty_i[p] & class_mask & gate_ok & ~other_busy;
+      // A queue with frames of the other class not yet sent waits for them,
+      // because QUEUE_PREEMPT may have moved it since their dequeue
+      assign eligible[c] = q_nonempty_i[p] & class_mask & gate_ok & ~queue_busy_q[OtherCtx];
 
       assign ready[c] = port_up_i[p] && rd_idle_i[Ctx] && (eg_free_i[Ctx] >= FreeMin)
                         && !inflight_q[Ctx];
@@ -285,14 +277,58 @@ module sl_egress_sched
 
       always_comb begin
         inflight_d[Ctx] = inflight_q[Ctx];
-        inflight_queue_d[Ctx] = inflight_queue_q[Ctx];
         if (!port_up_i[p]) begin
           inflight_d[Ctx] = 1'b0;
         end else if (issue[c]) begin
           inflight_d[Ctx] = 1'b1;
-          inflight_queue_d[Ctx] = pick[c];
         end else if (started) begin
           inflight_d[Ctx] = 1'b0;
+        end
+      end
+
+      // Frames on their way to the line. Dequeues are numbered in step with
+      // the port's count of frames sent in this class, and each queue keeps
+      // the number of its last dequeue. The frames of a class are sent in the
+      // order of their dequeues, so the queue is busy until the count passes
+      // that number.
+      sl_sent_count_t                 sent_seen_q;
+      sl_sent_count_t                 deq_num_q;
+      sl_sent_count_t                 sent_num_q;
+      sl_sent_count_t [NumQueues-1:0] last_num_q;
+      logic                           sent;
+
+      assign sent = (sent_seen_q != sent_num_q);
+
+      always_ff @(posedge clk_i or negedge rst_n_i) begin
+        if (!rst_n_i) begin
+          sent_seen_q       <= '0;
+          deq_num_q         <= '0;
+          sent_num_q        <= '0;
+          last_num_q        <= '0;
+          queue_busy_q[Ctx] <= '0;
+        end else if (!port_up_i[p]) begin
+          // The port's reset restarts its count, which holds still while
+          // the port is down
+          sent_seen_q       <= sent_count_i[Ctx];
+          deq_num_q         <= sent_count_i[Ctx];
+          sent_num_q        <= sent_count_i[Ctx];
+          queue_busy_q[Ctx] <= '0;
+        end else begin
+          sent_seen_q <= sent_count_i[Ctx];
+          if (sent) begin
+            sent_num_q <= sent_num_q + 1'b1;
+          end
+          for (int q = 0; q < NumQueues; q++) begin
+            if (issue[c] && pick[c] == QueueW'(q)) begin
+              last_num_q[q]        <= deq_num_q;
+              queue_busy_q[Ctx][q] <= 1'b1;
+            end else if (sent && last_num_q[q] == sent_num_q) begin
+              queue_busy_q[Ctx][q] <= 1'b0;
+            end
+          end
+          if (issue[c]) begin
+            deq_num_q <= deq_num_q + 1'b1;
+          end
         end
       end
     end
@@ -303,18 +339,14 @@ module sl_egress_sched
       inflight_q  <= '0;
       deq_valid_q <= '0;
       deq_pre_q   <= '0;
-      for (int x = 0; x < NumCtx; x++) begin
-        inflight_queue_q[x] <= '0;
-      end
       for (int p = 0; p < NumPorts; p++) begin
         deq_queue_q[p] <= '0;
       end
     end else begin
-      inflight_q       <= inflight_d;
-      inflight_queue_q <= inflight_queue_d;
-      deq_valid_q      <= deq_valid_d;
-      deq_queue_q      <= deq_queue_d;
-      deq_pre_q        <= deq_pre_d;
+      inflight_q  <= inflight_d;
+      deq_valid_q <= deq_valid_d;
+      deq_queue_q <= deq_queue_d;
+      deq_pre_q   <= deq_pre_d;
     end
   end
 
@@ -575,7 +607,20 @@ module sl_egress_sched
 
     for (genvar c = 0; c < NumClasses; c++) begin : g_ctx
       `SL_ASSERT(a_one_in_flight, outstanding_q[p*NumClasses+c] <= 2'd1, clk_i, rst_n_i)
+
+      // Every frame sent was dequeued, and the numbers in flight never wrap
+      `SL_ASSERT(a_sent_dequeued,
+                 port_up_i[p] && g_port[p].g_flight[c].sent
+                 |-> g_port[p].g_flight[c].deq_num_q != g_port[p].g_flight[c].sent_num_q,
+                 clk_i, rst_n_i)
+      `SL_ASSERT(a_numbers_apart,
+                 port_up_i[p] && g_port[p].issue[c]
+                 |-> g_port[p].g_flight[c].deq_num_q + 1'b1 != g_port[p].g_flight[c].sent_num_q,
+                 clk_i, rst_n_i)
     end
+
+    `SL_ASSERT(a_busy_one_class, (queue_busy_q[p*NumClasses] & queue_busy_q[p*NumClasses+1]) == '0,
+               clk_i, rst_n_i)
 
     `SL_ASSERT(a_deq_nonempty, deq_valid_o[p] |-> nonempty_seen_q[deq_queue_o[p]], clk_i, rst_n_i)
     `SL_ASSERT(a_deq_class,

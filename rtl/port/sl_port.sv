@@ -33,6 +33,7 @@ module sl_port
     output logic           [ FrameNumW-1:0] sfd_count_o,
     output logic                            underrun_o,
     output logic           [NumClasses-1:0] tx_want_o,
+    output sl_sent_count_t                  tx_sent_count_o  [NumClasses],
     output logic           [   TxSentW-1:0] tx_sent_frames_o,
     output logic           [        LenW:0] tx_sent_bytes_o,
     output logic           [   TxLostW-1:0] tx_lost_o,
@@ -125,7 +126,7 @@ module sl_port
   // Frame counts into the core
   logic                            rx_refused;
   logic           [NumClasses-1:0] tx_sent;
-  logic           [ EventCntW-1:0] tx_sent_count         [NumClasses];
+  sl_sent_count_t                  tx_sent_count         [NumClasses];
   logic           [NumClasses-1:0] rx_start_q;
   logic                            rx_cell_push;
   logic                            rx_frame_in;
@@ -474,7 +475,7 @@ module sl_port
 
   for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_sent_sync
     sl_port_count_sync #(
-        .Width(EventCntW)
+        .Width(TxSentCntW)
     ) u_sent_sync (
         .src_clk_i  (clk_port_i),
         .src_rst_n_i(rst_port_n),
@@ -485,8 +486,11 @@ module sl_port
     );
   end
 
+  // Frames sent per class, which the scheduler follows
+  assign tx_sent_count_o = tx_sent_count;
+
   sl_port_tx_count #(
-      .SentW(EventCntW)
+      .SentW(TxSentCntW)
   ) u_tx_count (
       .clk_i        (clk_core_i),
       .rst_n_i      (rst_core_n_i),

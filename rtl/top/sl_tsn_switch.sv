@@ -70,6 +70,7 @@ module sl_tsn_switch
   logic            [ NumPorts-1:0] time_locked;
   logic            [FrameNumW-1:0] sfd_count       [     NumPorts];
   logic            [ NumPorts-1:0] underrun;
+  sl_sent_count_t                  tx_sent_count   [       NumCtx];
   logic            [  TxSentW-1:0] tx_sent_frames  [     NumPorts];
   logic            [       LenW:0] tx_sent_bytes   [     NumPorts];
   logic            [  TxLostW-1:0] tx_lost         [     NumPorts];
@@ -157,16 +158,18 @@ module sl_tsn_switch
   // ===========================================================================
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic        [NumClasses-1:0] port_eg_valid;
-    sl_tx_cell_t                  port_eg_cell  [NumClasses];
-    logic        [NumClasses-1:0] port_eg_ready;
-    logic        [  FifoCntW-1:0] port_eg_free  [NumClasses];
+    logic           [NumClasses-1:0] port_eg_valid;
+    sl_tx_cell_t                     port_eg_cell  [NumClasses];
+    logic           [NumClasses-1:0] port_eg_ready;
+    logic           [  FifoCntW-1:0] port_eg_free  [NumClasses];
+    sl_sent_count_t                  port_sent     [NumClasses];
 
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
-      assign port_eg_valid[c]         = eg_valid[NumClasses*p+c];
-      assign port_eg_cell[c]          = eg_cell[NumClasses*p+c];
-      assign eg_ready[NumClasses*p+c] = port_eg_ready[c];
-      assign eg_free[NumClasses*p+c]  = port_eg_free[c];
+      assign port_eg_valid[c]              = eg_valid[NumClasses*p+c];
+      assign port_eg_cell[c]               = eg_cell[NumClasses*p+c];
+      assign eg_ready[NumClasses*p+c]      = port_eg_ready[c];
+      assign eg_free[NumClasses*p+c]       = port_eg_free[c];
+      assign tx_sent_count[NumClasses*p+c] = port_sent[c];
     end
 
     sl_port u_port (
@@ -197,6 +200,7 @@ module sl_tsn_switch
         .sfd_count_o      (sfd_count[p]),
         .underrun_o       (underrun[p]),
         .tx_want_o        (tx_want[NumClasses*p+:NumClasses]),
+        .tx_sent_count_o  (port_sent),
         .tx_sent_frames_o (tx_sent_frames[p]),
         .tx_sent_bytes_o  (tx_sent_bytes[p]),
         .tx_lost_o        (tx_lost[p]),
@@ -382,6 +386,7 @@ module sl_tsn_switch
       .deq_preemptable_o(deq_preemptable),
       .rd_start_valid_i (rd_start_valid),
       .rd_start_i       (rd_start),
+      .sent_count_i     (tx_sent_count),
       .hold_o           (hold),
       .cfg_req_i        (cfg_req[CfgTgtSched]),
       .cfg_rsp_o        (cfg_rsp[CfgTgtSched])
