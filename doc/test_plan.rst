@@ -537,6 +537,22 @@ reference model.
        600 ns or more before a move or 200 ns after its install was read
        back are checked by the scoreboard. Each frame in between must leave
        on the ports of exactly one stream or of the default mask.
+   * - ``top_class_order``
+     - One ingress port maps every PCP to one queue of one egress port. A
+       1,518-byte frame of the queue starts on the line in one class, the
+       queue is moved to the other class between 20 and 300 ns after that
+       start, and a frame of 88 bytes follows. Each frame must leave in the
+       class of its selection, the later one only after the end of the
+       earlier one, checked on the line and by the scoreboard's order. Four
+       rounds in each direction, the later ones with random lengths, and a
+       reset of the egress port while the later frame waits, after which the
+       next frame of the queue must leave.
+   * - ``top_class_random``
+     - Every port sends to another at 70 % of line rate, on all eight
+       queues by PCP, while ``QUEUE_PREEMPT`` of a random port is rewritten
+       every 0.1 to 1.5 us. Order per ingress port and queue and every
+       frame's delivery are checked by the scoreboard. The test fails when
+       no frame left in the class its queue had before a write.
 
 The rules below have no top-level test with an exact expected value.
 
@@ -546,8 +562,6 @@ The rules below have no top-level test with an exact expected value.
   placed from the ports.
 * A write of ``WD_CTRL_S`` or ``SEQ_CTRL`` while frames of the stream are
   judged. The tests write these registers only between frames.
-* ``QUEUE_PREEMPT`` written while a frame of the queue is sent, because the
-  scoreboard judges the class of a frame by the setting at its start.
 * A template written in the cycle an injected stop is requested.
 * Enqueue and dequeue on one queue in one cycle, and a reference count set
   and decremented in one cycle, which the ports cannot aim at.

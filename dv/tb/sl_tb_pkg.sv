@@ -28,6 +28,7 @@ package sl_tb_pkg;
   `include "sl_tb_tests_balance.svh"
   `include "sl_tb_tests_tsn.svh"
   `include "sl_tb_tests_spec.svh"
+  `include "sl_tb_tests_class.svh"
 endpackage
 /* verilator lint_on SYMRSVDWORD */
 /* verilator lint_on WIDTHTRUNC */
