@@ -340,6 +340,12 @@ bounds. They are listed in the table below.
    * - Settings copied into the port domains (``MAX_FRAME_LEN``,
        ``ESTOP_*``)
      - Given 1 us after the write response before frames rely on them.
+   * - Class of a frame whose queue's ``QUEUE_PREEMPT`` bit was written
+       while it was in the switch
+     - Either setting that the bit held from the start of the frame on its
+       receive line to its start on the transmit line, because the frame
+       keeps the class of its selection (interface section 12). A write
+       may apply from its issue and surely applies from its response.
    * - Strict priority (``priority``)
      - A frame of a lower queue may start while a frame of a queue served
        first waits, if that frame ended on its receive line less than 400 ns
@@ -577,6 +583,22 @@ reference model.
        88-byte frame of the same queue follows it from the same port. In each
        of eight rounds the later frame must start after the last fragment of
        the earlier one ends, and the scoreboard checks their order.
+   * - ``top_class_order``
+     - One ingress port maps every PCP to one queue of one egress port. A
+       1,518-byte frame of the queue starts on the line in one class, the
+       queue is moved to the other class between 20 and 300 ns after that
+       start, and a frame of 88 bytes follows. Each frame must leave in the
+       class of its selection, the later one only after the end of the
+       earlier one, checked on the line and by the scoreboard's order. Four
+       rounds in each direction, the later ones with random lengths, and a
+       reset of the egress port while the later frame waits, after which the
+       next frame of the queue must leave.
+   * - ``top_class_random``
+     - Every port sends to another at 70 % of line rate, on all eight
+       queues by PCP, while ``QUEUE_PREEMPT`` of a random port is rewritten
+       every 0.1 to 1.5 us. Order per ingress port and queue and every
+       frame's delivery are checked by the scoreboard. The test fails when
+       no frame left in the class its queue had before a write.
 
 The rules below have no top-level test with an exact expected value.
 

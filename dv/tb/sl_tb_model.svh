@@ -97,7 +97,6 @@ class sl_tb_model;
   bit [NumPorts-1:0]      default_mask[NumPorts];
   bit [23:0]              pcp_map[NumPorts];
   bit [NumQueues-1:0]     queue_preempt[NumPorts];
-  realtime                preempt_changed[NumPorts][NumQueues];
   longint                 queue_limit[NumPorts][NumQueues];
   bit [31:0]              stage_da_lo[NumStreams];
   bit [31:0]              stage_da_hi[NumStreams];
@@ -109,6 +108,11 @@ class sl_tb_model;
   bit [31:0]              fwd_ctrl[NumStreams];
   bit [47:0]              estop_da;
   bit                     estop_enable;
+
+  // Each setting of QUEUE_PREEMPT with the issue and response of its write
+  realtime                preempt_issued[NumPorts][$];
+  realtime                preempt_answered[NumPorts][$];
+  bit [NumQueues-1:0]     preempt_value[NumPorts][$];
 
   // Units of the new features
   sl_tb_time              clock_model;
@@ -187,10 +191,8 @@ class sl_tb_model;
       default_mask[p]  = '1;
       pcp_map[p]       = PcpMapIdentity;
       queue_preempt[p] = '0;
-      for (int q = 0; q < NumQueues; q++) begin
-        queue_limit[p][q]     = NumCells;
-        preempt_changed[p][q] = -1.0;
-      end
+      note_preempt(p, '0, $realtime);
+      for (int q = 0; q < NumQueues; q++) queue_limit[p][q] = NumCells;
     end
     for (int s = 0; s < NumStreams; s++) begin
       stage_da_lo[s]    = '0;
@@ -219,6 +221,32 @@ class sl_tb_model;
     estop.reset_counters();
     seq.reset_counters();
     if (wd != null) wd.reset_counters();
+  endfunction
+
+  // ===========================================================================
+  // Classes of a queue over time
+  // ===========================================================================
+
+  function void note_preempt(int port, bit [NumQueues-1:0] value, realtime issued);
+    preempt_issued[port].push_back(issued);
+    preempt_answered[port].push_back($realtime);
+    preempt_value[port].push_back(value);
+  endfunction
+
+  // Classes in which a frame of the queue that arrived from 'from' and
+  // started on the line at 'to' may leave, bit 1 for the preemptable class
+  // and bit 0 for the express class. A frame takes the class in force when
+  // it is selected. A write is certain from its response and may apply from
+  // its issue.
+  function bit [1:0] classes_between(int port, int queue, realtime from, realtime to);
+    bit [1:0] classes = '0;
+    int       last = 0;
+    for (int i = 0; i < preempt_issued[port].size(); i++)
+      if (preempt_answered[port][i] <= from) last = i;
+    classes[preempt_value[port][last][queue]] = 1'b1;
+    for (int i = last + 1; i < preempt_issued[port].size(); i++)
+      if (preempt_issued[port][i] <= to) classes[preempt_value[port][i][queue]] = 1'b1;
+    return classes;
   endfunction
 
   // ===========================================================================
@@ -261,9 +289,8 @@ class sl_tb_model;
       if (offset == 'h000) default_mask[port] = data[NumPorts-1:0];
       else if (offset == 'h004) pcp_map[port] = data[23:0];
       else if (offset == 'h040) begin
-        for (int q = 0; q < NumQueues; q++)
-          if (data[q] != queue_preempt[port][q]) preempt_changed[port][q] = $realtime;
         queue_preempt[port] = data[NumQueues-1:0];
+        note_preempt(port, data[NumQueues-1:0], write_issued);
       end
       else if (offset >= 'h080 && offset < 'h0A0) queue_limit[port][(offset-'h080)/4] = data;
     end else if (addr >= 20'h2_0000 && addr < 20'h2_0000 + NumStreams * 20'h40) begin
@@ -290,12 +317,6 @@ class sl_tb_model;
         default: ;
       endcase
     end
-  endfunction
-
-  // A frame that started before the last change of its queue's class may
-  // have been selected under either setting (interface section 12)
-  function bit class_open(int port, int queue, sl_tb_frame frame);
-    return preempt_changed[port][queue] >= 0.0 && frame.t_start < preempt_changed[port][queue];
   endfunction
 
   // ===========================================================================
