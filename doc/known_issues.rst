@@ -28,8 +28,6 @@ RTL of this release.
 * Test ``top_gate_long_open_small_s2708``: in the small build a 600-byte express frame and three 64-byte frames behind it do not leave in 20 cycles of a gate open 990 of 1100 ns, where section 7.2 makes the head eligible in every cycle.
 * Test ``top_gate_step_hold_large_s2709``: after a +50 us step in entry 0, ``GATE_STATUS`` reads 0x01F00101 (entry 1, gates F0, hold) until the restart 1449 ns later and a preemptable fragment is cut 47 ns after the step, where section 7.2 keeps gates 0F and no hold until the restart.
 * Test ``top_gate_step_hold_small_s2710``: in the small build a +50 us step in entry 0 gives ``GATE_STATUS`` 0x01F00101 until the restart and cuts a fragment 49 ns after the step, where section 7.2 keeps gates 0F and no hold.
-* Test ``top_class_change_order_large_s2713``: after ``QUEUE_PREEMPT`` is cleared under a 1518-byte preemptable frame, the next 88-byte frame of its queue starts 307 to 544 ns after the first frame's Start, before its last fragment ends at 1331 ns, where section 6.5 makes each queue a FIFO.
-* Test ``top_class_change_order_small_s2714``: in the small build the 88-byte frame queued after ``QUEUE_PREEMPT`` is cleared starts 301 to 544 ns after the earlier 1518-byte frame of its queue, before that frame ends, against the FIFO order of section 6.5.
 
 2. Features not finished
 ========================
