@@ -252,11 +252,11 @@ through the parts that were still to be built. The findings are listed below.
        CRC after the window re-armed, and finds no count. A frame abandoned
        by a port reset never reports.
      - high
-     - The verdict carries the window, a closed-pending record per stream
-       lives until its frames resolve or 2 us pass, and frames still pending
-       then count as failed.
-     - ``wd_alarm_large``, ``wd_port_reset_large``,
-       ``top_wd_v3_large_s2113``
+     - The verdict carries the window, a closed window with pending frames
+       waits in a store shared by the streams until its frames resolve or
+       2 us pass, and frames still pending then count as failed.
+     - ``wd_alarm_large``, ``wd_port_reset_large``, ``wd_pending_large``,
+       ``wd_pending_small``, ``top_wd_v3_large_s2113``
    * - V4
      - A 50 ppm rate change or a slew of 0.05 ns per cycle stays under the
        0.1 ns step test, and the phase loop leaves the replicas off by up to

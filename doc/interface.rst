@@ -863,19 +863,65 @@ well. That happens to a frame cut by a reset of its port, because the results
 of a port are discarded while it is down, and to a result found stale at the
 join. The queue manager sends the outcome of such a frame within a few core
 cycles, so the window of a frame cut before the close is flagged within 80 ns
-of the close. A window that closes with pending frames stays open for outcomes
-until every pending frame has resolved or 2 us have passed after the close.
-Frames still pending at that bound are taken as failed. The window is then
-missing if it has no good frame, which raises a late missing event, flagged on
-``wd_missing_o`` within 80 ns of the frame's outcome or of the bound.
+of the close.
+
+A window that closes with pending frames and no good frame stays open for
+outcomes. Its first good outcome satisfies it. It is missing once every
+pending frame has been removed, or when 2 us have passed after its close,
+because frames still pending at that bound are taken as failed. It then
+raises a late missing event, flagged on ``wd_missing_o`` within 80 ns of the
+frame's outcome or of the bound. An outcome carries the window tag of its
+verdict, so it finds its window also after later windows of the stream have
+closed. A commit of the stream or a re-arming step drops only
+the windows still open. A window that closed before it goes on waiting for
+its outcomes, and a re-arming step restarts its bound, which then ends 2 us
+after the step.
 
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails. A window counts at most 15 pending frames, and one that
-reaches 15 waits for a good outcome or the bound. Each stream keeps one
-closed window with pending frames. If a later window of the stream closes with
-pending frames while one is kept, or the stream is committed or re-armed by a
-step, the kept window ends at once as a late missing window unless it already
-has a good frame.
+reaches 15 waits for a good outcome or the bound.
+
+Closed windows that wait for outcomes are held in a store of records shared
+by all streams. A window enters the store when the service engine re-arms its
+stream after the close, and outcomes that arrive before then apply to it in
+its stream's entry. Each record holds the stream, the window tag, the count
+of pending frames and the close, from which its bound runs. A record is freed when its window
+is satisfied or its late missing event has left. A record that waits for
+outcomes holds at least one frame between its verdict and its outcome, unless
+it waits for its bound. The store is sized as in the table below. Frames of 64 bytes
+end every 67.2 ns at line rate, so two ended frames per port allow an
+outcome up to 134 ns after its frame's end.
+
+.. list-table:: Records of the store
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Use
+     - Large build
+     - Small build
+   * - Frames being received, one express and one preemptable per port
+     - 16
+     - 8
+   * - Frames that have ended and wait for their outcome, two per port
+     - 16
+     - 8
+   * - Re-arms between the pick of the service engine and the count of free
+       records
+     - 9
+     - 9
+   * - Total
+     - 41
+     - 25
+
+The service engine starts a re-arm that moves a window into the store only
+while at least nine records are free, so every such window finds a record.
+While fewer are free, those re-arms wait until outcomes, bounds and late
+missing events free records, and the re-arms of other streams go on. The next
+close of a waiting stream is then loaded late and flagged late but correctly
+(section 9.3), and its frames judged meanwhile can get no verdict. No window
+is lost, and no satisfied window is reported missing. A completion
+held in the queue manager (section 5.3) can keep more frames of a port
+between verdict and outcome than the table allows for.
 
 9.3 Missing flags
 -----------------
@@ -1051,7 +1097,11 @@ as its lock flag.
 
 Every missing window increments the stream's count of consecutive misses,
 which saturates at 255, and every satisfied window and every commit clears
-it. A step does not clear it. Only a critical stream with a threshold other
+it. A step does not clear it. A window counts when its end is known, so a
+window that closed with pending frames counts at its outcome or its bound
+(section 9.2). A window that closed before a commit of its stream or a
+re-arming step, and is decided or served only after it, changes no count,
+though a missing one still gives its event. Only a critical stream with a threshold other
 than 0 alarms, in the cycle its count reaches the threshold. When the count reaches the
 stream's miss threshold, ``wd_alarm_o`` is raised and held until software
 clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
@@ -1269,6 +1319,9 @@ in the table below.
      - The verdict is applied first, then the retirement
    * - A frame outcome arrives in the cycle its window's bound expires
      - The outcome is applied first
+   * - Two windows of one stream are declared missing in one cycle
+     - Each pulses ``wd_missing_o`` in a cycle of its own and gives its own
+       event
    * - Both replicas of a frame complete in one cycle
      - Judged by recovery in enqueue order, one after the other. Which
        replica is enqueued first is free (section 6.5). That one is accepted

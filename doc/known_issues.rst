@@ -91,9 +91,14 @@ in this release.
   difference below 0.8 ns between stamp and model, because no crossing
   between asynchronous clocks can give identical values. Verdicts within the
   locked error of a window edge are checked against the logged stamp.
-* The watchdog loses one late missing event if a second one of the same
-  stream arises before the first is served, which needs two failing
-  outcomes within a few cycles. An assertion flags it and no test reaches it.
+* The watchdog's store of closed windows with pending frames is sized for
+  two ended frames per port that wait for their outcome (interface section
+  9.2). A completion held long in the queue manager, as while the queues of
+  a port that went down are flushed, can keep more frames in flight. The
+  re-arms of the streams concerned then wait for records, and their next
+  windows can be flagged late. The watchdog's own testbench fills the store
+  (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
+  the top-level tests has not been measured.
 * A forward time step below ``REARM_THRESH`` retires the closes inside the
   jump at once, before records counted just ahead of the step are judged.
   After a small backward step, a window whose only on-time frames fall in

@@ -155,6 +155,8 @@ module tb_watchdog;
   longint        upd_cycle           [NumStreams] [$];
   longint        loaded_before;
   int            late_loads          [NumStreams];
+  int            kept_peak;
+  longint        kept_low_cycles;
 
   function automatic void fail(string text);
     errors++;
@@ -267,8 +269,12 @@ module tb_watchdog;
     if (f.is_stream && !f.void_rec) begin
       if (got.verdict == VerdictOnTime && f.outcome == OcNone) return;
       oc_queue.push_back(f);
-      oc_at.push_back(cyc + ((f.oc_delay >= 0) ? longint'(f.oc_delay) : longint'($urandom_range(
-                      oc_lag_max, oc_lag_min))));
+      if (f.oc_cycle >= 0) begin
+        oc_at.push_back(f.oc_cycle);
+      end else begin
+        oc_at.push_back(cyc + ((f.oc_delay >= 0) ? longint'(f.oc_delay) : longint'($urandom_range(
+                        oc_lag_max, oc_lag_min))));
+      end
       if (got.verdict == VerdictOnTime) begin
         f.win      = window_of(f.stream, f.window);
         f.sched_id = sched[f.stream].id;
@@ -349,6 +355,7 @@ module tb_watchdog;
       for (int i = 0; i < oc_queue.size(); i++) begin
         if (oc_at[i] <= cyc) begin
           automatic wd_frame f = oc_queue[i];
+          f.oc_ns = now >>> 16;
           oc_valid   <= 1'b1;
           oc.stream  <= StreamW'(f.stream);
           oc.pending <= (f.want == VerdictOnTime);
@@ -396,6 +403,11 @@ module tb_watchdog;
           end
         end
       end
+      // Records of the store of closed windows
+      if ($countones(u_dut.u_kept.valid_q) > kept_peak) begin
+        kept_peak = $countones(u_dut.u_kept.valid_q);
+      end
+      if (!u_dut.u_kept.room_o) kept_low_cycles++;
       if (irq_missing) irq_missing_count++;
       if (irq_missing !== (|missing)) fail("irq_missing differs from the missing flags");
       if (irq_alarm) irq_alarm_count++;
@@ -428,6 +440,8 @@ module tb_watchdog;
     f.outcome   = OcGood;
     f.drop_flag = drop_flag[stream];
     f.oc_delay  = -1;
+    f.oc_cycle  = -1;
+    f.oc_ns     = -1;
     f.judge_at  = -1;
     f.lane      = -1;
     return f;
@@ -850,6 +864,8 @@ module tb_watchdog;
                events_want.size());
     end
     $display("on-time frames judged while their close waited in the due set: %0d", loaded_before);
+    $display("closed windows in the store: peak %0d of %0d, %0d cycles without room", kept_peak,
+             sl_wd_pkg::KeptEntries, kept_low_cycles);
     $display("frames: %0d sent, %0d judged; missing flags %0d; irq alarm %0d, overflow %0d",
              frames_sent, frames_judged, irq_missing_count, irq_alarm_count, irq_ovf_count);
     if (latency_count > 0) begin

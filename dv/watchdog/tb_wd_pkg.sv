@@ -189,6 +189,8 @@ package tb_wd_pkg;
     bit                void_rec;
     oc_kind_e          outcome;
     int                oc_delay;
+    longint            oc_cycle;
+    longint            oc_ns;
     bit                drop_flag;
     // Filled on the way
     longint            count_cycle;

@@ -1040,6 +1040,298 @@ function automatic longint sched_close(int stream, longint k);
 endfunction
 
 // ===========================================================================
+// Windows closed with pending frames
+// ===========================================================================
+
+// On-time frames early in windows k_from to k_to, each good a little after
+// its verdict
+function automatic void quick_frames(int stream, longint k_from, longint k_to);
+  for (longint k = k_from; k <= k_to; k++) begin
+    wd_frame f = make_frame(stream, 3 % NumPorts, ns(sched[stream].open_of(k)) + ns(100));
+    f.oc_delay = 40;
+    send(f);
+  end
+endfunction
+
+// An on-time frame stamped a little before the close of window k, whose
+// outcome comes a given time after its stamp, or never
+function automatic wd_frame close_frame(int stream, longint k, longint before_ns, int port,
+                                        oc_kind_e outcome, longint oc_after_ns);
+  longint  stamp = sched[stream].close_of(k) - before_ns;
+  wd_frame f = make_frame(stream, port, ns(stamp));
+  f.outcome = outcome;
+  if (oc_after_ns >= 0) f.oc_cycle = cycle_of(stamp + oc_after_ns);
+  send(f);
+  return f;
+endfunction
+
+function automatic int missing_count(int stream, longint close);
+  int count = 0;
+  foreach (events_got[i]) begin
+    if (events_got[i].verdict == VerdictMissing && events_got[i].stream == StreamW'(stream) &&
+        longint'(events_got[i].stamp.ns) == close) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int flags_within(int stream, longint from_ns, longint to_ns);
+  int count = 0;
+  foreach (missing_at[stream][i]) begin
+    if (missing_at[stream][i] >= from_ns && missing_at[stream][i] <= to_ns) count++;
+  end
+  return count;
+endfunction
+
+// One late missing event for the window with the given close, flagged once
+// between two times
+function automatic void expect_late(string name, int stream, longint close, longint from_ns,
+                                    longint to_ns);
+  int events = missing_count(stream, close);
+  int flags = flags_within(stream, from_ns, to_ns);
+  if (events != 1) begin
+    fail($sformatf("%s: %0d missing events for close %0d of stream %0d, want 1", name, events,
+                   close, stream));
+  end
+  if (flags != 1 || missing_at[stream].size() != 1) begin
+    fail($sformatf("%s: stream %0d flagged %0d times, %0d of them from %0d to %0d ns, want one",
+                   name, stream, missing_at[stream].size(), flags, from_ns, to_ns));
+    show_missing(stream);
+  end
+endfunction
+
+function automatic void expect_no_missing(string name, int stream);
+  if (missing_at[stream].size() != 0 || missing_events[stream] != 0) begin
+    fail($sformatf("%s: stream %0d has %0d missing flags and %0d missing events, want none",
+                   name, stream, missing_at[stream].size(), missing_events[stream]));
+    show_missing(stream);
+  end
+endfunction
+
+function automatic void show_missing(int stream);
+  foreach (missing_at[stream][i]) $display("  flag of stream %0d at %0d ns", stream,
+                                           missing_at[stream][i]);
+  foreach (events_got[i]) begin
+    if (events_got[i].verdict == VerdictMissing && events_got[i].stream == StreamW'(stream)) begin
+      $display("  missing event of stream %0d for close %0d", stream, events_got[i].stamp.ns);
+    end
+  end
+endfunction
+
+task automatic stop_stream(int stream);
+  sched[stream].valid_to = engine;
+  reg_write(stream_reg(stream, OffCtrlS), 32'h0);
+  stream_on[stream] = 1'b0;
+  sched[stream]     = null;
+endtask
+
+task automatic expect_misses(int stream, int want);
+  logic [31:0] word;
+  reg_read(stream_reg(stream, OffStatus), word);
+  if (int'(word[15:8]) != want) begin
+    fail($sformatf("stream %0d: %0d consecutive misses, want %0d", stream, word[15:8], want));
+  end
+endtask
+
+task automatic test_pending();
+  longint      period = 1074;
+  longint      width = 400;
+  longint      base;
+  longint      close;
+  longint      target;
+  longint      stepped;
+  logic [31:0] word;
+  int          worst;
+  bit          alarm_seen;
+  wd_frame     failing;
+  wd_frame     lost;
+  longint      low_before;
+
+  $display("phase: ten windows whose on-time frames turn good after the next close");
+  // Critical stream with a threshold of 9. The frames alternate between two
+  // ports and are judged good 1.3 to 1.7 us after their delimiters.
+  base = engine + 5000;
+  configure(0, base, period, width, 1, 1, 9);
+  run_cycles(150);
+  quick_frames(0, 0, 3);
+  for (int i = 0; i < 10; i++) begin
+    void'(close_frame(0, 4 + i, 10 + $urandom_range(50), i % 2, OcGood, 1300 + $urandom_range(400)
+          ));
+  end
+  quick_frames(0, 14, 15);
+  // Window 16 is not open yet when the stream is stopped
+  worst      = 0;
+  alarm_seen = 1'b0;
+  while (engine < sched[0].close_of(13) + PendBound + 200) begin
+    reg_read(stream_reg(0, OffStatus), word);
+    if (int'(word[15:8]) > worst) worst = int'(word[15:8]);
+    if (alarm) alarm_seen = 1'b1;
+  end
+  expect_no_missing("chain", 0);
+  reg_expect(count_reg(0, CntMissing), 32'h0);
+  reg_expect(count_reg(0, CntOnTime), 32'd16);
+  if (worst != 0) fail($sformatf("chain: consecutive misses reached %0d, want 0", worst));
+  if (alarm_seen || irq_alarm_count != 0) fail("chain: alarm raised");
+  reg_expect(AddrAlarm, 32'h0);
+  stop_stream(0);
+
+  $display("phase: a window resolved after two later closes, across a commit");
+  base = engine + 5000;
+  configure(1, base, 2000, 500);
+  run_cycles(150);
+  quick_frames(1, 0, 1);
+  void'(close_frame(1, 2, 20, 2 % NumPorts, OcGood, 1920));
+  close = sched[1].close_of(2);
+  run_until(close + 100);
+  // The new schedule closes 700 and 1724 ns after that close, ahead of the
+  // outcome 1900 ns after it
+  configure(1, close + 500, 1024, 200);
+  run_cycles(20);
+  void'(close_frame(1, 0, 20, 3 % NumPorts, OcGood, 1500));
+  quick_frames(1, 1, 4);
+  run_until(sched[1].close_of(4) + 200);
+  if (sched[1].close_of(1) >= close + 1900) fail("two closes: the schedule closes too late");
+  expect_no_missing("two closes", 1);
+  reg_expect(count_reg(1, CntMissing), 32'h0);
+  expect_misses(1, 0);
+  stop_stream(1);
+
+  $display("phase: a window whose frame fails after the next close");
+  base = engine + 5000;
+  configure(2, base, period, width);
+  run_cycles(150);
+  quick_frames(2, 0, 2);
+  failing = close_frame(2, 3, 30, 0, OcFail, 1500);
+  void'(close_frame(2, 4, 30, 1, OcGood, 1500));
+  quick_frames(2, 5, 7);
+  close = sched[2].close_of(3);
+  run_until(close + 1600);
+  expect_misses(2, 1);
+  run_until(sched[2].close_of(7) + 200);
+  expect_late("fail", 2, close, failing.oc_ns, failing.oc_ns + 80);
+  reg_expect(count_reg(2, CntMissing), 32'h1);
+  expect_misses(2, 0);
+  stop_stream(2);
+
+  $display("phase: a window whose frame fails after a commit");
+  base = engine + 5000;
+  configure(3, base, period, width);
+  run_cycles(150);
+  quick_frames(3, 0, 1);
+  failing = close_frame(3, 2, 30, 1, OcFail, 1500);
+  close   = sched[3].close_of(2);
+  run_until(close + 200);
+  configure(3, engine + 50_000, period, width);
+  run_until(close + PendBound + 500);
+  expect_late("commit", 3, close, failing.oc_ns, failing.oc_ns + 80);
+  reg_expect(count_reg(3, CntMissing), 32'h1);
+  // The count was cleared by the commit, and a window closed before it
+  // changes the count no more
+  expect_misses(3, 0);
+  stop_stream(3);
+
+  $display("phase: a window still pending at the bound");
+  base = engine + 5000;
+  configure(4, base, period, width);
+  run_cycles(150);
+  quick_frames(4, 0, 2);
+  lost = close_frame(4, 3, 30, 0, OcNone, -1);
+  void'(close_frame(4, 4, 30, 1, OcGood, 1500));
+  quick_frames(4, 5, 7);
+  close = sched[4].close_of(3);
+  run_until(sched[4].close_of(7) + 200);
+  expect_late("bound", 4, close, close + PendBound, close + PendBound + 80);
+  reg_expect(count_reg(4, CntMissing), 32'h1);
+  stop_stream(4);
+
+  $display("phase: two windows of one stream fail a cycle apart");
+  base = engine + 5000;
+  configure(8, base, period, width);
+  run_cycles(150);
+  quick_frames(8, 0, 2);
+  failing = close_frame(8, 3, 30, 0, OcFail, -1);
+  lost    = close_frame(8, 4, 30, 1, OcFail, -1);
+  failing.oc_cycle = cycle_of(sched[8].close_of(4) + 300);
+  lost.oc_cycle    = failing.oc_cycle + 1;
+  quick_frames(8, 5, 6);
+  run_until(sched[8].close_of(4) + 400);
+  expect_misses(8, 2);
+  run_until(sched[8].close_of(6) + 200);
+  if (missing_count(8, sched[8].close_of(3)) != 1 || missing_count(8, sched[8].close_of(4)) != 1 ||
+      flags_within(8, failing.oc_ns, failing.oc_ns + 80) != 2 || missing_at[8].size() != 2) begin
+    fail("two failures: want one event and one flag for each window");
+    show_missing(8);
+  end
+  reg_expect(count_reg(8, CntMissing), 32'h2);
+  expect_misses(8, 0);
+  stop_stream(8);
+
+  $display("phase: more closed windows with pending frames than the store keeps free");
+  // Forty windows close at one instant, each with a frame that turns good
+  // 1.5 us later, so the last re-arms wait for records. Each port carries a
+  // frame every 70 ns.
+  base = engine + 5000;
+  for (int s = 16; s < 56; s++) configure(s, base, 10_000, 2000);
+  run_cycles(150);
+  low_before = kept_low_cycles;
+  for (int s = 16; s < 56; s++) begin
+    void'(close_frame(s, 1, 30 + 70 * ((s - 16) / NumPorts), s % NumPorts, OcGood, 1500));
+  end
+  run_until(sched[16].close_of(1) + 3000);
+  for (int s = 16; s < 56; s++) begin
+    if (missing_count(s, sched[s].close_of(1)) != 0) begin
+      fail($sformatf("store full: window of stream %0d reported missing", s));
+    end
+  end
+  $display("cycles in which a re-arm waited for records: %0d", kept_low_cycles - low_before);
+  if (kept_low_cycles == low_before) fail("store full: no re-arm waited for records");
+  // The next windows hold no frame and are missing, on time
+  run_until(sched[16].close_of(2) + 500);
+  for (int s = 16; s < 56; s++) begin
+    if (missing_count(s, sched[s].close_of(2)) != 1 ||
+        flags_within(s, sched[s].close_of(2), sched[s].close_of(2) + 80) != 1) begin
+      fail($sformatf("store full: window 2 of stream %0d not flagged once on time", s));
+    end
+    stop_stream(s);
+  end
+
+  $display("phase: a re-arming step while windows are pending");
+  // Stream 5 turns good, stream 6 fails and stream 7 never resolves. The
+  // step lands 50 ns after a close of stream 5, so that no window of the
+  // three is open across it, and the windows after it are satisfied.
+  base = engine + 5000;
+  for (int s = 5; s < 8; s++) configure(s, base + 20 * (s - 5), period, width);
+  run_cycles(150);
+  for (int s = 5; s < 8; s++) quick_frames(s, 0, 2);
+  void'(close_frame(5, 3, 30, 0, OcGood, 1500));
+  failing = close_frame(6, 3, 30, 1, OcFail, 1500);
+  lost    = close_frame(7, 3, 30, 2 % NumPorts, OcNone, -1);
+  run_until(sched[5].close_of(3) + 200);
+  target = engine + 1_000_000;
+  target = sched[5].close_of(floor_div(target - base - width, period) + 1) + 50;
+  time_step(target - (now >>> 16), 1'b1);
+  stepped = engine;
+  $display("step to %0d ns", stepped);
+  for (int s = 5; s < 8; s++) begin
+    wd_sched sc = sched[s];
+    if (sc.quiet >= 0 || sc.close_of(sc.first) < stepped + 900) fail("step landed in a window");
+    for (longint k = sc.first; k < sc.first + 6; k++) begin
+      wd_frame f = make_frame(s, 3 % NumPorts, ns(sc.close_of(k)) - ns(30));
+      f.oc_delay = 40;
+      send(f);
+    end
+  end
+  run_until(stepped + 6000);
+  expect_no_missing("step good", 5);
+  expect_late("step fail", 6, history[6][0].close_of(3), failing.oc_ns, failing.oc_ns + 80);
+  // The bound of a window closed before the step restarts at the step
+  expect_late("step bound", 7, history[7][0].close_of(3), stepped + PendBound - 3,
+              stepped + PendBound + 80);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -1065,7 +1357,7 @@ task automatic run_test(string name);
     "counter_race":   test_counter_race();
     "random":         test_random();
     "same_cycle":     test_same_cycle();
-    "same_cycle":     test_same_cycle();
+    "pending":        test_pending();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

@@ -80,22 +80,48 @@ module sl_watchdog
   logic         [  NumPorts-1:0] session;
 
   logic         [NumStreams-1:0] retire;
-  logic                          expire_valid;
-  logic         [   StreamW-1:0] expire_stream;
-  logic         [    WdWinW-1:0] expire_tag;
-  logic         [NumStreams-1:0] svc_late;
   logic         [NumStreams-1:0] svc_good;
   logic         [NumStreams-1:0] svc_rearm;
+  logic         [NumStreams-1:0] svc_pending;
   logic         [   StreamW-1:0] svc_stream;
   sl_wd_end_e                    svc_end;
   logic                          svc_drop;
-  logic         [    WdWinW-1:0] svc_late_tag;
   logic                          ack_valid;
   logic         [NumStreams-1:0] ack_hot;
-  logic                          ack_late;
   logic                          ack_good;
   logic                          ack_rearm;
   logic         [NumStreams-1:0] missing;
+  logic                          any_missing;
+
+  logic                          handoff_valid;
+  logic         [   StreamW-1:0] handoff_stream;
+  logic         [   TimeNsW-1:0] handoff_close;
+  logic                          alloc_next;
+  logic                          alloc_valid;
+  logic         [   StreamW-1:0] alloc_stream;
+  logic         [    WdWinW-1:0] alloc_tag;
+  logic         [     PendW-1:0] alloc_pend;
+  logic                          alloc_ended;
+  logic                          alloc_stale;
+  logic                          alloc_stepped;
+  logic         [   TimeNsW-1:0] alloc_close;
+  logic                          kept_oc_valid;
+  logic         [   StreamW-1:0] kept_oc_stream;
+  logic         [    WdWinW-1:0] kept_oc_window;
+  logic                          kept_oc_good;
+  logic                          kept_good;
+  logic                          kept_room;
+  logic         [           1:0] kept_flag_valid;
+  logic         [   StreamW-1:0] kept_flag_stream[         2];
+  logic         [           1:0] kept_flag_ready;
+  logic                          late_valid;
+  logic         [   StreamW-1:0] late_stream;
+  logic         [  KeptIdxW-1:0] late_index;
+  logic                          late_stale;
+  logic                          late_take;
+  logic                          late_done;
+  logic         [  KeptIdxW-1:0] late_done_index;
+  logic         [   TimeNsW-1:0] late_close;
 
   logic                          arm_ack_valid;
   logic         [   StreamW-1:0] arm_ack_stream;
@@ -120,11 +146,6 @@ module sl_watchdog
   sl_wd_event_t                  svc_ev;
   logic                          svc_ev_ready;
   logic                          svc_cnt_ready;
-  logic                          bound_valid;
-  logic         [   StreamW-1:0] bound_stream;
-  logic         [    WdWinW-1:0] bound_tag;
-  logic         [ DeadlineW-1:0] bound_time;
-  logic                          bound_ready;
   logic                          alarm_valid;
   logic         [   StreamW-1:0] alarm_stream;
   logic         [   StreamW-1:0] miss_raddr;
@@ -232,38 +253,94 @@ module sl_watchdog
   // ===========================================================================
 
   sl_wd_streams u_streams (
+      .clk_i             (clk_i),
+      .rst_n_i           (rst_n_i),
+      .upd_valid_i       (upd_valid),
+      .upd_stream_i      (upd_stream),
+      .upd_tag_i         (upd_tag),
+      .oc_valid_i        (oc_valid_i),
+      .oc_i              (oc_i),
+      .retire_i          (retire),
+      .arm_valid_i       (armed_valid),
+      .arm_stream_i      (armed_stream),
+      .arm_quiet_i       (armed_quiet),
+      .clear_valid_i     (clear_valid),
+      .clear_stream_i    (clear_stream),
+      .clear_all_i       (step),
+      .ack_valid_i       (ack_valid),
+      .ack_hot_i         (ack_hot),
+      .ack_good_i        (ack_good),
+      .ack_rearm_i       (ack_rearm),
+      .svc_good_o        (svc_good),
+      .svc_rearm_o       (svc_rearm),
+      .svc_pending_o     (svc_pending),
+      .svc_stream_i      (svc_stream),
+      .svc_end_o         (svc_end),
+      .svc_drop_o        (svc_drop),
+      .handoff_valid_i   (handoff_valid),
+      .handoff_stream_i  (handoff_stream),
+      .handoff_close_i   (handoff_close),
+      .alloc_next_o      (alloc_next),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_stream_o    (alloc_stream),
+      .alloc_tag_o       (alloc_tag),
+      .alloc_pend_o      (alloc_pend),
+      .alloc_ended_o     (alloc_ended),
+      .alloc_stale_o     (alloc_stale),
+      .alloc_stepped_o   (alloc_stepped),
+      .alloc_close_o     (alloc_close),
+      .oc_valid_o        (kept_oc_valid),
+      .oc_stream_o       (kept_oc_stream),
+      .oc_window_o       (kept_oc_window),
+      .oc_good_o         (kept_oc_good),
+      .kept_good_i       (kept_good),
+      .kept_flag_valid_i (kept_flag_valid),
+      .kept_flag_stream_i(kept_flag_stream),
+      .kept_flag_ready_o (kept_flag_ready),
+      .armed_o           (armed),
+      .tag_o             (stream_tag),
+      .missing_o         (missing),
+      .any_missing_o     (any_missing)
+  );
+
+  // ===========================================================================
+  // Closed windows with pending frames
+  // ===========================================================================
+
+  sl_wd_kept u_kept (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
-      .upd_valid_i    (upd_valid),
-      .upd_stream_i   (upd_stream),
-      .upd_tag_i      (upd_tag),
-      .oc_valid_i     (oc_valid_i),
-      .oc_i           (oc_i),
-      .retire_i       (retire),
-      .expire_valid_i (expire_valid),
-      .expire_stream_i(expire_stream),
-      .expire_tag_i   (expire_tag),
-      .arm_valid_i    (armed_valid),
-      .arm_stream_i   (armed_stream),
-      .arm_quiet_i    (armed_quiet),
+      .now_i          (engine_time[DeadlineW-1:0]),
+      .step_i         (step),
       .clear_valid_i  (clear_valid),
       .clear_stream_i (clear_stream),
-      .clear_all_i    (step),
-      .ack_valid_i    (ack_valid),
-      .ack_hot_i      (ack_hot),
-      .ack_late_i     (ack_late),
-      .ack_good_i     (ack_good),
-      .ack_rearm_i    (ack_rearm),
-      .svc_late_o     (svc_late),
-      .svc_good_o     (svc_good),
-      .svc_rearm_o    (svc_rearm),
-      .svc_stream_i   (svc_stream),
-      .svc_end_o      (svc_end),
-      .svc_drop_o     (svc_drop),
-      .svc_late_tag_o (svc_late_tag),
-      .armed_o        (armed),
-      .tag_o          (stream_tag),
-      .missing_o      (missing)
+      .oc_valid_i     (kept_oc_valid),
+      .oc_stream_i    (kept_oc_stream),
+      .oc_window_i    (kept_oc_window),
+      .oc_good_i      (kept_oc_good),
+      .oc_good_hit_o  (kept_good),
+      .alloc_next_i   (alloc_next),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_stream_i (alloc_stream),
+      .alloc_tag_i    (alloc_tag),
+      .alloc_pend_i   (alloc_pend),
+      .alloc_ended_i  (alloc_ended),
+      .alloc_stale_i  (alloc_stale),
+      .alloc_stepped_i(alloc_stepped),
+      .alloc_close_i  (alloc_close),
+      .room_o         (kept_room),
+      .flag_valid_o   (kept_flag_valid),
+      .flag_stream_o  (kept_flag_stream),
+      .flag_ready_i   (kept_flag_ready),
+      .late_valid_o   (late_valid),
+      .late_stream_o  (late_stream),
+      .late_index_o   (late_index),
+      .late_stale_o   (late_stale),
+      .late_take_i    (late_take),
+      .done_valid_i   (late_done),
+      .done_index_i   (late_done_index),
+      .close_index_i  (late_done_index),
+      .close_o        (late_close)
   );
 
   // ===========================================================================
@@ -346,50 +423,55 @@ module sl_watchdog
   // ===========================================================================
 
   sl_wd_service u_service (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .time_valid_i  (started),
-      .svc_late_i    (svc_late),
-      .svc_good_i    (svc_good),
-      .svc_rearm_i   (svc_rearm),
-      .svc_stream_o  (svc_stream),
-      .svc_end_i     (svc_end),
-      .svc_drop_i    (svc_drop),
-      .svc_late_tag_i(svc_late_tag),
-      .ack_valid_o   (ack_valid),
-      .ack_hot_o     (ack_hot),
-      .ack_late_o    (ack_late),
-      .ack_good_o    (ack_good),
-      .ack_rearm_o   (ack_rearm),
-      .clear_valid_i (clear_valid),
-      .clear_stream_i(clear_stream),
-      .clear_all_i   (step),
-      .win_we_i      (win_we),
-      .win_waddr_i   (win_waddr),
-      .win_wdata_i   (win_wdata),
-      .win_req_o     (svc_win_req),
-      .win_req_addr_o(svc_win_addr),
-      .win_req_data_o(svc_win_data),
-      .link_req_o    (svc_link_req),
-      .link_valid_o  (svc_link_valid),
-      .link_stream_o (svc_link_stream),
-      .link_close_o  (svc_link_close),
-      .link_ready_i  (link_ready),
-      .ev_valid_o    (svc_ev_valid),
-      .ev_o          (svc_ev),
-      .ev_ready_i    (svc_ev_ready),
-      .cnt_valid_o   (cnt_valid[2]),
-      .cnt_o         (cnt_step[2]),
-      .cnt_ready_i   (svc_cnt_ready),
-      .bound_valid_o (bound_valid),
-      .bound_stream_o(bound_stream),
-      .bound_tag_o   (bound_tag),
-      .bound_time_o  (bound_time),
-      .bound_ready_i (bound_ready),
-      .alarm_valid_o (alarm_valid),
-      .alarm_stream_o(alarm_stream),
-      .miss_raddr_i  (miss_raddr),
-      .miss_rdata_o  (miss_rdata)
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .time_valid_i     (started),
+      .svc_good_i       (svc_good),
+      .svc_rearm_i      (svc_rearm),
+      .svc_pending_i    (svc_pending),
+      .svc_stream_o     (svc_stream),
+      .svc_end_i        (svc_end),
+      .svc_drop_i       (svc_drop),
+      .ack_valid_o      (ack_valid),
+      .ack_hot_o        (ack_hot),
+      .ack_good_o       (ack_good),
+      .ack_rearm_o      (ack_rearm),
+      .late_valid_i     (late_valid),
+      .late_stream_i    (late_stream),
+      .late_index_i     (late_index),
+      .late_stale_i     (late_stale),
+      .late_take_o      (late_take),
+      .late_done_o      (late_done),
+      .late_done_index_o(late_done_index),
+      .late_close_i     (late_close),
+      .room_i           (kept_room),
+      .handoff_valid_o  (handoff_valid),
+      .handoff_stream_o (handoff_stream),
+      .handoff_close_o  (handoff_close),
+      .clear_valid_i    (clear_valid),
+      .clear_stream_i   (clear_stream),
+      .clear_all_i      (step),
+      .win_we_i         (win_we),
+      .win_waddr_i      (win_waddr),
+      .win_wdata_i      (win_wdata),
+      .win_req_o        (svc_win_req),
+      .win_req_addr_o   (svc_win_addr),
+      .win_req_data_o   (svc_win_data),
+      .link_req_o       (svc_link_req),
+      .link_valid_o     (svc_link_valid),
+      .link_stream_o    (svc_link_stream),
+      .link_close_o     (svc_link_close),
+      .link_ready_i     (link_ready),
+      .ev_valid_o       (svc_ev_valid),
+      .ev_o             (svc_ev),
+      .ev_ready_i       (svc_ev_ready),
+      .cnt_valid_o      (cnt_valid[2]),
+      .cnt_o            (cnt_step[2]),
+      .cnt_ready_i      (svc_cnt_ready),
+      .alarm_valid_o    (alarm_valid),
+      .alarm_stream_o   (alarm_stream),
+      .miss_raddr_i     (miss_raddr),
+      .miss_rdata_o     (miss_rdata)
   );
 
   // Window writes of the service engine go first, those of the arm unit wait
@@ -452,7 +534,7 @@ module sl_watchdog
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .now_i         (engine_time),
-      .pend_i        (arm_pend_q & ~(svc_late | svc_good | svc_rearm) & {NumStreams{started}}),
+      .pend_i        (arm_pend_q & ~(svc_good | svc_rearm) & {NumStreams{started}}),
       .step_i        (arm_step_q),
       .ack_valid_o   (arm_ack_valid),
       .ack_stream_o  (arm_ack_stream),
@@ -476,25 +558,6 @@ module sl_watchdog
       .armed_valid_o (armed_valid),
       .armed_stream_o(armed_stream),
       .armed_quiet_o (armed_quiet)
-  );
-
-  // ===========================================================================
-  // Pending bounds
-  // ===========================================================================
-
-  sl_wd_bounds u_bounds (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .now_i          (engine_time[DeadlineW-1:0]),
-      .flush_i        (step),
-      .push_valid_i   (bound_valid),
-      .push_stream_i  (bound_stream),
-      .push_tag_i     (bound_tag),
-      .push_time_i    (bound_time),
-      .push_ready_o   (bound_ready),
-      .expire_valid_o (expire_valid),
-      .expire_stream_o(expire_stream),
-      .expire_tag_o   (expire_tag)
   );
 
   // ===========================================================================
@@ -709,7 +772,7 @@ module sl_watchdog
   end
 
   assign missing_o       = missing;
-  assign irq_missing_o   = |missing;
+  assign irq_missing_o   = any_missing;
   assign irq_alarm_o     = irq_alarm_q;
   assign irq_evlog_ovf_o = irq_ovf_q;
 

@@ -29,6 +29,19 @@ package sl_wd_pkg;
   // pending frames: one frame of 2,040 bytes at 10 Gb/s plus the pipeline
   localparam int unsigned PendBoundNs = 2000;
 
+  // Store of closed windows with pending frames. Each port can hold four
+  // frames between verdict and outcome: one express and one preemptable
+  // frame being received and two that have ended. A window moves into the
+  // store when its stream is re-armed, and such a re-arm is picked only
+  // while enough records are free for every re-arm picked in the cycles
+  // that the free count trails: the pick, the service stages, the hand-off
+  // register, the record write and the count register.
+  localparam int unsigned KeptPerPort = 4;
+  localparam int unsigned KeptGuard = 9;
+  localparam int unsigned KeptEntries = KeptPerPort * NumPorts + KeptGuard;
+  localparam int unsigned KeptIdxW = $clog2(KeptEntries);
+  localparam int unsigned KeptCountW = $clog2(KeptEntries + 1);
+
   // Engine time bits that the due entries and pending bounds compare
   localparam int unsigned CloseLoW = 20;
   localparam int unsigned DeadlineW = 24;

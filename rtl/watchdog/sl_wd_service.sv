@@ -12,18 +12,29 @@ module sl_wd_service
     input  logic                          rst_n_i,
     input  logic                          time_valid_i,
     // Requests of the stream state
-    input  logic         [NumStreams-1:0] svc_late_i,
     input  logic         [NumStreams-1:0] svc_good_i,
     input  logic         [NumStreams-1:0] svc_rearm_i,
+    input  logic         [NumStreams-1:0] svc_pending_i,
     output logic         [   StreamW-1:0] svc_stream_o,
     input  sl_wd_end_e                    svc_end_i,
     input  logic                          svc_drop_i,
-    input  logic         [    WdWinW-1:0] svc_late_tag_i,
     output logic                          ack_valid_o,
     output logic         [NumStreams-1:0] ack_hot_o,
-    output logic                          ack_late_o,
     output logic                          ack_good_o,
     output logic                          ack_rearm_o,
+    // Late missing events of the store, and windows moved into it
+    input  logic                          late_valid_i,
+    input  logic         [   StreamW-1:0] late_stream_i,
+    input  logic         [  KeptIdxW-1:0] late_index_i,
+    input  logic                          late_stale_i,
+    output logic                          late_take_o,
+    output logic                          late_done_o,
+    output logic         [  KeptIdxW-1:0] late_done_index_o,
+    input  logic         [   TimeNsW-1:0] late_close_i,
+    input  logic                          room_i,
+    output logic                          handoff_valid_o,
+    output logic         [   StreamW-1:0] handoff_stream_o,
+    output logic         [   TimeNsW-1:0] handoff_close_o,
     // Windows dropped by a new configuration or a time step
     input  logic                          clear_valid_i,
     input  logic         [   StreamW-1:0] clear_stream_i,
@@ -41,18 +52,13 @@ module sl_wd_service
     output logic         [   StreamW-1:0] link_stream_o,
     output logic         [   TimeNsW-1:0] link_close_o,
     input  logic                          link_ready_i,
-    // Missing events, counter steps and pending bounds
+    // Missing events and counter steps
     output logic                          ev_valid_o,
     output sl_wd_event_t                  ev_o,
     input  logic                          ev_ready_i,
     output logic                          cnt_valid_o,
     output sl_wd_cnt_t                    cnt_o,
     input  logic                          cnt_ready_i,
-    output logic                          bound_valid_o,
-    output logic         [   StreamW-1:0] bound_stream_o,
-    output logic         [    WdWinW-1:0] bound_tag_o,
-    output logic         [ DeadlineW-1:0] bound_time_o,
-    input  logic                          bound_ready_i,
     // Consecutive misses and the alarm threshold
     output logic                          alarm_valid_o,
     output logic         [   StreamW-1:0] alarm_stream_o,
@@ -67,9 +73,6 @@ module sl_wd_service
   } op_e;
 
   localparam int unsigned OffW = 35;
-  // Copies of the select of the close offset, one per slice
-  localparam int unsigned OffSliceW = 12;
-  localparam int unsigned OffSlices = (OffW + OffSliceW - 1) / OffSliceW;
   localparam int unsigned Stages = 5;
   // Decode of the acting stream, by group and member
   localparam int unsigned AckGroupSize = 16;
@@ -80,10 +83,11 @@ module sl_wd_service
   // Pick
   // ===========================================================================
 
-  // One request a cycle is picked, late missings of any stream first, then
-  // the lowest stream, leaving out the streams already picked or in the
-  // pipeline. Within a stream a late missing goes before a good resolution,
-  // and both before the re-arm. The pick is registered before the window is
+  // One request a cycle is picked, the late missing offered by the store
+  // first, then the lowest stream, leaving out the streams already picked or
+  // in the pipeline. Within a stream a good resolution goes before the
+  // re-arm. A re-arm that moves a window into the store waits while the
+  // store has no room for it. The pick is registered before the window is
   // read. The streams in the pipeline are kept in a register that follows
   // the stages, which keeps the decode of six stream numbers off the pick.
   logic [    Stages-1:0] stage_valid;
@@ -91,41 +95,44 @@ module sl_wd_service
   logic [NumStreams-1:0] busy_q;
   logic [NumStreams-1:0] busy_enter;
   logic [NumStreams-1:0] busy_leave;
-  logic [NumStreams-1:0] late_free;
   logic [NumStreams-1:0] any_free;
   logic [NumStreams-1:0] late_hot;
   logic [NumStreams-1:0] any_hot;
-  logic [     StreamW:0] late_pick;
+  logic                  late_free;
   logic [     StreamW:0] any_pick;
   logic                  stall;
   logic                  pick_valid_q;
   logic [   StreamW-1:0] pick_stream_q;
   op_e                   pick_op_q;
+  logic [  KeptIdxW-1:0] pick_index_q;
+  logic                  pick_stale_q;
 
   always_comb begin
-    late_free = svc_late_i & ~busy_q;
-    any_free  = (svc_late_i | svc_good_i | svc_rearm_i) & ~busy_q;
-    late_hot  = lowest_one(late_free);
+    late_free = late_valid_i && !busy_q[late_stream_i];
+    late_hot  = NumStreams'(1) << late_stream_i;
+    any_free  = (svc_good_i | (svc_rearm_i & ~(svc_pending_i &{NumStreams{!room_i}}))) & ~busy_q;
     any_hot   = lowest_one(any_free);
-    late_pick = first_stream(late_free);
     any_pick  = first_stream(any_free);
   end
 
   // A new pick enters, the last stage leaves when it acts, and a pick that a
-  // step clears leaves as well
+  // step clears leaves as well. A late missing is not cleared by a step,
+  // because its record in the store waits for it.
   always_comb begin
     busy_enter = '0;
     busy_leave = '0;
-    if (!stall && !clear_all_i && any_pick[StreamW]) begin
-      busy_enter = late_pick[StreamW] ? late_hot : any_hot;
+    if (!stall && !clear_all_i && (late_free || any_pick[StreamW])) begin
+      busy_enter = late_free ? late_hot : any_hot;
     end
     if (!stall && stage_valid[Stages-1]) begin
       busy_leave[stage_stream[Stages-1]] = 1'b1;
     end
-    if (clear_all_i && pick_valid_q) begin
+    if (clear_all_i && pick_valid_q && pick_op_q != OpLate) begin
       busy_leave[pick_stream_q] = 1'b1;
     end
   end
+
+  assign late_take_o = !stall && !clear_all_i && late_free;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -139,27 +146,39 @@ module sl_wd_service
     if (!rst_n_i) begin
       pick_valid_q <= 1'b0;
     end else if (clear_all_i) begin
-      pick_valid_q <= 1'b0;
+      pick_valid_q <= pick_valid_q && stall && (pick_op_q == OpLate);
     end else if (!stall) begin
-      pick_valid_q <= any_pick[StreamW];
+      pick_valid_q <= late_free || any_pick[StreamW];
     end
   end
 
+  // A late missing whose stream is committed or stepped before it is taken
+  // still gives its event, but changes no count
+  logic pick_clear;
+
+  assign pick_clear = clear_all_i || (clear_valid_i && clear_stream_i == pick_stream_q);
+
   always_ff @(posedge clk_i) begin
     if (!stall) begin
-      if (late_pick[StreamW]) begin
-        pick_stream_q <= late_pick[StreamW-1:0];
+      if (late_free) begin
+        pick_stream_q <= late_stream_i;
         pick_op_q     <= OpLate;
+        pick_index_q  <= late_index_i;
+        pick_stale_q  <= late_stale_i || (clear_valid_i && clear_stream_i == late_stream_i);
       end else begin
         pick_stream_q <= any_pick[StreamW-1:0];
         pick_op_q     <= (|(any_hot & svc_good_i)) ? OpGood : OpRearm;
+        pick_index_q  <= '0;
+        pick_stale_q  <= 1'b0;
       end
+    end else begin
+      pick_stale_q <= pick_stale_q || pick_clear;
     end
   end
 
   logic take;
 
-  assign take         = pick_valid_q && !stall && !clear_all_i;
+  assign take         = pick_valid_q && !stall && (!clear_all_i || pick_op_q == OpLate);
   assign svc_stream_o = pick_stream_q;
 
   logic [WinW-1:0] win_rdata;
@@ -182,8 +201,9 @@ module sl_wd_service
   // ===========================================================================
 
   // Stage 0 has the window from the RAM, stage 1 the offsets, stage 2 the low
-  // halves of the sums, stage 3 the full sums and stage 4 acts. A request of a stream that is
-  // cleared meanwhile still gives its missing event, but changes nothing else.
+  // halves of the sums, stage 3 the full sums and stage 4 acts. A request of
+  // a stream that is cleared meanwhile still gives its missing event and
+  // moves its window into the store, but changes nothing else.
   logic [Stages-1:0] kill;
   logic [Stages-1:0] drop_q;
 
@@ -193,83 +213,50 @@ module sl_wd_service
     end
   end
 
-  op_e                      op_q         [   Stages];
-  sl_wd_end_e               end_q        [   Stages];
-  logic       [ WdWinW-1:0] late_tag_q   [   Stages];
-  sl_wd_win_t               win_q        [   Stages];
+  op_e                       op_q         [Stages];
+  sl_wd_end_e                end_q        [Stages];
+  logic       [KeptIdxW-1:0] index_q      [Stages];
+  sl_wd_win_t                win_q        [Stages];
 
-  logic       [   OffW-1:0] off_back_q   [        4];
-  logic       [        3:0] back_hot_q   [OffSlices];
-  logic       [   OffW-1:0] off_close;
-  logic       [   OffW-1:0] off_next_q;
-  logic       [       32:0] close_lo_q;
-  logic       [       32:0] open_lo_q;
-  logic       [       32:0] next_lo_q;
-  logic       [TimeNsW-1:0] close_q;
-  logic       [TimeNsW-1:0] open_next_q;
-  logic       [TimeNsW-1:0] close_next_q;
+  logic       [    OffW-1:0] off_close_q;
+  logic       [    OffW-1:0] off_close;
+  logic       [    OffW-1:0] off_next_q;
+  logic       [        32:0] close_lo_q;
+  logic       [        32:0] open_lo_q;
+  logic       [        32:0] next_lo_q;
+  logic       [ TimeNsW-1:0] close_q;
+  logic       [ TimeNsW-1:0] open_next_q;
+  logic       [ TimeNsW-1:0] close_next_q;
 
-  logic       [       31:0] off_close_hi;
-  logic       [       31:0] close_hi_q   [        2];
-  logic       [       31:0] next_hi_q    [        2];
-  logic       [        1:0] back_q;
-  sl_wd_win_t               win_read;
+  logic       [        31:0] off_close_hi;
+  logic       [        31:0] close_hi_q   [     2];
+  logic       [        31:0] next_hi_q    [     2];
+  sl_wd_win_t                win_read;
 
   assign win_read = win_rdata;
 
-  // A late missing lies one to three windows behind the window in the RAM.
-  // The window is registered as read, and the offset of the close from its
-  // open is formed for every choice in the next stage, each into its own
-  // register, and selected in the stage after. Synthesis shares the carry
-  // chain of subtractors that feed one register behind an operand select.
-  always_comb begin
-    for (int unsigned s = 0; s < OffSlices; s++) begin
-      for (int unsigned b = s * OffSliceW; b < (s + 1) * OffSliceW && b < OffW; b++) begin
-        off_close[b] = (back_hot_q[s][0] && off_back_q[0][b]) ||
-            (back_hot_q[s][1] && off_back_q[1][b]) || (back_hot_q[s][2] && off_back_q[2][b]) ||
-            (back_hot_q[s][3] && off_back_q[3][b]);
-      end
-    end
-  end
-
+  // The close of the window in the RAM is its open plus its width, and the
+  // next close adds the period as well. Late missings take their close from
+  // the store.
+  assign off_close    = off_close_q;
   assign off_close_hi = {{(TimeNsW - OffW) {off_close[OffW-1]}}, off_close[OffW-1:32]};
 
-  // Sums of stages 1 and 2, each from a prefix adder. The third offset
-  // subtracts twice and once the period, reduced to two operands by a row of
-  // full adders, with the two ones of both complements as the free low bit and
-  // the carry in.
+  // Sums of stages 1 and 2, each from a prefix adder
   logic [OffW-1:0] off_width;
-  logic [OffW-1:0] off_period_n;
-  logic [OffW-1:0] off_double_n;
-  logic [OffW-1:0] back_three_sum;
-  logic [OffW-1:0] back_three_carry;
-  logic [OffW-1:0] off_back         [1:3];
   logic [OffW-1:0] off_next;
   logic [    32:0] close_lo;
   logic [    32:0] open_lo;
   logic [    32:0] next_lo;
-  logic [    31:0] close_hi         [  2];
-  logic [    31:0] next_hi          [  2];
+  logic [    31:0] close_hi  [2];
+  logic [    31:0] next_hi   [2];
 
   always_comb begin
     off_width = OffW'(win_q[1].width);
-    off_period_n = ~OffW'(win_q[1].period);
-    off_double_n = ~(OffW'(win_q[1].period) << 1);
-    back_three_sum = off_width ^ off_period_n ^ off_double_n;
-    back_three_carry = {
-      (off_width[OffW-2:0] & off_period_n[OffW-2:0]) |
-          (off_width[OffW-2:0] & off_double_n[OffW-2:0]) |
-          (off_period_n[OffW-2:0] & off_double_n[OffW-2:0]),
-      1'b1
-    };
-    off_back[1] = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(off_period_n), 1'b1));
-    off_back[2] = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(off_double_n), 1'b1));
-    off_back[3] = OffW'(fast_sum(TimeNsW'(back_three_sum), TimeNsW'(back_three_carry), 1'b1));
-    off_next = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(win_q[1].period), 1'b0));
+    off_next  = OffW'(fast_sum(TimeNsW'(off_width), TimeNsW'(win_q[1].period), 1'b0));
 
-    close_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_close[31:0]), 1'b0));
-    open_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(win_q[2].period), 1'b0));
-    next_lo = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_next_q[31:0]), 1'b0));
+    close_lo  = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_close[31:0]), 1'b0));
+    open_lo   = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(win_q[2].period), 1'b0));
+    next_lo   = 33'(fast_sum(TimeNsW'(win_q[2].open[31:0]), TimeNsW'(off_next_q[31:0]), 1'b0));
     for (int unsigned k = 0; k < 2; k++) begin
       close_hi[k] = 32'(fast_sum(TimeNsW'(win_q[2].open[63:32]), TimeNsW'(off_close_hi), 1'(k)));
       next_hi[k] =
@@ -283,7 +270,8 @@ module sl_wd_service
       drop_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
-      drop_q[0]      <= svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q);
+      drop_q[0]      <= (pick_op_q == OpLate) ? (pick_stale_q || pick_clear) :
+          (svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q));
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_valid[i] <= stage_valid[i-1];
         drop_q[i]      <= drop_q[i-1] || kill[i-1];
@@ -298,27 +286,20 @@ module sl_wd_service
       stage_stream[0] <= pick_stream_q;
       op_q[0]         <= pick_op_q;
       end_q[0]        <= svc_end_i;
-      late_tag_q[0]   <= svc_late_tag_i;
+      index_q[0]      <= pick_index_q;
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_stream[i] <= stage_stream[i-1];
         op_q[i]         <= op_q[i-1];
         end_q[i]        <= end_q[i-1];
-        late_tag_q[i]   <= late_tag_q[i-1];
+        index_q[i]      <= index_q[i-1];
       end
       win_q[1] <= win_read;
-      back_q   <= 2'(win_read.tag - late_tag_q[0]);
       for (int unsigned i = 2; i < Stages; i++) begin
         win_q[i] <= win_q[i-1];
       end
 
       // Stage 1: offsets of the close and of the next close from the open
-      off_back_q[0] <= off_width;
-      for (int unsigned k = 1; k < 4; k++) begin
-        off_back_q[k] <= off_back[k];
-      end
-      for (int unsigned s = 0; s < OffSlices; s++) begin
-        back_hot_q[s] <= (op_q[1] != OpLate) ? 4'b0001 : 4'b0001 << back_q;
-      end
+      off_close_q <= off_width;
       off_next_q <= off_next;
 
       // Stage 2: low halves, and the high halves of the closes for either
@@ -349,7 +330,6 @@ module sl_wd_service
   logic                     missing;
   logic                     need_link;
   logic                     need_event;
-  logic                     need_bound;
   logic                     ready;
   logic                     do_step;
   logic       [  MissW-1:0] miss_q     [NumStreams];
@@ -367,9 +347,7 @@ module sl_wd_service
                                              !act_win.quiet);
   assign need_link = (act_op == OpRearm) && !dropped;
   assign need_event = missing;
-  assign need_bound = (act_op == OpRearm) && (act_end == EndPending) && !dropped;
-  assign ready      = (!need_link || link_ready_i) && (!need_event || (ev_ready_i && cnt_ready_i)) &&
-      (!need_bound || bound_ready_i);
+  assign ready = (!need_link || link_ready_i) && (!need_event || (ev_ready_i && cnt_ready_i));
   assign do_step = act && ready;
   assign stall = act && !ready;
 
@@ -419,16 +397,20 @@ module sl_wd_service
           stream: act_stream,
           verdict: VerdictMissing,
           port: '0,
-          stamp: '{ns: close_q, frac: '0},
+          stamp: '{ns: (act_op == OpLate) ? late_close_i : close_q, frac: '0},
           locked: time_valid_i
       };
   assign cnt_valid_o = do_step && need_event;
   assign cnt_o = '{stream: act_stream, index: CntMissing};
 
-  assign bound_valid_o = do_step && need_bound;
-  assign bound_stream_o = act_stream;
-  assign bound_tag_o = act_win.tag;
-  assign bound_time_o = close_q[DeadlineW-1:0] + DeadlineW'(PendBoundNs);
+  // A window that closed with pending frames moves into the store, also when
+  // its stream was cleared meanwhile. The store frees a late missing's record
+  // once its event has left.
+  assign handoff_valid_o = do_step && (act_op == OpRearm) && (act_end == EndPending);
+  assign handoff_stream_o = act_stream;
+  assign handoff_close_o = close_q;
+  assign late_done_o = do_step && (act_op == OpLate);
+  assign late_done_index_o = index_q[Stages-1];
 
   // The acting stream is decoded from the stage before into a group and a
   // member register, so the acknowledgement reaches every stream through one
@@ -453,7 +435,6 @@ module sl_wd_service
   end
 
   assign ack_valid_o = do_step;
-  assign ack_late_o = (act_op == OpLate);
   assign ack_good_o = (act_op == OpGood);
   assign ack_rearm_o = (act_op == OpRearm);
 
@@ -465,11 +446,7 @@ module sl_wd_service
   // Assertions
   // ===========================================================================
 
-  `SL_ASSERT(a_late_back,
-             !(stage_valid[0] && op_q[0] == OpLate) || (win_read.tag - late_tag_q[0]) <= WdWinW'(3),
-             clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_act_known, stage_valid, clk_i, rst_n_i)
-  `SL_ASSERT(a_back_onehot, stage_valid[2] |-> $onehot(back_hot_q[0]), clk_i, rst_n_i)
 
   // The busy register against the streams of the pick and the stages
   logic [NumStreams-1:0] busy_held;

@@ -12,16 +12,13 @@ module sl_wd_streams
     input  logic                            rst_n_i,
     // On-time frames of the two verdict lanes
     input  logic           [           1:0] upd_valid_i,
-    input  logic           [   StreamW-1:0] upd_stream_i   [         2],
-    input  logic           [    WdWinW-1:0] upd_tag_i      [         2],
+    input  logic           [   StreamW-1:0] upd_stream_i      [         2],
+    input  logic           [    WdWinW-1:0] upd_tag_i         [         2],
     // Frame outcomes
     input  logic                            oc_valid_i,
     input  sl_wd_outcome_t                  oc_i,
-    // Retirements of the due set and pending bounds that expired
+    // Retirements of the due set
     input  logic           [NumStreams-1:0] retire_i,
-    input  logic                            expire_valid_i,
-    input  logic           [   StreamW-1:0] expire_stream_i,
-    input  logic           [    WdWinW-1:0] expire_tag_i,
     // Arming and clearing
     input  logic                            arm_valid_i,
     input  logic           [   StreamW-1:0] arm_stream_i,
@@ -32,20 +29,43 @@ module sl_wd_streams
     // Service requests and their acknowledgements
     input  logic                            ack_valid_i,
     input  logic           [NumStreams-1:0] ack_hot_i,
-    input  logic                            ack_late_i,
     input  logic                            ack_good_i,
     input  logic                            ack_rearm_i,
-    output logic           [NumStreams-1:0] svc_late_o,
     output logic           [NumStreams-1:0] svc_good_o,
     output logic           [NumStreams-1:0] svc_rearm_o,
+    output logic           [NumStreams-1:0] svc_pending_o,
     input  logic           [   StreamW-1:0] svc_stream_i,
     output sl_wd_end_e                      svc_end_o,
     output logic                            svc_drop_o,
-    output logic           [    WdWinW-1:0] svc_late_tag_o,
+    // Windows closed with pending frames, moved into the store at their
+    // re-arm
+    input  logic                            handoff_valid_i,
+    input  logic           [   StreamW-1:0] handoff_stream_i,
+    input  logic           [   TimeNsW-1:0] handoff_close_i,
+    output logic                            alloc_next_o,
+    output logic                            alloc_valid_o,
+    output logic           [   StreamW-1:0] alloc_stream_o,
+    output logic           [    WdWinW-1:0] alloc_tag_o,
+    output logic           [     PendW-1:0] alloc_pend_o,
+    output logic                            alloc_ended_o,
+    output logic                            alloc_stale_o,
+    output logic                            alloc_stepped_o,
+    output logic           [   TimeNsW-1:0] alloc_close_o,
+    // Registered outcomes toward the store, and what they met there
+    output logic                            oc_valid_o,
+    output logic           [   StreamW-1:0] oc_stream_o,
+    output logic           [    WdWinW-1:0] oc_window_o,
+    output logic                            oc_good_o,
+    input  logic                            kept_good_i,
+    // Missing flags of the store
+    input  logic           [           1:0] kept_flag_valid_i,
+    input  logic           [   StreamW-1:0] kept_flag_stream_i[         2],
+    output logic           [           1:0] kept_flag_ready_o,
     // State seen by the rest of the unit
     output logic           [NumStreams-1:0] armed_o,
-    output logic           [    WdWinW-1:0] tag_o          [NumStreams],
-    output logic           [NumStreams-1:0] missing_o
+    output logic           [    WdWinW-1:0] tag_o             [NumStreams],
+    output logic           [NumStreams-1:0] missing_o,
+    output logic                            any_missing_o
 );
 
   typedef struct packed {
@@ -53,8 +73,14 @@ module sl_wd_streams
     logic [PendW-1:0] pend;
   } slot_t;
 
+  // A window that closed with pending frames waits here until its re-arm
+  // moves it into the store. It may end meanwhile, good or failed, and is
+  // marked stale by a commit or a step.
   typedef struct packed {
     logic              valid;
+    logic              ended;
+    logic              stale;
+    logic              stepped;
     logic [WdWinW-1:0] tag;
     logic [PendW-1:0]  pend;
   } closed_t;
@@ -77,34 +103,35 @@ module sl_wd_streams
   // State
   // ===========================================================================
 
-  slot_t                           cur_q       [NumStreams];
-  slot_t                           next_q      [NumStreams];
-  closed_t                         closed_q    [NumStreams];
-  logic           [    WdWinW-1:0] tag_q       [NumStreams];
+  slot_t                           cur_q            [NumStreams];
+  slot_t                           next_q           [NumStreams];
+  closed_t                         closed_q         [NumStreams];
+  logic           [    WdWinW-1:0] tag_q            [NumStreams];
   logic           [NumStreams-1:0] armed_q;
   logic           [NumStreams-1:0] quiet_q;
-  logic           [NumStreams-1:0] svc_late_q;
   logic           [NumStreams-1:0] drop_q;
   logic           [NumStreams-1:0] drop_d;
   logic           [NumStreams-1:0] svc_good_q;
   logic           [NumStreams-1:0] svc_rearm_q;
-  sl_wd_end_e                      svc_end_q   [NumStreams];
-  logic           [    WdWinW-1:0] late_tag_q  [NumStreams];
+  sl_wd_end_e                      svc_end_q        [NumStreams];
   logic           [NumStreams-1:0] missing_q;
 
-  slot_t                           cur_d       [NumStreams];
-  slot_t                           next_d      [NumStreams];
-  closed_t                         closed_d    [NumStreams];
-  logic           [    WdWinW-1:0] tag_d       [NumStreams];
+  slot_t                           cur_d            [NumStreams];
+  slot_t                           next_d           [NumStreams];
+  closed_t                         closed_d         [NumStreams];
+  logic           [    WdWinW-1:0] tag_d            [NumStreams];
   logic           [NumStreams-1:0] armed_d;
   logic           [NumStreams-1:0] quiet_d;
-  logic           [NumStreams-1:0] svc_late_d;
   logic           [NumStreams-1:0] svc_good_d;
   logic           [NumStreams-1:0] svc_rearm_d;
-  sl_wd_end_e                      svc_end_d   [NumStreams];
-  logic           [    WdWinW-1:0] late_tag_d  [NumStreams];
+  sl_wd_end_e                      svc_end_d        [NumStreams];
   logic           [NumStreams-1:0] missing_d;
-  logic           [NumStreams-1:0] late_clash;
+  logic           [NumStreams-1:0] slot_busy;
+
+  // Hand-off of the re-armed stream, a cycle after the service engine acts
+  logic                            handoff_q;
+  logic           [   StreamW-1:0] handoff_stream_q;
+  logic           [   TimeNsW-1:0] handoff_close_q;
 
   // ===========================================================================
   // Outcome register
@@ -133,13 +160,33 @@ module sl_wd_streams
 
   assign oc_good = (oc_q.reason != DropFrameErr) && (oc_q.reason != DropOverflow);
 
+  assign oc_valid_o = oc_valid_q;
+  assign oc_stream_o = oc_q.stream;
+  assign oc_window_o = oc_q.window;
+  assign oc_good_o = oc_good;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      handoff_q <= 1'b0;
+    end else begin
+      handoff_q <= handoff_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff_valid_i) begin
+      handoff_stream_q <= handoff_stream_i;
+      handoff_close_q  <= handoff_close_i;
+    end
+  end
+
   // ===========================================================================
   // Next state of every stream
   // ===========================================================================
 
-  // Within a cycle the verdicts come first, then the outcome and the bound,
-  // then the retirement, so a window retiring in the cycle of its on-time
-  // verdict is satisfied
+  // Within a cycle the verdicts come first, then the outcome, then the
+  // retirement, so a window retiring in the cycle of its on-time verdict is
+  // satisfied
   always_comb begin
     for (int unsigned s = 0; s < NumStreams; s++) begin
       logic [StreamW-1:0] id;
@@ -154,18 +201,15 @@ module sl_wd_streams
       tag_d[s]       = tag_q[s];
       armed_d[s]     = armed_q[s];
       quiet_d[s]     = quiet_q[s];
-      svc_late_d[s]  = svc_late_q[s];
       drop_d[s]      = drop_q[s];
       svc_good_d[s]  = svc_good_q[s];
       svc_rearm_d[s] = svc_rearm_q[s];
       svc_end_d[s]   = svc_end_q[s];
-      late_tag_d[s]  = late_tag_q[s];
       missing_d[s]   = 1'b0;
-      late_clash[s]  = 1'b0;
+      slot_busy[s]   = 1'b0;
 
       // Acknowledged service requests
       if (ack_valid_i && ack_hot_i[s]) begin
-        if (ack_late_i) svc_late_d[s] = 1'b0;
         if (ack_good_i) svc_good_d[s] = 1'b0;
         if (ack_rearm_i) svc_rearm_d[s] = 1'b0;
       end
@@ -182,7 +226,9 @@ module sl_wd_streams
       cur_d[s].pend = pend_add(cur_d[s].pend, add_cur);
       next_d[s].pend = pend_add(next_d[s].pend, add_next);
 
-      // Outcomes turn a pending frame good or take it away
+      // Outcomes turn a pending frame good or take it away. A good frame of
+      // a window closed under the stream's present configuration counts as a
+      // satisfied window.
       oc_hit = oc_valid_q && oc_q.stream == id;
       if (oc_hit && oc_q.window == tag_q[s]) begin
         cur_d[s].pend = pend_dec(cur_d[s].pend);
@@ -190,27 +236,24 @@ module sl_wd_streams
       end else if (oc_hit && oc_q.window == tag_q[s] + WdWinW'(1)) begin
         next_d[s].pend = pend_dec(next_d[s].pend);
         next_d[s].good = next_d[s].good || oc_good;
-      end else if (oc_hit && closed_q[s].valid && oc_q.window == closed_q[s].tag) begin
+      end
+      if (oc_hit && closed_q[s].valid && !closed_q[s].ended && oc_q.window == closed_q[s].tag) begin
         closed_d[s].pend = pend_dec(closed_d[s].pend);
         if (oc_good) begin
           closed_d[s].valid = 1'b0;
-          svc_good_d[s]     = 1'b1;
+          svc_good_d[s] = svc_good_d[s] || !closed_q[s].stale;
+        end else if (closed_d[s].pend == '0) begin
+          closed_d[s].ended = 1'b1;
+          missing_d[s]      = 1'b1;
         end
       end
-
-      // Pending bound
-      if (expire_valid_i && expire_stream_i == id && closed_q[s].valid &&
-          expire_tag_i == closed_q[s].tag) begin
-        closed_d[s].pend = '0;
+      if (oc_hit && kept_good_i) begin
+        svc_good_d[s] = 1'b1;
       end
 
-      // A closed window whose frames all failed, or whose bound passed, ends
-      // as a late missing, once the stream's previous late missing is served
-      if (closed_d[s].valid && closed_d[s].pend == '0 && !svc_late_d[s]) begin
-        closed_d[s].valid = 1'b0;
-        svc_late_d[s]     = 1'b1;
-        late_tag_d[s]     = closed_d[s].tag;
-        missing_d[s]      = 1'b1;
+      // The window moves into the store
+      if (handoff_q && handoff_stream_q == id) begin
+        closed_d[s] = '0;
       end
 
       // Retirement
@@ -221,13 +264,15 @@ module sl_wd_streams
           svc_end_d[s] = EndGood;
         end else if (cur_d[s].pend != '0) begin
           svc_end_d[s] = EndPending;
-          if (closed_d[s].valid) begin
-            late_clash[s] = late_clash[s] || svc_late_d[s];
-            svc_late_d[s] = 1'b1;
-            late_tag_d[s] = closed_d[s].tag;
-            missing_d[s]  = 1'b1;
-          end
-          closed_d[s] = '{valid: 1'b1, tag: tag_q[s], pend: cur_d[s].pend};
+          slot_busy[s] = closed_d[s].valid;
+          closed_d[s] = '{
+              valid: 1'b1,
+              ended: 1'b0,
+              stale: 1'b0,
+              stepped: 1'b0,
+              tag: tag_q[s],
+              pend: cur_d[s].pend
+          };
         end else begin
           svc_end_d[s] = EndMissing;
           missing_d[s] = 1'b1;
@@ -247,27 +292,23 @@ module sl_wd_streams
 
       // A new configuration or a time step drops every window still open. The
       // tag moves on by two so that verdicts still in the lanes match nothing.
-      // A closed window still waiting for outcomes ends as a late missing, and
-      // missing events of windows already retired still go out.
+      // A closed window keeps waiting for its outcomes, and missing events of
+      // windows already retired still go out, but neither changes the count
+      // of misses any more.
       if (clear_all_i || (clear_valid_i && clear_stream_i == id)) begin
-        if (closed_d[s].valid) begin
-          late_clash[s] = late_clash[s] || svc_late_d[s];
-          svc_late_d[s] = 1'b1;
-          late_tag_d[s] = closed_d[s].tag;
-          missing_d[s]  = 1'b1;
-        end
-        cur_d[s]    = '0;
-        next_d[s]   = '0;
-        closed_d[s] = '0;
-        tag_d[s]    = tag_q[s] + WdWinW'(2);
-        armed_d[s]  = 1'b0;
-        quiet_d[s]  = 1'b0;
-        drop_d[s]   = 1'b1;
+        closed_d[s].stale   = 1'b1;
+        closed_d[s].stepped = closed_d[s].stepped || clear_all_i;
+        cur_d[s]            = '0;
+        next_d[s]           = '0;
+        tag_d[s]            = tag_q[s] + WdWinW'(2);
+        armed_d[s]          = 1'b0;
+        quiet_d[s]          = 1'b0;
+        drop_d[s]           = 1'b1;
       end
 
       // Requests left at a clear are still served for their events, but
       // re-arm nothing. The stream is armed again only once they are done.
-      if (!(svc_late_d[s] || svc_good_d[s] || svc_rearm_d[s])) begin
+      if (!(svc_good_d[s] || svc_rearm_d[s])) begin
         drop_d[s] = 1'b0;
       end
     end
@@ -277,23 +318,20 @@ module sl_wd_streams
     if (!rst_n_i) begin
       armed_q     <= '0;
       quiet_q     <= '0;
-      svc_late_q  <= '0;
       drop_q      <= '0;
       svc_good_q  <= '0;
       svc_rearm_q <= '0;
       missing_q   <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
-        cur_q[s]      <= '0;
-        next_q[s]     <= '0;
-        closed_q[s]   <= '0;
-        tag_q[s]      <= '0;
-        svc_end_q[s]  <= EndGood;
-        late_tag_q[s] <= '0;
+        cur_q[s]     <= '0;
+        next_q[s]    <= '0;
+        closed_q[s]  <= '0;
+        tag_q[s]     <= '0;
+        svc_end_q[s] <= EndGood;
       end
     end else begin
       armed_q     <= armed_d;
       quiet_q     <= quiet_d;
-      svc_late_q  <= svc_late_d;
       drop_q      <= drop_d;
       svc_good_q  <= svc_good_d;
       svc_rearm_q <= svc_rearm_d;
@@ -303,31 +341,85 @@ module sl_wd_streams
       closed_q    <= closed_d;
       tag_q       <= tag_d;
       svc_end_q   <= svc_end_d;
-      late_tag_q  <= late_tag_d;
     end
+  end
+
+  // ===========================================================================
+  // Hand-off to the store
+  // ===========================================================================
+
+  // The window leaves as it stands after this cycle's outcome and clears,
+  // which the stream's own next state applies in the same way
+  closed_t             moved;
+  logic                moved_hit;
+  logic    [PendW-1:0] moved_pend;
+
+  always_comb begin
+    moved = closed_q[handoff_stream_q];
+    moved_hit       = oc_valid_q && oc_q.stream == handoff_stream_q && moved.valid &&
+        !moved.ended && oc_q.window == moved.tag;
+    moved_pend = moved_hit ? pend_dec(moved.pend) : moved.pend;
+    alloc_next_o = handoff_q;
+    alloc_valid_o = handoff_q && moved.valid && !(moved_hit && oc_good);
+    alloc_stream_o = handoff_stream_q;
+    alloc_tag_o = moved.tag;
+    alloc_pend_o = moved_pend;
+    alloc_ended_o = moved.ended || (moved_hit && moved_pend == '0);
+    alloc_stale_o   = moved.stale || clear_all_i ||
+        (clear_valid_i && clear_stream_i == handoff_stream_q);
+    alloc_stepped_o = moved.stepped || clear_all_i;
+    alloc_close_o = handoff_close_q;
+  end
+
+  // ===========================================================================
+  // Missing flags
+  // ===========================================================================
+
+  // A flag of the store waits while its stream already pulses, so that every
+  // missing window gives a pulse of its own. Lane 1 also yields to lane 0.
+  // The interrupt is formed from the registered flags and the two lanes,
+  // which keeps the decode of the lanes off its path.
+  always_comb begin
+    kept_flag_ready_o[0] = !missing_q[kept_flag_stream_i[0]];
+    kept_flag_ready_o[1] = !missing_q[kept_flag_stream_i[1]] &&
+        !(kept_flag_valid_i[0] && kept_flag_ready_o[0] &&
+          kept_flag_stream_i[0] == kept_flag_stream_i[1]);
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      missing_o[s] = missing_q[s];
+      for (int unsigned l = 0; l < 2; l++) begin
+        if (kept_flag_valid_i[l] && kept_flag_ready_o[l] && kept_flag_stream_i[l] == StreamW'(s)) begin
+          missing_o[s] = 1'b1;
+        end
+      end
+    end
+    any_missing_o = (|missing_q) || (|(kept_flag_valid_i & kept_flag_ready_o));
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign svc_late_o     = svc_late_q;
-  assign svc_good_o     = svc_good_q;
-  assign svc_rearm_o    = svc_rearm_q;
-  assign svc_end_o      = svc_end_q[svc_stream_i];
-  assign svc_drop_o     = drop_q[svc_stream_i];
-  assign svc_late_tag_o = late_tag_q[svc_stream_i];
-  assign armed_o        = armed_q;
-  assign tag_o          = tag_q;
-  assign missing_o      = missing_q;
+  always_comb begin
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      svc_pending_o[s] = svc_end_q[s] == EndPending;
+    end
+  end
+
+  assign svc_good_o  = svc_good_q;
+  assign svc_rearm_o = svc_rearm_q;
+  assign svc_end_o   = svc_end_q[svc_stream_i];
+  assign svc_drop_o  = drop_q[svc_stream_i];
+  assign armed_o     = armed_q;
+  assign tag_o       = tag_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  // A second late missing of one stream before the first was served would
-  // lose an event
-  `SL_ASSERT_NEVER(a_late_clash, |late_clash, clk_i, rst_n_i)
+  // A stream retires its next window only after the re-arm that moved the
+  // last one out
+  `SL_ASSERT_NEVER(a_slot_busy, |slot_busy, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_retire_unarmed, |(retire_i & ~armed_q), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_handoff_retire, handoff_q && retire_i[handoff_stream_q], clk_i, rst_n_i)
 
 endmodule

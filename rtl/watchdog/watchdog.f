@@ -11,7 +11,7 @@ rtl/watchdog/sl_wd_due.sv
 rtl/watchdog/sl_wd_wheel.sv
 rtl/watchdog/sl_wd_service.sv
 rtl/watchdog/sl_wd_arm.sv
-rtl/watchdog/sl_wd_bounds.sv
+rtl/watchdog/sl_wd_kept.sv
 rtl/watchdog/sl_wd_counters.sv
 rtl/watchdog/sl_wd_events.sv
 rtl/watchdog/sl_wd_regs.sv
