@@ -101,8 +101,8 @@ sl_egress_sched    fakeregfile_128x64  gate lists            8
 sl_watchdog        fakeregfile_128x64  window copies         18
 sl_watchdog        fakeregfile_128x64  counters              16
 sl_watchdog        fakeregfile_128x64  event log             8
-sl_watchdog        fakeregfile_128x64  schedule, bounds,     10
-                                       close wheel
+sl_watchdog        fakeregfile_128x64  schedule, close       6
+                                       wheel
 sl_watchdog        fakeram7_256x32     register stage        4
 =================  ==================  ====================  ======
 
@@ -177,7 +177,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             75,056   11,242.1       0     793     623      855       553  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        250,529   50,750.4      56   101.6       -    1,274       6.8  ``make synth-sl_watchdog``
+sl_watchdog        260,898   51,678.3      52    17.4       -      533        17  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9  ``make synth-sl_tsn_switch``
@@ -186,10 +186,12 @@ sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-94.7 ps at four endpoints, all in the time core. The rows of the whole
-switch, the time core, the scheduler, the stop path, the watchdog, the
-transmit MAC, the port, the buffer and the queue manager were measured on
-the RTL of this release. The classifier's row predates one gate added to its
+94.7 ps at four endpoints, all in the time core. The rows of the time core,
+the scheduler, the stop path, the watchdog, the transmit MAC, the port, the
+buffer and the queue manager were measured on the RTL of this release. The
+row of the whole switch and its count of 245 macros predate the watchdog's
+store of closed windows (interface section 9.2), which took the place of a
+ring of four macros. The classifier's row predates one gate added to its
 result output, and the rows of the receive MAC, the replica, the register
 block and the sequence unit come from earlier runs on RTL that has not
 changed since. The worst core path of the scheduler alone (15.1 ps) starts
