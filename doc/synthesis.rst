@@ -140,8 +140,8 @@ sl_egress_sched    fakeregfile_128x64  gate lists            8
 sl_watchdog        fakeregfile_128x64  window copies         18
 sl_watchdog        fakeregfile_128x64  counters              16
 sl_watchdog        fakeregfile_128x64  event log             8
-sl_watchdog        fakeregfile_128x64  schedule, bounds,     10
-                                       close wheel
+sl_watchdog        fakeregfile_128x64  schedule, close       6
+                                       wheel
 sl_watchdog        fakeram7_256x32     register stage        4
 =================  ==================  ====================  ======
 
@@ -218,7 +218,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,948   11,242.9       0     731     641      819       501  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        250,529   50,750.4      56   101.6       -    1,274       6.8  ``make synth-sl_watchdog``
+sl_watchdog        260,898   51,678.3      52    17.4       -      533        17  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9  ``make synth-sl_tsn_switch``
@@ -234,8 +234,9 @@ the RTL with the counts of frames sent per class, the port's with clock
 groups in place of the crossing bounds. Those of the register block, the
 transmit MAC, the time core and the stop path were measured again with the
 same figures. The rows of the watchdog, the buffer and the queue manager were
-measured on the RTL of this release. The whole switch's row was measured
-before the receive MAC's last change and with clock groups in place of the
+measured on the RTL of this release. The whole switch's row and its count
+of 245 macros were measured before the receive MAC's last change, before
+the watchdog's store of closed windows (interface section 9.2) and with clock groups in place of the
 crossing bounds, so the whole switch has not been synthesized with its
 crossing bounds. Its constraints were read on their own by the synthesis
 program, without synthesis, and every bound found its registers in all eight
