@@ -110,6 +110,11 @@ in this release.
   all. The gate engine takes about 55,600 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
   an entry shorter than 40 ns.
+* Hold crosses into each port from a flop. The RTL simulator shows no pulse
+  of zero width at an output, so no test can show a pulse from logic there.
+  In the netlist of ``make synth-sl_egress_sched`` each bit of ``hold_o`` is
+  the output of its hold flop, through the single inverter that the
+  library's flops need for a true output.
 * At a port reset a frame whose Terminate arrived less than 80 ns before it
   may be counted in ``RX_FRAMES`` or lost. In the port testbench
   (``port_rx_resets_s1``, ``port_rx_resets_s2`` and

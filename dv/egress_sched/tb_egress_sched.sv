@@ -1367,6 +1367,109 @@ module tb_egress_sched;
   endtask
 
   // ===========================================================================
+  // Directed gate-list cases on port 0
+  // ===========================================================================
+
+  // Writes a list to port p, requests it and waits until it is in force
+  task automatic run_list(int p, longint unsigned base, longint unsigned cycle_ns,
+                          longint unsigned interval[$], bit [7:0] gates[$], bit holds[$]);
+    admin[p].start = base;
+    admin[p].cycle = cycle_ns;
+    admin[p].len   = interval.size();
+    foreach (interval[e]) begin
+      admin[p].interval[e] = interval[e];
+      admin[p].gates[e]    = gates[e];
+      admin[p].hold[e]     = holds[e];
+    end
+    write_admin(p);
+    cfg_expect(1, port_reg(p, OffGateCtrl), 3, 0, 0);
+    wait_settled(p);
+  endtask
+
+  // First cycle start of the newest schedule of port p at or after t
+  function automatic longint unsigned cycle_start_after(int p, longint unsigned t);
+    sched_t          s;
+    longint unsigned n;
+    s = segs[p][$];
+    if (t <= s.start) return s.start;
+    n = (t - s.start + s.cycle - 1) / s.cycle;
+    return s.start + n * s.cycle;
+  endfunction
+
+  task automatic wait_until_ns(longint unsigned t);
+    while (time_now.ns < t) @(negedge clk);
+  endtask
+
+  // Hold of port 0 as seen on the output, every change with its time
+  typedef struct {
+    realtime t;
+    logic    value;
+  } hold_rec_t;
+
+  hold_rec_t hold_log[$];
+
+  always @(hold[0]) hold_log.push_back('{t: $realtime, value: hold[0]});
+
+  // GATE_CTRL[0] is cleared at each of 24 edges around the rise of hold
+  // ahead of an entry with its hold bit. Hold must drop at the edge of the
+  // write and never rise after it, not even for no time.
+  task automatic test_hold_drop();
+    longint unsigned iv        [$];
+    bit        [7:0] g         [$];
+    bit              h         [$];
+    longint unsigned cs;
+    realtime         accepted;
+    int              rose_before = 0;
+    int              quiet_before = 0;
+    traffic = 0;
+    check_gates_on = 1;
+    iv = '{500, 524};
+    g  = '{8'h0F, 8'hF0};
+    h  = '{0, 1};
+    cfg_expect(1, port_reg(0, OffHold), 100, 0, 0);
+    run_list(0, 0, 1024, iv, g, h);
+    for (int k = 0; k < 24; k++) begin
+      bit rose = 0;
+      if (k > 0) begin
+        cfg_expect(1, port_reg(0, OffGateCtrl), 3, 0, 0);
+        wait_settled(0);
+      end
+      cs = cycle_start_after(0, time_now.ns + 200);
+      wait_until_ns(cs + 500 - 100 - 30);
+      repeat (k) @(negedge clk);
+      hold_log.delete();
+      rose = hold[0];
+      // the write is driven at the next falling edge and taken at the rising
+      // edge after it
+      fork
+        cfg_expect(1, port_reg(0, OffGateCtrl), 0, 0, 0);
+        begin
+          @(negedge clk);
+          @(posedge clk);
+          accepted = $realtime;
+        end
+      join
+      repeat (20) @(negedge clk);
+      foreach (hold_log[i]) begin
+        if (hold_log[i].t >= accepted && hold_log[i].value !== 1'b0) begin
+          fail($sformatf("trial %0d: hold rose at %0.3f ns, enable cleared at %0.3f ns", k,
+                         hold_log[i].t, accepted));
+        end
+        if (i > 0 && hold_log[i].t == hold_log[i-1].t) begin
+          fail($sformatf("trial %0d: hold changed twice at %0.3f ns", k, hold_log[i].t));
+        end
+        if (hold_log[i].t < accepted && hold_log[i].value === 1'b1) rose = 1;
+      end
+      if (hold[0] !== 1'b0) fail($sformatf("trial %0d: hold high after the disable", k));
+      if (rose) rose_before++;
+      else quiet_before++;
+    end
+    $display("hold_drop: hold raised before the write in %0d trials, not in %0d", rose_before,
+             quiet_before);
+    if (rose_before == 0 || quiet_before == 0) fail("the writes did not straddle the rise of hold");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1446,6 +1549,7 @@ module tb_egress_sched;
     if (test == "r2") test_r2();
     if (test == "fit") test_fit();
     if (test == "step") test_step();
+    if (test == "hold_drop") test_hold_drop();
 
     repeat (10) @(negedge clk);
     if (errors == 0) begin

@@ -143,6 +143,7 @@ module sl_egress_sched
   logic [   EntryW-1:0] acc_entry;
   logic                 acc_oper;
   logic                 acc_gates;
+  logic [ NumPorts-1:0] enable_keep;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_engine
     sl_gate_engine u_engine (
@@ -155,6 +156,7 @@ module sl_egress_sched
         .upper_dec_i   (upper_dec_q),
         .time_jump_i   (time_jump_q),
         .enable_i      (gate_enable_q[p]),
+        .enable_keep_i (enable_keep[p]),
         .change_i      (change_q[p]),
         .admin_base_i  (admin_base_q[p]),
         .admin_cycle_i (admin_cycle_q[p]),
@@ -438,6 +440,16 @@ module sl_egress_sched
         cfg_ram    = !port_pending[cfg_gate_port];
         cfg_refuse = port_pending[cfg_gate_port];
       end
+    end
+  end
+
+  // A write of GATE_CTRL with both bits clear drops the enable at the next
+  // edge, and hold with it
+  always_comb begin
+    enable_keep = gate_enable_q;
+    if (cfg_accept && cfg_port_hit && cfg_req_i.write && (cfg_offset == OffGateCtrl)
+        && (cfg_req_i.wdata[CtrlChange:CtrlEnable] == 2'b00)) begin
+      enable_keep[cfg_port] = 1'b0;
     end
   end
 

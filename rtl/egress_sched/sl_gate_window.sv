@@ -11,6 +11,7 @@ module sl_gate_window
     input  logic                       clk_i,
     input  logic                       rst_n_i,
     input  logic                       run_i,
+    input  logic                       enable_keep_i,
     input  logic       [   RemLoW-1:0] now_lo_i,
     input  logic       [   RemHiW-1:0] now_hi_i,
     input  logic       [         31:0] hold_advance_i,
@@ -352,6 +353,10 @@ module sl_gate_window
   // After a short entry the walker can fall behind, and the next entry may
   // not be in the window yet. Hold then keeps its value until that entry
   // arrives, because dropping it would open a gap the schedule never has.
+  //
+  // Hold crosses into the port from this flop. It takes the enable as it
+  // stands after this cycle's register write, so that clearing the enable
+  // drops hold on the same edge.
   logic hold_q;
   logic hold_d;
 
@@ -368,7 +373,7 @@ module sl_gate_window
     end else if (pipe_q[now_slot].valid_c && next_known) begin
       hold_d = slot_q[now_slot+1].hold;
     end
-    if (!run_i) begin
+    if (!run_i || !enable_keep_i) begin
       hold_d = 1'b0;
     end
   end
@@ -382,7 +387,7 @@ module sl_gate_window
   end
 
   assign gates_o = run_i ? slot_q[0].gates : '1;
-  assign hold_o  = run_i && hold_q;
+  assign hold_o  = hold_q;
   assign index_o = run_i ? slot_q[0].index : '0;
 
   // ===========================================================================
@@ -446,6 +451,7 @@ module sl_gate_window
   `SL_ASSERT(a_push_room, push |-> count < PosW'(NumSlots) || advance, clk_i, rst_n_i)
   `SL_ASSERT(a_one_endless, used_q[1] |-> !slot_q[1].endless, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_gates_known, {gates_o, hold_o}, clk_i, rst_n_i)
+  `SL_ASSERT(a_no_hold_disabled, !run_i |-> !hold_o, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_fit_known, fit_o, clk_i, rst_n_i)
 `endif
 
