@@ -684,10 +684,12 @@ of a cycle or by a change, can delay the entries after it by up to 25 ns more.
 Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
 
 When core time jumps so that the current entry ended more than one cycle ago
-or ends more than one cycle ahead, the engine holds its gates and hold and
-restarts the list at the first cycle start at or after the time of detection
-plus 512 ns. Smaller forward steps are caught up entry by entry. A step is not
-detected while a change is pending.
+or ends more than one cycle ahead, or bits 63:32 of the time move by more
+than one, the engine holds the current entry with its gates and hold from
+the cycle in which it sees the jump and restarts the list at the first cycle
+start at or after the time of detection plus 512 ns. Smaller forward steps
+are caught up entry by entry. A step is not detected while a change is
+pending.
 
 7.3 Frame form
 --------------

@@ -1400,6 +1400,69 @@ module tb_egress_sched;
     while (time_now.ns < t) @(negedge clk);
   endtask
 
+  // Steps the time by amount at a phase of entry 0 of port 0 (two entries of
+  // 600 ns, 0x0F, then 0xF0 with hold). Gates and hold stay as they were
+  // until the list restarts at the first cycle start after the step plus
+  // 512 ns.
+  task automatic step_and_hold(longint unsigned phase, longint unsigned amount, string what);
+    longint unsigned cs;
+    longint unsigned t_new;
+    longint unsigned restart;
+    int              n_checked = 0;
+    cs = cycle_start_after(0, time_now.ns + 100);
+    wait_until_ns(cs + phase);
+    check_gates_on = 0;
+    time_start += amount;
+    @(negedge clk);
+    t_new   = time_now.ns;
+    restart = cycle_start_after(0, t_new + ChangeLeadNs);
+    if (cycle_start_after(0, t_new + ChangeLeadNs + 40) != restart)
+      fail($sformatf("%s: restart time not settled by the test", what));
+    fork
+      begin
+        logic [31:0] status;
+        wait_until_ns(t_new + 100);
+        cfg_read(port_reg(0, OffGateStatus), status);
+        if (status != 32'h000F_0001)
+          fail($sformatf("%s: GATE_STATUS 0x%08x after the step, want 0x000F0001", what, status));
+      end
+      begin
+        // entry 0 of the restarted list keeps the same gates, and hold may
+        // rise no earlier than HOLD_ADVANCE before its entry 1
+        while (time_now.ns < restart + 500) begin
+          if (dut_gates[0] != 8'h0F || hold[0] !== 1'b0) begin
+            fail($sformatf("%s: at %0d ns gates %02h hold %0d, restart at %0d ns", what,
+                           time_now.ns, dut_gates[0], hold[0], restart));
+          end
+          n_checked++;
+          @(negedge clk);
+        end
+      end
+    join
+    check_gates_on = 1;
+    repeat (3000) @(negedge clk);
+    $display("%s: held %0d cycles until the restart at %0d ns", what, n_checked, restart);
+  endtask
+
+  // A forward step and a jump too large for the window's arithmetic
+  task automatic test_step_hold();
+    longint unsigned iv[$];
+    bit        [7:0] g [$];
+    bit              h [$];
+    traffic = 0;
+    check_gates_on = 1;
+    iv = '{600, 600};
+    g  = '{8'h0F, 8'hF0};
+    h  = '{0, 1};
+    cfg_expect(1, port_reg(0, OffHold), 50, 0, 0);
+    run_list(0, 0, 1200, iv, g, h);
+    repeat (1000) @(negedge clk);
+    // the jump leaves the window's arithmetic where it was, and comes where
+    // hold would look ahead to entry 1
+    step_and_hold(100, 64'd50_000, "forward step");
+    step_and_hold(520, 64'd1 << 35, "jump");
+  endtask
+
   // Hold of port 0 as seen on the output, every change with its time
   typedef struct {
     realtime t;
@@ -1549,6 +1612,7 @@ module tb_egress_sched;
     if (test == "r2") test_r2();
     if (test == "fit") test_fit();
     if (test == "step") test_step();
+    if (test == "step_hold") test_step_hold();
     if (test == "hold_drop") test_hold_drop();
 
     repeat (10) @(negedge clk);

@@ -387,6 +387,8 @@ module sl_gate_engine
   logic       space;
   logic       push_valid;
   gate_slot_t push;
+  logic       restart_held;
+  logic       jump_held;
 
   sl_gate_gen u_gen (
       .clk_i       (clk_i),
@@ -405,6 +407,12 @@ module sl_gate_engine
       .push_o      (push)
   );
 
+  // The restart after a step holds the entry until the list is cut at the
+  // restart time. A jump holds it from the cycle it is seen, unless a change
+  // is under way, which must still reach its commit.
+  assign restart_held = restart_q && (phase_q == PhCompute || phase_q == PhArmed);
+  assign jump_held    = jump_q && (phase_q == PhIdle || phase_q == PhCopy);
+
   sl_gate_window u_window (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
@@ -416,7 +424,8 @@ module sl_gate_engine
       .latency_comp_i(latency_comp_i),
       .oper_cycle_i  (oper_cycle_q),
       .step_check_i  (active_q && (phase_q == PhIdle) && !waiting_q),
-      .freeze_i      (restart_q && (phase_q == PhCompute || phase_q == PhArmed)),
+      .freeze_i      (restart_held),
+      .jump_i        (jump_held),
       .push_valid_i  (push_valid),
       .push_i        (push),
       .space_o       (space),

@@ -19,6 +19,7 @@ module sl_gate_window
     input  logic       [   CycleW-1:0] oper_cycle_i,
     input  logic                       step_check_i,
     input  logic                       freeze_i,
+    input  logic                       jump_i,
     input  logic                       push_valid_i,
     input  gate_slot_t                 push_i,
     output logic                       space_o,
@@ -217,9 +218,20 @@ module sl_gate_window
 
   assign cut = run_i && swap_armed_i && pipe_q[SwapPipe].valid_d && cut_found;
 
+  // A time step shows as a current entry that ended more than a cycle ago or
+  // ends more than a cycle from now. It is seen in the same stage as the end
+  // of the entry, so the entry is held from that cycle on, and then through
+  // the restart.
+  logic step;
+  logic still;
+
+  assign step  = run_i && step_check_i && used_q[0] && !slot_q[0].endless && pipe_q[0].valid_c
+                 && (pipe_q[0].ahead || pipe_q[0].behind);
+  assign still = step || freeze_i || jump_i;
+
   // A slot cut while it ends takes the change at once, so the slot behind it
   // is not taken
-  assign advance = run_i && !(cut && cut_pos == '0) && !freeze_i && used_q[0] && used_q[1]
+  assign advance = run_i && !(cut && cut_pos == '0) && !still && used_q[0] && used_q[1]
                    && pipe_q[0].valid_c && pipe_q[0].ended;
 
   always_comb begin
@@ -337,10 +349,7 @@ module sl_gate_window
   assign commit_o = advance && slot_q[1].first;
   assign commit_half_o = slot_q[1].half;
 
-  // A time step shows as a current entry that ended more than a cycle ago or
-  // ends more than a cycle from now
-  assign step_o = run_i && step_check_i && used_q[0] && !slot_q[0].endless && pipe_q[0].valid_c
-                  && (pipe_q[0].ahead || pipe_q[0].behind);
+  assign step_o = step;
 
   // ===========================================================================
   // Gates and hold
@@ -353,6 +362,7 @@ module sl_gate_window
   // After a short entry the walker can fall behind, and the next entry may
   // not be in the window yet. Hold then keeps its value until that entry
   // arrives, because dropping it would open a gap the schedule never has.
+  // Hold also keeps its value while the entry is held for a time step.
   //
   // Hold crosses into the port from this flop. It takes the enable as it
   // stands after this cycle's register write, so that clearing the enable
@@ -366,12 +376,14 @@ module sl_gate_window
     now_slot   = advance ? 1 : 0;
     next_known = used_q[now_slot+1] && !(cut && cut_pos <= PosW'(now_slot));
     hold_d     = hold_q;
-    if (slot_q[now_slot].hold) begin
-      hold_d = 1'b1;
-    end else if (pipe_q[now_slot].valid_c && !pipe_q[now_slot].in_advance) begin
-      hold_d = 1'b0;
-    end else if (pipe_q[now_slot].valid_c && next_known) begin
-      hold_d = slot_q[now_slot+1].hold;
+    if (!still) begin
+      if (slot_q[now_slot].hold) begin
+        hold_d = 1'b1;
+      end else if (pipe_q[now_slot].valid_c && !pipe_q[now_slot].in_advance) begin
+        hold_d = 1'b0;
+      end else if (pipe_q[now_slot].valid_c && next_known) begin
+        hold_d = slot_q[now_slot+1].hold;
+      end
     end
     if (!run_i || !enable_keep_i) begin
       hold_d = 1'b0;
@@ -452,6 +464,8 @@ module sl_gate_window
   `SL_ASSERT(a_one_endless, used_q[1] |-> !slot_q[1].endless, clk_i, rst_n_i)
   `SL_ASSERT_KNOWN(a_gates_known, {gates_o, hold_o}, clk_i, rst_n_i)
   `SL_ASSERT(a_no_hold_disabled, !run_i |-> !hold_o, clk_i, rst_n_i)
+  `SL_ASSERT(a_held_on_step, still && enable_keep_i |=> $stable(gates_o) && $stable(hold_o), clk_i,
+             rst_n_i)
   `SL_ASSERT_KNOWN(a_fit_known, fit_o, clk_i, rst_n_i)
 `endif
 
