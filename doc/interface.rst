@@ -658,9 +658,17 @@ express queue, its head frame can end before the gate closes. The frame's
 wire bytes are taken as max(length, 54) + 30, which counts a redundancy tag
 whether or not one is inserted, padding to 60 bytes, the FCS, the preamble
 with its delimiter and a 12-byte gap. It fits when 4 x bytes <= 5 x (close -
-T - ``LATENCY_COMP``), with T the core time in whole ns. The close is found
-in the current entry and the next two, and a gate open in all three counts as
-closing at the end of the third unless it is open in every entry of the list.
+T - ``LATENCY_COMP``), with T the core time in whole ns. The close is the
+start of the first later entry that shuts the gate, however many entries
+ahead, and in the next cycle when no later entry of the current cycle shuts
+it. An entry of zero length shuts no gate, and a gate that no entry shuts
+never closes. The engine looks up a close beyond the next two entries when
+it reads the entry two ahead, in about five core cycles for each gate, from
+offsets that it computes for a list when the list's change is requested.
+Until a close is known, which can last past the start of an entry that
+follows entries shorter than 40 ns, the end of the second next entry or an
+earlier one stands for it, so that a frame can wait but never overruns its
+close.
 
 Hold is high during an entry with its hold bit, and from ``HOLD_ADVANCE`` ns
 before the start of the next entry when that entry has its hold bit. It drops
@@ -674,9 +682,11 @@ The administrative list and settings replace the operational ones when
 software requests a change in ``GATE_CTRL``. The change takes effect at the
 first cycle start of the administrative schedule at or after the later of
 ``ADMIN_BASE`` and the time of the request plus 512 ns, and cuts the entry
-running at that moment. The change stays pending until the new list has also
-been copied back into the administrative half, about 70 core cycles after it
-took effect.
+running at that moment. Until the change takes effect, every gate closes at
+the change time at the latest, and until the engine has computed that time,
+within 80 core cycles of the request, at the request time plus 512 ns. The
+change stays pending until the new list has also been copied back into the
+administrative half, about 70 core cycles after it took effect.
 
 A gate or hold change never comes early and comes at most 12.5 ns late, when
 every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
@@ -687,9 +697,9 @@ When core time jumps so that the current entry ended more than one cycle ago
 or ends more than one cycle ahead, or bits 63:32 of the time move by more
 than one, the engine holds the current entry with its gates and hold from
 the cycle in which it sees the jump and restarts the list at the first cycle
-start at or after the time of detection plus 512 ns. Smaller forward steps
-are caught up entry by entry. A step is not detected while a change is
-pending.
+start at or after the time of detection plus 512 ns. No express frame fits
+until the restart. Smaller forward steps are caught up entry by entry. A step
+is not detected while a change is pending.
 
 7.3 Frame form
 --------------

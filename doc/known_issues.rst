@@ -107,9 +107,13 @@ in this release.
   (95.7 ns against 100 ns). Most of the rest is the egress crossing.
 * The emergency-stop path keeps each source's 256-byte buffer in flops, and
   its four read lanes each select from 289 words, about 130,000 cells in
-  all. The gate engine takes about 55,600 cells in eight copies.
+  all. The gate engine takes about 88,000 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
   an entry shorter than 40 ns.
+* An express frame can be held back past its gate opening when entries
+  shorter than 40 ns come before it and several gates open at once, because
+  the engine looks up each gate's close beyond the next two entries one gate
+  at a time. It is never sent to overrun its close.
 * Hold crosses into each port from a flop. The RTL simulator shows no pulse
   of zero width at an output, so no test can show a pulse from logic there.
   In the netlist of ``make synth-sl_egress_sched`` each bit of ``hold_o`` is

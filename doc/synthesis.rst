@@ -97,7 +97,7 @@ macros of the following table, counted by ``make synth`` for each unit alone.
 Unit               Macro               RAMs                  Macros
 =================  ==================  ====================  ======
 sl_seq_unit        fakeregfile_128x64  stream entries        10
-sl_egress_sched    fakeregfile_128x64  gate lists            8
+sl_egress_sched    fakeregfile_128x64  gate lists            16
 sl_watchdog        fakeregfile_128x64  window copies         18
 sl_watchdog        fakeregfile_128x64  counters              16
 sl_watchdog        fakeregfile_128x64  event log             8
@@ -172,7 +172,7 @@ sl_tx_mac            5,469      773.5       0       -   1,795      813       380
 sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
 sl_time_replica      7,701    1,181.0       0     909     779    1,576       895  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     55,853   11,158.8       8    15.1       -      869        94  ``make synth-sl_egress_sched``
+sl_egress_sched     88,164   18,426.5      16    25.2       -      870       6.3  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             75,056   11,242.1       0     793     623      855       553  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
@@ -186,15 +186,17 @@ sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-94.7 ps at four endpoints, all in the time core. The rows of the whole
-switch, the time core, the scheduler, the stop path, the watchdog, the
-transmit MAC, the port, the buffer and the queue manager were measured on
-the RTL of this release. The classifier's row predates one gate added to its
-result output, and the rows of the receive MAC, the replica, the register
-block and the sequence unit come from earlier runs on RTL that has not
-changed since. The worst core path of the scheduler alone (15.1 ps) starts
-at a configuration input, whose delay in the unit's constraints stands for
-the register block outside it.
+94.7 ps at four endpoints, all in the time core. The rows of the time core,
+the scheduler, the stop path, the watchdog, the transmit MAC, the port, the
+buffer and the queue manager were measured on the RTL of this release. The
+whole switch's row predates the gate engine's close table and lookups, which
+put 16 list macros in place of 8 and add about 32,000 cells to the
+scheduler. The classifier's row predates one gate added to its result
+output, and the rows of the receive MAC, the replica, the register block and
+the sequence unit come from earlier runs on RTL that has not changed since.
+The worst core path of the scheduler alone (25.2 ps) starts at a
+configuration input, whose delay in the unit's constraints stands for the
+register block outside it.
 
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in

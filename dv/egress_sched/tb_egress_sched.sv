@@ -430,12 +430,45 @@ module tb_egress_sched;
     return ((len < 54) ? 54 : len) + 30;
   endfunction
 
+  // A change pending at time t bounds the close at its change time. Until
+  // the engine has computed that time, about ComputeNs after the request, the
+  // request time plus the lead stands for it.
+  localparam longint unsigned ComputeNs = 400;
+
+  // Close of queue q from time t as the schedules before change i have it,
+  // NoEnd when it lies at or past the horizon
+  function automatic longint unsigned close_before(int p, int q, longint unsigned t,
+                                                   longint unsigned horizon, int i);
+    sched_t          later[$];
+    entry_t          e;
+    longint unsigned close;
+    while (segs[p].size() > i) later.push_front(segs[p].pop_back());
+    cache_clear(p);
+    e = entry_at(p, t);
+    close = NoEnd;
+    if (e.gates[q]) begin
+      while (e.stop < horizon) begin
+        e = entry_at(p, e.stop);
+        if (!e.gates[q]) begin
+          close = e.start;
+          break;
+        end
+      end
+    end else begin
+      close = t;
+    end
+    foreach (later[j]) segs[p].push_back(later[j]);
+    cache_clear(p);
+    return close;
+  endfunction
+
   // Fit of an express head frame: 0, 1, or 2 when the rules leave it open
   function automatic int fit_of(int p, int q, int len, longint unsigned t);
     entry_t          run          [$];
     entry_t          e;
     longint unsigned closes       [$];
     longint unsigned horizon;
+    longint unsigned exact;
     int              verdict = -1;
     e = entry_at(p, t);
     if (!e.gates[q]) return 0;
@@ -448,18 +481,40 @@ module tb_egress_sched;
       if (!n.gates[q]) break;
       run.push_back(n);
     end
-    // exact close, and the closes of a shorter look-ahead
-    closes.push_back((run[$].stop >= horizon) ? NoEnd : run[$].stop);
-    if (run.size() >= 3) closes.push_back(run[2].stop);
+    exact = (run[$].stop >= horizon) ? NoEnd : run[$].stop;
+    closes.push_back(exact);
+    // shortly after an entry begins the engine may not yet know a close past
+    // the entries it holds, and takes the last of them
     if (run[0].start + 75 > t || !run[0].scheduled) begin
-      closes.push_back(run[0].stop);
-      if (run.size() >= 2) closes.push_back(run[1].stop);
+      for (int i = 0; i < 3 && i < run.size(); i++) closes.push_back(run[i].stop);
     end
     // an entry boundary right at the judging time
     if (run[0].start + 4 > t || run[0].stop <= t + 4) return 2;
-    // a change the engine has not yet taken into its window
+    // A pending change closes the gate at its change time at the latest, and
+    // at the request plus the lead until that time is computed. A frame may
+    // be held back while the engine takes the request. Around the request
+    // and the change the engine may or may not apply the bound yet.
     for (int i = 0; i < segs[p].size(); i++) begin
-      if (segs[p][i].requested + 400 > t && segs[p][i].start > t) return 2;
+      longint unsigned req;
+      longint unsigned change;
+      longint unsigned early;
+      longint unsigned found[$];
+      req    = segs[p][i].requested;
+      change = segs[p][i].start;
+      early  = req + ChangeLeadNs - 10;
+      if (req <= t + 20 && t < change + 25) begin
+        found = closes;
+        if (t >= req + 10 && t < change) closes.delete();
+        foreach (found[c]) begin
+          closes.push_back((found[c] > change) ? change : found[c]);
+          if (t < req + ComputeNs) closes.push_back((found[c] > early) ? early : found[c]);
+        end
+        if (t < req + 25) begin
+          closes.push_back(t);
+          closes.push_back(close_before(p, q, t, horizon, i));
+        end
+        break;
+      end
     end
     foreach (closes[i]) begin
       longint signed room;
@@ -545,8 +600,11 @@ module tb_egress_sched;
   endfunction
 
   longint unsigned dbg_t[NumPorts];
+  // Printed for the first failures alone, as fail() does, so that a broken
+  // design leaves a short log
   function automatic void debug_port(int p);
     entry_t e;
+    if (errors > 50) return;
     e = entry_at(p, dbg_t[p]);
     $display("  T_j %0d entry %0d gates %02h %0d..%0d lat %0d; dut fit %08b gates %08b idx %0d",
              dbg_t[p], e.index, e.gates, e.start, e.stop, model_latency[p], dbg_fit[p],
@@ -554,6 +612,11 @@ module tb_egress_sched;
     for (int q = 0; q < NumQueues; q++)
     if (!model_preempt[p][q])
       $display("  q%0d len %0d fit %0d", q, dbg_len[p][q], fit_of(p, q, dbg_len[p][q], dbg_t[p]));
+    for (int i = 0; i < 12 && e.stop != NoEnd; i++) begin
+      e = entry_at(p, e.stop);
+      $display("  then entry %0d gates %02h %0d..%0d", e.index, e.gates, e.start, e.stop);
+    end
+    foreach (segs[p][i]) $display("  seg %0d start %0d requested %0d cycle %0d len %0d", i, segs[p][i].start, segs[p][i].requested, segs[p][i].cycle, segs[p][i].len);
   endfunction
   logic [7:0] dbg_fit[NumPorts];
   logic [7:0] dbg_gates[NumPorts];
@@ -581,6 +644,7 @@ module tb_egress_sched;
                c,
                exp_set[p][c]
                ));
+          debug_port(p);
         end
         if (deq_queue[p] == NumQueues - 1) n_top_queue++;
       end else if (deq_valid[p] !== 1'b0) begin
@@ -619,6 +683,15 @@ module tb_egress_sched;
     end
   endfunction
 
+  // Dequeues of port 0 with the time of their edge and the frame's length
+  typedef struct {
+    longint unsigned t;
+    int              queue;
+    int              len;
+  } deq_rec_t;
+
+  deq_rec_t deq_log[$];
+
   // Queue manager answer to a dequeue seen on the outputs
   function automatic void take_dequeues();
     for (int p = 0; p < NumPorts; p++) begin
@@ -627,6 +700,10 @@ module tb_egress_sched;
         c = deq_pre[p];
         n_deq[c]++;
         n_deq_port[p][c]++;
+        if (p == 0 && q_len[p][deq_queue[p]].size() != 0) begin
+          deq_log.push_back('{t: edge_time[edge_count], queue: deq_queue[p],
+                              len: q_len[p][deq_queue[p]][0]});
+        end
         if (start_wait[p][c] >= 0) fail("dequeue while the class still waits for a read start");
         if (q_len[p][deq_queue[p]].size() == 0) fail("dequeue of an empty queue");
         start_wait[p][c]  = $urandom % 4;
@@ -1400,6 +1477,131 @@ module tb_egress_sched;
     while (time_now.ns < t) @(negedge clk);
   endtask
 
+  function automatic longint unsigned need_ns(int len);
+    return (4 * wire_bytes(len) + 4) / 5;
+  endfunction
+
+  // Queues one frame on port 0 and returns the place of its dequeue in the log
+  function automatic int enqueue(int q, int len);
+    q_len[0][q].push_back(len);
+    return deq_log.size();
+  endfunction
+
+  // The frames of queue q dequeued from log place mark on must be exactly
+  // count, all at or after lo and at or before hi
+  function automatic void expect_deqs(int mark, int q, int count, longint unsigned lo,
+                                      longint unsigned hi, string what);
+    int seen = 0;
+    for (int i = mark; i < deq_log.size(); i++) begin
+      if (deq_log[i].queue != q) continue;
+      seen++;
+      if (deq_log[i].t < lo || deq_log[i].t > hi) begin
+        fail($sformatf("%s: frame of %0d bytes dequeued at %0d ns, expected from %0d to %0d ns",
+                       what, deq_log[i].len, deq_log[i].t, lo, hi));
+      end
+    end
+    if (seen != count) fail($sformatf("%s: %0d dequeues, expected %0d", what, seen, count));
+  endfunction
+
+  // Ten 110 ns entries with the queue open in entries 0 to 8 and shut in 9
+  // (case of the fit check), then a close in the next cycle, a gate open in
+  // every entry and a pending change
+  task automatic test_close();
+    localparam int Q = 3;
+    localparam longint unsigned Slack = 50;
+    longint unsigned iv  [$];
+    bit        [7:0] g   [$];
+    bit              h   [$];
+    longint unsigned cs;
+    longint unsigned base;
+    int              mark;
+    traffic = 0;
+    check_gates_on = 1;
+    idle_pct = 0;
+    low_free_pct = 0;
+    cfg_expect(1, port_reg(0, OffPreempt), 0, 0, 0);
+    cfg_expect(1, port_reg(0, OffLatency), 0, 0, 0);
+
+    // One frame of 600 bytes (504 ns) and three of 64 leave in the open span
+    for (int e = 0; e < 10; e++) begin
+      iv.push_back(110);
+      g.push_back((e < 9) ? 8'h08 : 8'h00);
+      h.push_back(0);
+    end
+    run_list(0, 0, 1100, iv, g, h);
+    cs = cycle_start_after(0, time_now.ns + 300);
+    wait_until_ns(cs + 10);
+    mark = enqueue(Q, 600);
+    void'(enqueue(Q, 64));
+    void'(enqueue(Q, 64));
+    void'(enqueue(Q, 64));
+    wait_until_ns(cs + 1100);
+    expect_deqs(mark, Q, 4, cs + 10, cs + 990 - need_ns(64), "four frames in 990 ns");
+
+    // A frame that cannot end before the close waits for the next opening
+    wait_until_ns(cs + 2200 + 560);
+    mark = enqueue(Q, 600);
+    wait_until_ns(cs + 3300 + 200);
+    expect_deqs(mark, Q, 1, cs + 3300, cs + 3300 + Slack, "frame after the close");
+
+    // Queue open from entry 5 to entry 2 of the next cycle
+    for (int e = 0; e < 10; e++) g[e] = (e == 3 || e == 4) ? 8'h00 : 8'h08;
+    run_list(0, 0, 1100, iv, g, h);
+    cs = cycle_start_after(0, time_now.ns + 300);
+    wait_until_ns(cs + 780);
+    mark = enqueue(Q, 600);
+    wait_until_ns(cs + 1100);
+    expect_deqs(mark, Q, 1, cs + 780, cs + 780 + Slack, "close in the next cycle");
+    wait_until_ns(cs + 2200 + 1000);
+    mark = enqueue(Q, 600);
+    wait_until_ns(cs + 3300 + 700);
+    expect_deqs(mark, Q, 1, cs + 3300 + 550, cs + 3300 + 550 + Slack, "wait across the cycle end");
+
+    // Open in every entry: a frame longer than the cycle leaves at once
+    for (int e = 0; e < 10; e++) g[e] = (e % 2 == 0) ? 8'h28 : 8'h08;
+    run_list(0, 0, 1100, iv, g, h);
+    cs = cycle_start_after(0, time_now.ns + 300);
+    wait_until_ns(cs + 390);
+    mark = enqueue(Q, 1500);
+    wait_until_ns(cs + 1100 + 400);
+    expect_deqs(mark, Q, 1, cs + 390, cs + 390 + Slack, "gate open in every entry");
+
+    // Two long entries open, then a change at base: a frame that would
+    // cross the change time waits for it although the new list keeps the
+    // gate open
+    iv.delete();
+    g.delete();
+    h.delete();
+    iv = '{550, 550};
+    g = '{8'h28, 8'h08};
+    h = '{0, 0};
+    run_list(0, 0, 1100, iv, g, h);
+    base = time_now.ns + 4000;
+    admin[0].start = base;
+    admin[0].cycle = 3000;
+    admin[0].len = 2;
+    admin[0].interval[0] = 2000;
+    admin[0].gates[0] = 8'h08;
+    admin[0].hold[0] = 0;
+    admin[0].interval[1] = 1000;
+    admin[0].gates[1] = 8'h00;
+    admin[0].hold[1] = 0;
+    write_admin(0);
+    cfg_expect(1, port_reg(0, OffGateCtrl), 3, 0, 0);
+    if (segs[0][$].start != base) fail("change time is not the base");
+    wait_until_ns(base - 1000);
+    mark = enqueue(Q, 1000);
+    wait_until_ns(base - 700);
+    expect_deqs(mark, Q, 1, base - 1000, base - 1000 + Slack, "frame before the change");
+    mark = enqueue(Q, 1000);
+    wait_until_ns(base + 300);
+    expect_deqs(mark, Q, 1, base, base + Slack, "frame across the change");
+    wait_settled(0);
+    repeat (200) @(negedge clk);
+    $display("close: %0d express dequeues, %0d fit refusals, %0d uncertain", n_deq[0],
+             n_fit_blocked, n_fit_uncertain);
+  endtask
+
   // Steps the time by amount at a phase of entry 0 of port 0 (two entries of
   // 600 ns, 0x0F, then 0xF0 with hold). Gates and hold stay as they were
   // until the list restarts at the first cycle start after the step plus
@@ -1612,6 +1814,7 @@ module tb_egress_sched;
     if (test == "r2") test_r2();
     if (test == "fit") test_fit();
     if (test == "step") test_step();
+    if (test == "close") test_close();
     if (test == "step_hold") test_step_hold();
     if (test == "hold_drop") test_hold_drop();
 

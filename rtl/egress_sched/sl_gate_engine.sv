@@ -57,28 +57,26 @@ module sl_gate_engine
     PhCopy
   } phase_e;
 
-  phase_e                 phase_q;
-  logic                   restart_q;
-  logic                   waiting_q;
-  logic                   active_q;
-  logic                   oper_half_q;
-  logic   [  TimeNsW-1:0] oper_base_q;
-  logic   [   CycleW-1:0] oper_cycle_q;
-  logic   [ ListLenW-1:0] oper_len_q;
-  logic   [NumQueues-1:0] open_all_q;
-  logic                   open_all_valid_q;
+  phase_e                phase_q;
+  logic                  restart_q;
+  logic                  waiting_q;
+  logic                  active_q;
+  logic                  oper_half_q;
+  logic   [ TimeNsW-1:0] oper_base_q;
+  logic   [  CycleW-1:0] oper_cycle_q;
+  logic   [ListLenW-1:0] oper_len_q;
 
-  logic                   begin_change;
-  logic                   begin_restart;
-  logic                   start_done;
-  logic   [  TimeNsW-1:0] start_time;
-  logic                   cut;
-  logic                   commit;
-  logic                   commit_half;
-  logic                   step;
-  logic                   copy_done;
-  logic                   jump_q;
-  logic                   swap_near_q;
+  logic                  begin_change;
+  logic                  begin_restart;
+  logic                  start_done;
+  logic   [ TimeNsW-1:0] start_time;
+  logic                  cut;
+  logic                  commit;
+  logic                  commit_half;
+  logic                  step;
+  logic                  copy_done;
+  logic                  jump_q;
+  logic                  swap_near_q;
 
   assign begin_change = enable_i && (phase_q == PhIdle) && (change_i || waiting_q);
   assign begin_restart = enable_i && (phase_q == PhIdle) && !begin_change && active_q
@@ -86,23 +84,21 @@ module sl_gate_engine
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      phase_q          <= PhIdle;
-      restart_q        <= 1'b0;
-      waiting_q        <= 1'b0;
-      active_q         <= 1'b0;
-      oper_half_q      <= 1'b0;
-      oper_base_q      <= '0;
-      oper_cycle_q     <= '0;
-      oper_len_q       <= '0;
-      open_all_valid_q <= 1'b0;
+      phase_q      <= PhIdle;
+      restart_q    <= 1'b0;
+      waiting_q    <= 1'b0;
+      active_q     <= 1'b0;
+      oper_half_q  <= 1'b0;
+      oper_base_q  <= '0;
+      oper_cycle_q <= '0;
+      oper_len_q   <= '0;
     end else if (!enable_i) begin
       // A list copy in progress finishes, so the administrative list reads
       // back whole
-      phase_q          <= (phase_q == PhCopy && !copy_done) ? PhCopy : PhIdle;
-      restart_q        <= 1'b0;
-      waiting_q        <= 1'b0;
-      active_q         <= 1'b0;
-      open_all_valid_q <= 1'b0;
+      phase_q   <= (phase_q == PhCopy && !copy_done) ? PhCopy : PhIdle;
+      restart_q <= 1'b0;
+      waiting_q <= 1'b0;
+      active_q  <= 1'b0;
     end else begin
       if (change_i && phase_q != PhIdle) begin
         waiting_q <= 1'b1;
@@ -137,20 +133,18 @@ module sl_gate_engine
             phase_q   <= PhIdle;
             restart_q <= 1'b0;
           end else if (commit) begin
-            phase_q          <= PhCopy;
-            active_q         <= 1'b1;
-            oper_half_q      <= commit_half;
-            oper_base_q      <= admin_base_i;
-            oper_cycle_q     <= admin_cycle_i;
-            oper_len_q       <= admin_len_i;
-            open_all_valid_q <= 1'b0;
+            phase_q      <= PhCopy;
+            active_q     <= 1'b1;
+            oper_half_q  <= commit_half;
+            oper_base_q  <= admin_base_i;
+            oper_cycle_q <= admin_cycle_i;
+            oper_len_q   <= admin_len_i;
           end
         end
 
         PhCopy: begin
           if (copy_done) begin
-            phase_q          <= PhIdle;
-            open_all_valid_q <= 1'b1;
+            phase_q <= PhIdle;
           end
         end
 
@@ -214,6 +208,23 @@ module sl_gate_engine
       .time_o (start_time)
   );
 
+  // The earliest change time, taken at the request, bounds the gates' closes
+  // until the change time is known
+  logic [EndW-1:0] early_time_q;
+  logic            swap_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      early_time_q <= '0;
+      swap_new_q   <= 1'b0;
+    end else begin
+      if (begin_change) begin
+        early_time_q <= now_i[EndW-1:0] + EndW'(ChangeLeadNs);
+      end
+      swap_new_q <= (phase_q == PhCompute) && start_done;
+    end
+  end
+
   // ===========================================================================
   // List RAM
   // ===========================================================================
@@ -222,11 +233,17 @@ module sl_gate_engine
   // list is the half named by oper_half_q, and a change flips it.
   logic                       gen_rd_req;
   logic        [RamAddrW-1:0] gen_rd_addr;
+  logic                       close_rd_req;
+  logic        [RamAddrW-1:0] close_rd_addr;
   logic                       acc_rd_req;
   logic        [RamAddrW-1:0] acc_rd_addr;
+  logic                       table_rd_req;
+  logic        [RamAddrW-1:0] table_rd_addr;
   logic                       copy_rd_req;
   logic        [RamAddrW-1:0] copy_rd_addr;
+  logic                       close_rd_grant;
   logic                       acc_rd_grant;
+  logic                       table_rd_grant;
   logic                       copy_rd_grant;
   logic                       ram_re;
   logic        [RamAddrW-1:0] ram_raddr;
@@ -239,25 +256,50 @@ module sl_gate_engine
   gate_entry_t                acc_wentry;
   logic                       copy_we;
   logic        [RamAddrW-1:0] copy_waddr;
+  logic                       table_wr_req;
+  logic        [RamAddrW-1:0] table_waddr;
+  gate_entry_t                table_wentry;
+  logic                       table_we;
 
-  // The walker first, then register accesses, then the list copy
-  assign acc_rd_grant  = acc_rd_req && !gen_rd_req;
-  assign copy_rd_grant = copy_rd_req && !gen_rd_req && !acc_rd_req;
-  assign ram_re        = gen_rd_req || acc_rd_req || copy_rd_req;
+  // The walker first, then the close lookups, register accesses, the table
+  // and the list copy. Only granted reads reach the RAM.
+  logic                       gen_claim;
+
+  assign close_rd_grant = close_rd_req && !gen_claim;
+  assign acc_rd_grant = acc_rd_req && !gen_claim && !close_rd_req;
+  assign table_rd_grant = table_rd_req && !gen_claim && !close_rd_req && !acc_rd_req;
+  assign copy_rd_grant = copy_rd_req && !gen_claim && !close_rd_req && !acc_rd_req && !table_rd_req;
+  assign ram_re = gen_rd_req || close_rd_grant || acc_rd_grant || table_rd_grant || copy_rd_grant;
 
   always_comb begin
     if (gen_rd_req) begin
       ram_raddr = gen_rd_addr;
+    end else if (close_rd_req) begin
+      ram_raddr = close_rd_addr;
     end else if (acc_rd_req) begin
       ram_raddr = acc_rd_addr;
+    end else if (table_rd_req) begin
+      ram_raddr = table_rd_addr;
     end else begin
       ram_raddr = copy_rd_addr;
     end
   end
 
-  assign ram_we    = acc_we || copy_we;
-  assign ram_waddr = acc_we ? acc_waddr : copy_waddr;
-  assign ram_wdata = acc_we ? acc_wentry : ram_rdata;
+  assign table_we = table_wr_req;
+  assign ram_we   = acc_we || copy_we || table_we;
+
+  always_comb begin
+    if (acc_we) begin
+      ram_waddr = acc_waddr;
+      ram_wdata = acc_wentry;
+    end else if (table_we) begin
+      ram_waddr = table_waddr;
+      ram_wdata = table_wentry;
+    end else begin
+      ram_waddr = copy_waddr;
+      ram_wdata = ram_rdata;
+    end
+  end
 
   sl_ram_1r1w #(
       .Width(GateWordW),
@@ -340,55 +382,101 @@ module sl_gate_engine
   assign acc_rdata_o = acc_gates_i ? 32'({ram_rdata.hold, ram_rdata.gates}) : ram_rdata.interval;
 
   // ===========================================================================
+  // Offsets and closes of a requested list
+  // ===========================================================================
+
+  logic table_busy;
+  logic table_done;
+  logic table_half;
+
+  sl_gate_table u_table (
+      .clk_i     (clk_i),
+      .rst_n_i   (rst_n_i),
+      .start_i   (begin_change),
+      .abort_i   (!enable_i),
+      .half_i    (!oper_half_q),
+      .len_i     (admin_len_i),
+      .cycle_i   (admin_cycle_i),
+      .rd_req_o  (table_rd_req),
+      .rd_addr_o (table_rd_addr),
+      .rd_grant_i(table_rd_grant),
+      .rd_data_i (ram_rdata),
+      .wr_req_o  (table_wr_req),
+      .wr_addr_o (table_waddr),
+      .wr_data_o (table_wentry),
+      .busy_o    (table_busy),
+      .done_o    (table_done),
+      .half_o    (table_half)
+  );
+
+  // The table of a half holds from the end of its pass until the next change
+  // request rewrites that half
+  logic [NumLists-1:0] built_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      built_q <= '0;
+    end else if (!enable_i) begin
+      built_q <= '0;
+    end else if (begin_change) begin
+      built_q[!oper_half_q] <= 1'b0;
+    end else if (table_done) begin
+      built_q[table_half] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Copy of a new operational list into the other half
   // ===========================================================================
 
-  // Once a new list is operational its entries are copied to the other half,
-  // so that the administrative list reads back as written. The copy also
-  // finds the queues open in every entry of the list.
+  // Once a new list is operational and its table is complete, its entries
+  // are copied to the other half, so that the administrative list reads back
+  // as written
   logic [  EntryW:0] copy_next_q;
   logic              copy_data_q;
   logic [EntryW-1:0] copy_entry_q;
 
-  assign copy_rd_req  = (phase_q == PhCopy) && (copy_next_q != (EntryW + 1)'(MaxEntries));
+  assign copy_rd_req  = (phase_q == PhCopy) && !table_busy
+                        && (copy_next_q != (EntryW + 1)'(MaxEntries));
   assign copy_rd_addr = {oper_half_q, copy_next_q[EntryW-1:0]};
-  assign copy_we      = copy_data_q;
-  assign copy_waddr   = {!oper_half_q, copy_entry_q};
-  assign copy_done    = (phase_q == PhCopy) && !copy_rd_req && !copy_data_q;
+  assign copy_we = copy_data_q;
+  assign copy_waddr = {!oper_half_q, copy_entry_q};
+  assign copy_done = (phase_q == PhCopy) && !table_busy && !copy_rd_req && !copy_data_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       copy_next_q  <= '0;
       copy_data_q  <= 1'b0;
       copy_entry_q <= '0;
-      open_all_q   <= '0;
     end else begin
       copy_data_q <= copy_rd_grant;
       if (copy_rd_grant) begin
         copy_entry_q <= copy_next_q[EntryW-1:0];
         copy_next_q  <= copy_next_q + (EntryW + 1)'(1);
       end
-      if (copy_data_q && ({1'b0, copy_entry_q} < oper_len_q)) begin
-        open_all_q <= open_all_q & ram_rdata.gates;
-      end
       if (phase_q != PhCopy) begin
         copy_next_q <= '0;
-      end
-      if (phase_q == PhWindow && !restart_q) begin
-        open_all_q <= '1;
       end
     end
   end
 
   // ===========================================================================
-  // Walker and window
+  // Walker, window and closes
   // ===========================================================================
 
-  logic       space;
-  logic       push_valid;
-  gate_slot_t push;
-  logic       restart_held;
-  logic       jump_held;
+  logic                       space;
+  logic                       push_valid;
+  gate_slot_t                 push;
+  logic       [     EndW-1:0] push_start;
+  logic       [   CycleW-1:0] walk_cycle;
+  logic                       window_push;
+  logic       [NumQueues-1:0] close_known;
+  logic       [NumQueues-1:0] close_never;
+  logic       [   AvailW-1:0] close_avail  [NumQueues];
+  logic                       restart_held;
+  logic                       jump_held;
+  logic                       swap_live;
+  logic                       bound;
 
   sl_gate_gen u_gen (
       .clk_i       (clk_i),
@@ -401,17 +489,27 @@ module sl_gate_engine
       .load_start_i(start_time[EndW-1:0]),
       .space_i     (space),
       .rd_req_o    (gen_rd_req),
+      .claim_o     (gen_claim),
       .rd_addr_o   (gen_rd_addr),
       .rd_data_i   (ram_rdata),
       .push_valid_o(push_valid),
-      .push_o      (push)
+      .push_o      (push),
+      .push_start_o(push_start),
+      .cycle_o     (walk_cycle)
   );
 
   // The restart after a step holds the entry until the list is cut at the
   // restart time. A jump holds it from the cycle it is seen, unless a change
   // is under way, which must still reach its commit.
   assign restart_held = restart_q && (phase_q == PhCompute || phase_q == PhArmed);
-  assign jump_held    = jump_q && (phase_q == PhIdle || phase_q == PhCopy);
+  assign jump_held = jump_q && (phase_q == PhIdle || phase_q == PhCopy);
+
+  // A change closes the gates at its change time at the latest, once that
+  // time is near enough for the window's arithmetic
+  assign swap_live = (phase_q == PhArmed) || (!restart_q && (phase_q == PhCompute
+                                                             || phase_q == PhWindow));
+  assign bound     = !restart_q && ((phase_q == PhCompute) || (swap_near_q
+                                     && (phase_q == PhArmed || phase_q == PhWindow)));
 
   sl_gate_window u_window (
       .clk_i         (clk_i),
@@ -426,12 +524,17 @@ module sl_gate_engine
       .step_check_i  (active_q && (phase_q == PhIdle) && !waiting_q),
       .freeze_i      (restart_held),
       .jump_i        (jump_held),
+      .judge_i       (!restart_held && !jump_held),
       .push_valid_i  (push_valid),
       .push_i        (push),
       .space_o       (space),
+      .push_o        (window_push),
+      .swap_live_i   (swap_live),
+      .swap_new_i    (swap_new_q),
       .swap_armed_i  ((phase_q == PhArmed) && swap_near_q),
       .swap_force_i  (restart_q),
-      .swap_time_i   (start_time[EndW-1:0]),
+      .swap_time_i   ((phase_q == PhCompute) ? early_time_q : start_time[EndW-1:0]),
+      .bound_i       (bound),
       .cut_o         (cut),
       .commit_o      (commit),
       .commit_half_o (commit_half),
@@ -440,9 +543,35 @@ module sl_gate_engine
       .hold_o        (hold_o),
       .index_o       (index_o),
       .head_len_i    (head_len_i),
-      .open_all_i    (open_all_q),
-      .open_all_ok_i (open_all_valid_q && active_q && (phase_q == PhIdle) && !waiting_q),
+      .close_known_i (close_known),
+      .close_never_i (close_never),
+      .close_avail_i (close_avail),
       .fit_o         (fit_o)
+  );
+
+  sl_gate_close u_close (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .run_i         (enable_i),
+      .load_i        (cut),
+      .push_i        (window_push),
+      .push_index_i  (push.index),
+      .push_half_i   (push.half),
+      .push_gates_i  (push.gates),
+      .push_start_i  (push_start),
+      .built_i       (built_q),
+      .cycle_i       (walk_cycle),
+      .latency_comp_i(latency_comp_i),
+      .now_lo_i      (now_i[RemLoW-1:0]),
+      .now_hi_i      (now_mid_i),
+      .rd_req_o      (close_rd_req),
+      .rd_addr_o     (close_rd_addr),
+      .rd_grant_i    (close_rd_grant),
+      .rd_close_i    (ram_rdata.close),
+      .rd_offset_i   (ram_rdata.offset),
+      .known_o       (close_known),
+      .never_o       (close_never),
+      .avail_o       (close_avail)
   );
 
   // ===========================================================================
@@ -460,7 +589,8 @@ module sl_gate_engine
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  `SL_ASSERT_NEVER(a_two_writers, acc_we && copy_we, clk_i, rst_n_i)
+  `SL_ASSERT(a_one_writer, $onehot0({acc_we, copy_we, table_we}), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_table_pending, table_busy && !pending_o && !restart_q, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_read_own_write, ram_we && ram_re && (ram_waddr == ram_raddr), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_admin_write_pending, acc_we && pending_o, clk_i, rst_n_i)
   `SL_ASSERT(a_cut_armed, cut |-> phase_q == PhArmed, clk_i, rst_n_i)

@@ -21,13 +21,25 @@ module sl_gate_gen
     output logic        [RamAddrW-1:0] rd_addr_o,
     input  gate_entry_t                rd_data_i,
     output logic                       push_valid_o,
-    output gate_slot_t                 push_o
+    output gate_slot_t                 push_o,
+    output logic                       claim_o,
+    output logic        [    EndW-1:0] push_start_o,
+    output logic        [  CycleW-1:0] cycle_o
 );
 
   // Sums are split after the cycle's width, and the top bits take the carry
   // a cycle later
   localparam int unsigned LowW = CycleW;
   localparam int unsigned TopW = EndW - LowW;
+
+  // The offsets and closes serve the close lookups alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   CycleW-1:0]             offset_unused;
+  logic [NumQueues-1:0][EntryW-1:0] close_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign offset_unused = rd_data_i.offset;
+  assign close_unused  = rd_data_i.close;
 
   // ===========================================================================
   // Walk state
@@ -64,6 +76,10 @@ module sl_gate_gen
 
   assign busy = read_q || sum_valid_q || clamp_valid_q || low_valid_q;
   assign issue = run_i && walk_q && !load_i && !busy && space_i;
+
+  // The other readers of the list RAM yield whenever the walker may read,
+  // whether or not a load stops it, so that they do not wait on the load
+  assign claim_o = run_i && walk_q && !busy && space_i;
 
   assign rd_req_o = issue;
   assign rd_addr_o = {half_q, index_q};
@@ -136,6 +152,11 @@ module sl_gate_gen
           endless: 1'b0
       };
 
+  // The cycle start of the entry and the cycle, for the closes beyond the
+  // window
+  assign push_start_o = start_q;
+  assign cycle_o = cycle_q;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       walk_q   <= 1'b0;
@@ -185,7 +206,9 @@ module sl_gate_gen
              rst_n_i)
   `SL_ASSERT(a_offset_in_cycle, walk_q |-> offset_q < cycle_q, clk_i, rst_n_i)
   `SL_ASSERT(a_index_in_list, walk_q |-> {1'b0, index_q} < len_q, clk_i, rst_n_i)
-  `SL_ASSERT(a_read_known, read_q |-> !$isunknown(rd_data_i), clk_i, rst_n_i)
+  // The offset and closes are filled in when the list is requested
+  `SL_ASSERT(a_read_known, read_q |-> !$isunknown({rd_data_i.interval, rd_data_i.gates,
+                                                   rd_data_i.hold}), clk_i, rst_n_i)
   `SL_ASSERT(a_last_at_cycle_end,
              low_valid_q && last_q |-> sum_q[CycleW-1:0] == CycleW'(start_q[LowW-1:0] + cycle_q),
              clk_i, rst_n_i)

@@ -23,10 +23,17 @@ package sl_gate_pkg;
   localparam logic [CycleW-1:0] MinCycleNs = 32'd1024;
   localparam logic [CycleW-1:0] MaxCycleNs = 32'h8000_0000;
 
+  // The offset and the closes are filled in when a change is requested. The
+  // offset is the entry's start in its cycle. For each queue, close names the
+  // first entry after this one, in this cycle or the next, that is shown and
+  // shuts the queue's gate, and it names the entry itself when no shown entry
+  // shuts it.
   typedef struct packed {
-    logic                 hold;
-    logic [NumQueues-1:0] gates;
-    logic [IntervalW-1:0] interval;
+    logic [NumQueues-1:0][EntryW-1:0] close;
+    logic [CycleW-1:0]                offset;
+    logic                             hold;
+    logic [NumQueues-1:0]             gates;
+    logic [IntervalW-1:0]             interval;
   } gate_entry_t;
 
   localparam int unsigned GateWordW = $bits(gate_entry_t);
@@ -38,10 +45,11 @@ package sl_gate_pkg;
   // The current entry and the two that follow it
   localparam int unsigned NumSlots = 3;
 
-  // Time left to a slot's end, signed. Ends in the window and the change
-  // time are kept modulo 2^RemW, which is exact while the time left lies
-  // within half that range. Three entries of at most one cycle each fit with
-  // room to spare, and a time jump that could leave it is caught apart.
+  // Time left to a slot's end, signed. Ends in the window, the closes and the
+  // change time are kept modulo 2^RemW, which is exact while the time left
+  // lies within half that range. A close lies at most two cycles ahead, which
+  // fits with room to spare, and a time jump that could leave it is caught
+  // apart.
   localparam int unsigned RemW = 35;
   localparam int unsigned EndW = RemW;
 

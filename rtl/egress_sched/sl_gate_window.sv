@@ -20,12 +20,17 @@ module sl_gate_window
     input  logic                       step_check_i,
     input  logic                       freeze_i,
     input  logic                       jump_i,
+    input  logic                       judge_i,
     input  logic                       push_valid_i,
     input  gate_slot_t                 push_i,
     output logic                       space_o,
+    output logic                       push_o,
+    input  logic                       swap_live_i,
+    input  logic                       swap_new_i,
     input  logic                       swap_armed_i,
     input  logic                       swap_force_i,
     input  logic       [     EndW-1:0] swap_time_i,
+    input  logic                       bound_i,
     output logic                       cut_o,
     output logic                       commit_o,
     output logic                       commit_half_o,
@@ -34,8 +39,9 @@ module sl_gate_window
     output logic                       hold_o,
     output logic       [   EntryW-1:0] index_o,
     input  logic       [     LenW-1:0] head_len_i    [NumQueues],
-    input  logic       [NumQueues-1:0] open_all_i,
-    input  logic                       open_all_ok_i,
+    input  logic       [NumQueues-1:0] close_known_i,
+    input  logic       [NumQueues-1:0] close_never_i,
+    input  logic       [   AvailW-1:0] close_avail_i [NumQueues],
     output logic       [NumQueues-1:0] fit_o
 );
 
@@ -102,9 +108,11 @@ module sl_gate_window
       assign pipe_inf[k]  = slot_q[k].endless;
       assign pipe_live[k] = used_q[k];
     end else begin : g_swap
+      // The change time, or while it is computed the earliest it can be. A
+      // new time starts the stages afresh.
       assign pipe_end[k]  = swap_time_i;
       assign pipe_inf[k]  = 1'b0;
-      assign pipe_live[k] = swap_armed_i;
+      assign pipe_live[k] = swap_live_i && !swap_new_i;
     end
   end
 
@@ -216,7 +224,9 @@ module sl_gate_window
     end
   end
 
-  assign cut = run_i && swap_armed_i && pipe_q[SwapPipe].valid_d && cut_found;
+  // The stages of a new change time are not valid before they settle, and
+  // the first cycle with it still holds the last time's
+  assign cut = run_i && swap_armed_i && !swap_new_i && pipe_q[SwapPipe].valid_d && cut_found;
 
   // A time step shows as a current entry that ended more than a cycle ago or
   // ends more than a cycle from now. It is seen in the same stage as the end
@@ -243,6 +253,7 @@ module sl_gate_window
 
   assign space_o = (count < PosW'(NumSlots));
   assign push    = run_i && push_valid_i && !cut;
+  assign push_o  = push;
 
   // Slot and pipeline update: shift on advance, rewrite the slot that a cut
   // falls in, then add the pushed entry behind the others. Each slot takes
@@ -406,39 +417,75 @@ module sl_gate_window
   // Fit before the gate closes
   // ===========================================================================
 
-  // A queue's gate closes at the end of the last slot in a row that keeps it
-  // open. A row that reaches the last slot is taken to close there, unless
-  // the queue is open in every entry of the operational list.
+  // A queue's gate closes at the first slot that shuts it. When every slot
+  // keeps it open, the close beyond the window is taken, and until that is
+  // known, the end of the last slot that has settled. A pending change
+  // closes every gate at the change time at the latest. No frame fits while
+  // the time steps.
+  localparam logic [Avail5W-1:0] RoomMax = '1;
+
   logic [ NumSlots-1:0] settled;
+  logic                 judge;
+  logic                 bound_ok_pre;
   logic [NumQueues-1:0] fit_q;
 
   for (genvar j = 0; j < NumSlots; j++) begin : g_settled
     assign settled[j] = used_q[j] && pipe_q[j].valid_d;
   end
 
+  assign judge = judge_i && !step;
+
+  // The earliest change time and the change time are both bounds, so a new
+  // change time may replace the earliest one stage by stage. Only the first
+  // time of a change must settle before it is used.
+  logic bound_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      bound_ready_q <= 1'b0;
+    end else begin
+      bound_ready_q <= bound_i && (bound_ready_q || pipe_q[SwapPipe].valid_d);
+    end
+  end
+
+  assign bound_ok_pre = !bound_i || bound_ready_q || pipe_q[SwapPipe].valid_d;
+
   for (genvar q = 0; q < NumQueues; q++) begin : g_fit
     logic [ Need4W-1:0] need4;
     logic [Avail5W-1:0] room;
-    logic               open_long;
+    logic [Avail5W-1:0] close_room5;
+    logic               room_ok;
+    logic               bound_ok;
     logic               fit_d;
 
     assign need4 = need4_of(head_len_i[q]);
+    assign close_room5 = {close_avail_i[q], 2'b00} + Avail5W'(close_avail_i[q]);
 
+    // A slot whose stages have not settled yet is passed over, so that the
+    // room is taken from an earlier end of the open row
     always_comb begin
-      open_long = 1'b0;
-      if (!(settled[1] && slot_q[1].gates[q])) begin
+      room_ok = settled[0];
+      if (used_q[1] && !slot_q[1].gates[q]) begin
         room = pipe_q[0].avail5;
-      end else if (!(settled[2] && slot_q[2].gates[q])) begin
+      end else if (used_q[2] && !slot_q[2].gates[q]) begin
+        room = settled[1] ? pipe_q[1].avail5 : pipe_q[0].avail5;
+      end else if (close_known_i[q]) begin
+        room    = close_never_i[q] ? RoomMax : close_room5;
+        room_ok = 1'b1;
+      end else if (settled[2]) begin
+        room = pipe_q[2].avail5;
+      end else if (settled[1]) begin
         room = pipe_q[1].avail5;
       end else begin
-        room      = pipe_q[2].avail5;
-        open_long = open_all_ok_i && open_all_i[q];
+        room = pipe_q[0].avail5;
       end
     end
 
+    assign bound_ok = bound_ok_pre && (!bound_i || (Avail5W'(need4) <= pipe_q[SwapPipe].avail5));
+
     // An entry without an end never closes its gates
-    assign fit_d = slot_q[0].gates[q] && (slot_q[0].endless
-                   || (settled[0] && (open_long || (Avail5W'(need4) <= room))));
+    assign fit_d = slot_q[0].gates[q] && judge && bound_ok
+                   && (slot_q[0].endless || (room_ok && (Avail5W'(need4) <= room)));
 
     always_ff @(posedge clk_i or negedge rst_n_i) begin
       if (!rst_n_i) begin
