@@ -136,7 +136,7 @@ macros of the following table, counted by ``make synth`` for each unit alone.
 Unit               Macro               RAMs                  Macros
 =================  ==================  ====================  ======
 sl_seq_unit        fakeregfile_128x64  stream entries        10
-sl_egress_sched    fakeregfile_128x64  gate lists            8
+sl_egress_sched    fakeregfile_128x64  gate lists            16
 sl_watchdog        fakeregfile_128x64  window copies         18
 sl_watchdog        fakeregfile_128x64  counters              16
 sl_watchdog        fakeregfile_128x64  event log             8
@@ -213,7 +213,7 @@ sl_tx_mac            5,469      773.5       0       -   1,795      813       380
 sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
 sl_time_replica      7,759    1,182.3       0     857     766    1,576       863  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     59,253   11,690.6       8   139.4       -      596       122  ``make synth-sl_egress_sched``
+sl_egress_sched     88,164   18,426.5      16    25.2       -      870       6.3  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             74,948   11,242.9       0     731     641      819       501  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
@@ -229,8 +229,9 @@ Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
 94.7 ps at four endpoints, all in the time core. The rows of the receive MAC
 and the replica were measured on the RTL of this release with the crossing
-bounds of section 1. The rows of the scheduler and the port were measured on
-the RTL with the counts of frames sent per class, the port's with clock
+bounds of section 1. The row of the port was measured on
+the RTL with the counts of frames sent per class, and the scheduler's on the
+RTL with the gate engine's close table, each before the other change, the port's with clock
 groups in place of the crossing bounds. Those of the register block, the
 transmit MAC, the time core and the stop path were measured again with the
 same figures. The rows of the watchdog, the buffer and the queue manager were
@@ -243,7 +244,7 @@ program, without synthesis, and every bound found its registers in all eight
 ports with no warning. The classifier's row predates one gate added to its
 result output, and the row of the sequence unit comes from an earlier run on
 RTL that has not changed since. The worst core path of the scheduler alone
-(139.4 ps) starts at a configuration input, whose delay in the unit's
+(25.2 ps) starts at a configuration input, whose delay in the unit's
 constraints stands for the register block outside it.
 
 Synthesis of the whole switch is flat, and the program trades the time left
