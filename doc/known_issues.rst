@@ -18,12 +18,6 @@ The runner reports such a failure as KNOWN and does not count it as failed.
 A listed test that passes is reported as XPASS. The tests below fail on the
 RTL of this release.
 
-* Test ``top_wd_pending_outcome_large_s2701``: 9 of 10 windows whose good on-time frame resolves after the next close are flagged missing about 43 ns after that close (``WD_MISSING`` 9, miss count up to 9), where interface section 9.1 makes a window that closed with a pending on-time frame that became good satisfied.
-* Test ``top_wd_pending_outcome_small_s2702``: in the small build 9 of 10 windows whose good on-time frame resolves after the next close are flagged missing (``WD_MISSING`` 9), where section 9.1 gives none.
-* Test ``top_wd_pending_critical_large_s2703``: a critical stream with threshold 1 whose good on-time frames resolve after the next close raises ``wd_alarm_o`` and injects a stop on port 3 at the first such window, where section 9.6 allows neither without a missing window.
-* Test ``top_wd_pending_critical_small_s2704``: in the small build the same critical stream raises the alarm and injects a stop with no missing window, which section 9.6 does not allow.
-* Test ``top_wd_pending_failed_large_s2705``: windows whose on-time frame fails its FCS are flagged missing about 1117 ns after their close, 55 to 77 ns before that frame's Terminate, where section 9.2 declares such a window missing only once its pending frames have failed.
-* Test ``top_wd_pending_failed_small_s2706``: in the small build 9 of 10 windows with a failing on-time frame are flagged missing 51 to 76 ns before that frame's Terminate, where section 9.2 waits for its outcome.
 * Test ``top_gate_long_open_large_s2707``: a 600-byte express frame (504 ns) and three 64-byte frames behind it never leave a queue whose gate is open 990 ns of every 1100 ns cycle in ten 110 ns entries, where section 7.2 makes the head eligible when it can end before its gate closes.
 * Test ``top_gate_long_open_small_s2708``: in the small build a 600-byte express frame and three 64-byte frames behind it do not leave in 20 cycles of a gate open 990 of 1100 ns, where section 7.2 makes the head eligible in every cycle.
 * Test ``top_gate_step_hold_large_s2709``: after a +50 us step in entry 0, ``GATE_STATUS`` reads 0x01F00101 (entry 1, gates F0, hold) until the restart 1449 ns later and a preemptable fragment is cut 47 ns after the step, where section 7.2 keeps gates 0F and no hold until the restart.
