@@ -15,13 +15,9 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. The tests below fail on the
-RTL of this release.
+A listed test that passes is reported as XPASS. No test is listed in this
+release.
 
-* Test ``top_gate_long_open_large_s2707``: a 600-byte express frame (504 ns) and three 64-byte frames behind it never leave a queue whose gate is open 990 ns of every 1100 ns cycle in ten 110 ns entries, where section 7.2 makes the head eligible when it can end before its gate closes.
-* Test ``top_gate_long_open_small_s2708``: in the small build a 600-byte express frame and three 64-byte frames behind it do not leave in 20 cycles of a gate open 990 of 1100 ns, where section 7.2 makes the head eligible in every cycle.
-* Test ``top_gate_step_hold_large_s2709``: after a +50 us step in entry 0, ``GATE_STATUS`` reads 0x01F00101 (entry 1, gates F0, hold) until the restart 1449 ns later and a preemptable fragment is cut 47 ns after the step, where section 7.2 keeps gates 0F and no hold until the restart.
-* Test ``top_gate_step_hold_small_s2710``: in the small build a +50 us step in entry 0 gives ``GATE_STATUS`` 0x01F00101 until the restart and cuts a fragment 49 ns after the step, where section 7.2 keeps gates 0F and no hold.
 
 2. Features not finished
 ========================
