@@ -151,7 +151,7 @@ in this release.
 * The crossing bounds ignore clock latency, so they limit the data path of
   each bit and not the skew of the clock tree between the registers that
   launch the bits of one pointer, or between the first synchronizer stages.
-  The flow's final report of the port gives a worst clock skew of 26 ps on
-  the core clock and 21 ps on the port clock, against a bound of 2.5 ns of
-  which the port's worst pointer path takes 245 ps. The whole switch is not
+  The flow's final report of the port gives a worst clock skew of 71 ps
+  for setup and 44 ps for hold over both clocks, against a bound of 2.5 ns
+  of which the port's worst pointer path takes 227 ps. The whole switch is not
   laid out, so its bounds have not been timed after layout.

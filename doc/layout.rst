@@ -138,7 +138,7 @@ sl_tx_mac                  5,469         7,574           598    2,301.6       47
 sl_time_replica            7,759         9,967           862    3,406.7       45.7  10,645 of 10,645      0       308  ``make pnr-sl_time_replica``
 sl_time_core              10,509        13,448           737    5,334.5       44.3  13,731 of 13,731      0       300  ``make pnr-sl_time_core``
 sl_rx_mac                 12,930        16,578         1,640    5,235.4       45.8  16,089 of 16,089      0        68  ``make pnr-sl_rx_mac``
-sl_port                   74,509        93,772         9,826   29,566.1       45.8  92,870 of 92,870      0       445  ``make pnr-sl_port``
+sl_port                   74,613        94,194        10,069   29,591.6       45.9  93,293 of 93,293      0       299  ``make pnr-sl_port``
 sl_estop                 131,189       179,020        28,972   46,994.0       48.7  175,317 of 175,317    0     1,358  ``make pnr-sl_estop``
 ===============  ===============  ============  ============  =========  =========  ==================  ===  ========  ============================
 
@@ -153,7 +153,7 @@ sl_tx_mac         1,394.6     52.4   2,008.4     13.2  ``make pnr-sl_tx_mac``
 sl_time_replica   1,244.2     45.9   1,509.7      9.6  ``make pnr-sl_time_replica``
 sl_time_core        315.6     41.0   1,402.8      9.2  ``make pnr-sl_time_core``
 sl_rx_mac         2,030.0     45.1   2,279.7      9.5  ``make pnr-sl_rx_mac``
-sl_port             720.4     41.5   1,204.6      7.8  ``make pnr-sl_port``
+sl_port             751.9     39.4   1,220.4      8.5  ``make pnr-sl_port``
 sl_estop            239.1     66.8     618.7     17.0  ``make pnr-sl_estop``
 ===============  ========  =======  ========  =======  ============================
 
@@ -165,7 +165,7 @@ The smallest setup slacks are those of the stop path and the time core.
 The crossing bounds of the two-clock units are given in the following table,
 with the number of paths that each bound times (one for each endpoint) and
 its worst slack in ps. No path between the two clocks is left without a
-bound in either unit. The worst pointer path of the port takes 245 ps
+bound in either unit. The worst pointer path of the port takes 227 ps
 against its bound of 2.5 ns.
 
 ===============  ========================  =====  ========  ========  ================================
@@ -174,14 +174,14 @@ Unit             Bound                     Paths  WC slack  BC slack  Make targe
 sl_time_replica  crossing_level_to_port        1   6,256.9   6,336.5  ``make pnr-sl_time_replica``
 sl_time_replica  crossing_level_to_core        2   2,320.9   2,421.6  ``make pnr-sl_time_replica``
 sl_time_replica  crossing_data_to_port       210   6,230.4   6,322.2  ``make pnr-sl_time_replica``
-sl_port          crossing_pointer_to_port     27   2,254.9   2,392.0  ``make pnr-sl_port``
-sl_port          crossing_pointer_to_core     57   6,223.2   6,324.3  ``make pnr-sl_port``
-sl_port          crossing_level_to_port       10   5,579.5   5,617.5  ``make pnr-sl_port``
-sl_port          crossing_level_to_core       12   2,306.7   2,417.2  ``make pnr-sl_port``
-sl_port          crossing_reset_to_port       14   5,222.0   5,436.8  ``make pnr-sl_port``
-sl_port          crossing_reset_to_core       14   2,174.0   2,343.7  ``make pnr-sl_port``
-sl_port          crossing_data_to_port       913   3,720.8   5,123.1  ``make pnr-sl_port``
-sl_port          crossing_data_to_core       570   1,394.9   1,580.0  ``make pnr-sl_port``
+sl_port          crossing_pointer_to_port     27   2,272.6   2,400.4  ``make pnr-sl_port``
+sl_port          crossing_pointer_to_core     57   6,213.8   6,321.0  ``make pnr-sl_port``
+sl_port          crossing_level_to_port       10   5,559.6   5,609.0  ``make pnr-sl_port``
+sl_port          crossing_level_to_core       12   2,287.3   2,407.4  ``make pnr-sl_port``
+sl_port          crossing_reset_to_port       14   5,107.6   5,383.0  ``make pnr-sl_port``
+sl_port          crossing_reset_to_core       14   2,167.8   2,341.8  ``make pnr-sl_port``
+sl_port          crossing_data_to_port       913   3,908.9   5,202.3  ``make pnr-sl_port``
+sl_port          crossing_data_to_core       570   1,369.4   1,571.6  ``make pnr-sl_port``
 ===============  ========================  =====  ========  ========  ================================
 
 Hold repair aims at the hold uncertainty of 20 ps and the margin of 10 ps
@@ -218,7 +218,7 @@ sl_tx_mac             1  equal          58  ``make equiv-sl_tx_mac``
 sl_time_replica       2  equal          21  ``make equiv-sl_time_replica``
 sl_time_core          1  equal           8  ``make equiv-sl_time_core``
 sl_rx_mac             1  equal          62  ``make equiv-sl_rx_mac``
-sl_port               2  equal          58  ``make equiv-sl_port``
+sl_port               2  equal         103  ``make equiv-sl_port``
 sl_estop              1  equal         392  ``make equiv-sl_estop``
 ===============  ======  =======  ========  ==============================
 

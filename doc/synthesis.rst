@@ -213,9 +213,9 @@ sl_tx_mac            5,469      773.5       0       -   1,795      813       380
 sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
 sl_time_replica      7,759    1,182.3       0     857     766    1,576       863  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     88,164   18,426.5      16    25.2       -      870       6.3  ``make synth-sl_egress_sched``
+sl_egress_sched     91,131   18,943.2      16     142       -      652       7.7  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
-sl_port             74,948   11,242.9       0     731     641      819       501  ``make synth-sl_port``
+sl_port             74,613   11,292.6       0     672     638      884       580  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
 sl_watchdog        260,898   51,678.3      52    17.4       -      533        17  ``make synth-sl_watchdog``
