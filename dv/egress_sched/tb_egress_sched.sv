@@ -1609,6 +1609,70 @@ module tb_egress_sched;
              n_fit_blocked, n_fit_uncertain);
   endtask
 
+  // Cycle of 1,024 ns with entries 200 ns shut, 900 ns open and 100 ns shut
+  // for queue 7. The last entry starts past the cycle end and never runs, so
+  // the gate closes at the cycle end. Then a last entry that ends before the
+  // cycle end keeps its gates open up to it.
+  task automatic test_close_cut();
+    localparam int Q = 7;
+    localparam longint unsigned Slack = 50;
+    localparam int Len = 158;
+    longint unsigned iv  [$];
+    bit        [7:0] g   [$];
+    bit              h   [$];
+    longint unsigned cs;
+    int              mark;
+    traffic = 0;
+    check_gates_on = 1;
+    idle_pct = 0;
+    low_free_pct = 0;
+    cfg_expect(1, port_reg(0, OffPreempt), 0, 0, 0);
+    cfg_expect(1, port_reg(0, OffLatency), 0, 0, 0);
+    if (need_ns(Len) <= 124 || need_ns(Len) >= 200) fail("frame length does not suit the case");
+
+    // Entry past the cycle end
+    iv = '{200, 900, 100};
+    g = '{8'h00, 8'h80, 8'h00};
+    h = '{0, 0, 0};
+    run_list(0, 0, 1024, iv, g, h);
+    cs = cycle_start_after(0, time_now.ns + 300);
+    wait_until_ns(cs + 700);
+    mark = enqueue(Q, Len);
+    wait_until_ns(cs + 900);
+    expect_deqs(mark, Q, 1, cs + 700, cs + 700 + Slack, "frame before the cut close");
+    mark = enqueue(Q, Len);
+    wait_until_ns(cs + 1024 + 400);
+    expect_deqs(mark, Q, 1, cs + 1024 + 200, cs + 1024 + 200 + Slack, "frame across the cut close");
+    wait_until_ns(cs + 2048 + 900);
+    mark = enqueue(Q, 64);
+    wait_until_ns(cs + 2048 + 950);
+    expect_deqs(mark, Q, 1, cs + 2048 + 900, cs + 2048 + 900 + Slack, "short frame before the cut");
+    wait_until_ns(cs + 2048 + 960);
+    mark = enqueue(Q, 64);
+    wait_until_ns(cs + 3072 + 400);
+    expect_deqs(mark, Q, 1, cs + 3072 + 200, cs + 3072 + 200 + Slack, "short frame across the cut");
+
+    // Last entry ending before the cycle end
+    iv = '{200, 500};
+    g = '{8'h00, 8'h80};
+    h = '{0, 0};
+    run_list(0, 0, 1024, iv, g, h);
+    cs = cycle_start_after(0, time_now.ns + 300);
+    wait_until_ns(cs + 750);
+    mark = enqueue(Q, Len);
+    wait_until_ns(cs + 1000);
+    expect_deqs(mark, Q, 1, cs + 750, cs + 750 + Slack, "frame after the last entry's length");
+    wait_until_ns(cs + 1024 + 900);
+    mark = enqueue(Q, Len);
+    wait_until_ns(cs + 2048 + 400);
+    expect_deqs(mark, Q, 1, cs + 2048 + 200, cs + 2048 + 200 + Slack,
+                "frame across the extended close");
+    wait_settled(0);
+    repeat (200) @(negedge clk);
+    $display("close_cut: %0d express dequeues, %0d fit refusals, %0d uncertain", n_deq[0],
+             n_fit_blocked, n_fit_uncertain);
+  endtask
+
   // Steps the time by amount at a phase of entry 0 of port 0 (two entries of
   // 600 ns, 0x0F, then 0xF0 with hold). Gates and hold stay as they were
   // until the list restarts at the first cycle start after the step plus
@@ -1822,6 +1886,7 @@ module tb_egress_sched;
     if (test == "step") test_step();
     if (test == "order") test_order();
     if (test == "close") test_close();
+    if (test == "close_cut") test_close_cut();
     if (test == "step_hold") test_step_hold();
     if (test == "hold_drop") test_hold_drop();
 
