@@ -630,7 +630,10 @@ serves the writer contexts round-robin, so the order of frames from
 different ingress ports whose last bytes end on their wires within 40 ns of
 each other is free. Frames of one ingress port enter in the order in
 which they ended on its wire. Frames of one stream from one ingress port
-therefore leave every egress port in the order they arrived.
+therefore leave every egress port in the order they arrived, as long as the
+stream's queue stays the same. When a write of ``FWD_CTRL`` moves a stream
+to another queue, its later frames can leave ahead of its frames still
+waiting in the old queue.
 
 7 Transmission
 ==============
@@ -673,14 +676,42 @@ with its delimiter and a 12-byte gap. It fits when 4 x bytes <= 5 x (close -
 T - ``LATENCY_COMP``), with T the core time in whole ns. The close is the
 start of the first later entry that shuts the gate, however many entries
 ahead, and in the next cycle when no later entry of the current cycle shuts
-it. An entry of zero length shuts no gate, and a gate that no entry shuts
-never closes. The engine looks up a close beyond the next two entries when
-it reads the entry two ahead, in about five core cycles for each gate, from
-offsets that it computes for a list when the list's change is requested.
-Until a close is known, which can last past the start of an entry that
-follows entries shorter than 40 ns, the end of the second next entry or an
-earlier one stands for it, so that a frame can wait but never overruns its
-close.
+it. Only entries that start before the cycle time run, so an entry that
+starts at or past it shuts nothing, and a gate open up to the cycle end
+closes at the first entry of the next cycle that shuts it. An entry of zero
+length shuts no gate, and a gate that no entry shuts never closes.
+
+``LATENCY_COMP`` must cover the time from the selection of a frame to its
+Start character, or an express frame selected just in time can still end
+after its close. That time is the selection-to-Start time of an idle egress
+plus the wait of section 7.4 behind a preemptable frame, up to 129.6 ns
+(116.8 ns and two port cycles), or the rest of an earlier express frame,
+whose last four cells can still be in the transmit crossing when the next
+frame is selected. With ``LATENCY_COMP`` at its reset value of 0 the fit
+check counts none of this.
+
+The engine holds the running entry and the next two in a window. A close
+that falls in the window is the end of the entry before the one that shuts
+the gate, and until the four-stage arithmetic of that end has settled, the
+end of an earlier entry in the window stands for it. The list walker reads
+an entry when a place in the window is free and places it four core cycles
+later.
+In the next core cycle the engine starts to look up, beyond the window, the
+close of each gate that the placed entry keeps open and whose close is not
+already known, one gate at a time from queue 0 up. Each lookup takes six
+core cycles, or three for a gate that no entry shuts, plus one for each
+cycle in which the walker reads the list, and the fit check uses the close
+from the second core cycle after the lookup ends. A close stays known while
+the entries placed later keep the gate open. Placing an entry abandons a
+lookup that has not yet asked for the closing entry's offset, and the
+close of every gate that the placed entry shuts, and such lookups start
+again for the placed entry. Looking up all eight gates takes 48 core cycles (120 ns). A
+gate open in every entry of the window whose close is not yet known is
+judged against the end of the second next entry, or of the next or the
+running entry while the later ones have been in the window for less than
+four core cycles, so that a frame can wait but never overruns its close.
+The offsets of a list's entries and their closing entries are computed when
+the list's change is requested.
 
 Hold is high during an entry with its hold bit, and from ``HOLD_ADVANCE`` ns
 before the start of the next entry when that entry has its hold bit. It drops
@@ -704,10 +735,13 @@ A gate or hold change never comes early and comes at most 12.5 ns late, when
 every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
 of a cycle or by a change, can delay the entries after it by up to 25 ns more.
 The transmit MAC sees hold through the port's synchronizer, so a preemptable
-fragment can still start up to 38.1 ns after hold rises in the list, and
-``HOLD_ADVANCE`` is set to allow for this. The figure is the sum of the
-12.5 ns above, up to three port cycles in the synchronizer and one port cycle
-to the Start character.
+fragment can still start up to 38.1 ns after hold rises in the list, or up
+to 63.1 ns after an entry shorter than 40 ns. The figure is the sum of the
+12.5 ns or 37.5 ns above, up to three port cycles in the synchronizer and
+one port cycle to the Start character. For an express frame to start at its
+gate opening, ``HOLD_ADVANCE`` must be at least this lateness plus the wait
+bound of section 7.4, which is 154.9 ns, or 179.9 ns when an entry shorter
+than 40 ns comes before the hold.
 Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
 
 When core time jumps so that the current entry ended more than one cycle ago
@@ -1352,7 +1386,12 @@ in the table below.
      - Applies from the next dequeue decision. A frame already selected keeps
        its class, and the later frames of its queue wait until it has left
        the port, which is when its Terminate character has been sent or,
-       for a frame cut short, when its last cell has been discarded.
+       for a frame cut short, when its last cell has been discarded. Only a
+       queue whose class changed while frames of the old class were in
+       flight waits. A waiting queue is not eligible in its new class, so
+       the other queues of that class are selected meanwhile. A port that
+       goes down ends every wait, and a frame lost to the port's reset never
+       blocks its queue.
    * - Egress port goes down while a frame for it is being enqueued
      - Counted under reason 7 for that port
    * - Interrupt event in the cycle its status bit is cleared
