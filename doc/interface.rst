@@ -738,10 +738,12 @@ The transmit MAC sees hold through the port's synchronizer, so a preemptable
 fragment can still start up to 38.1 ns after hold rises in the list, or up
 to 63.1 ns after an entry shorter than 40 ns. The figure is the sum of the
 12.5 ns or 37.5 ns above, up to three port cycles in the synchronizer and
-one port cycle to the Start character. For an express frame to start at its
-gate opening, ``HOLD_ADVANCE`` must be at least this lateness plus the wait
-bound of section 7.4, which is 154.9 ns, or 179.9 ns when an entry shorter
-than 40 ns comes before the hold.
+one port cycle to the Start character. For the line to be free at the gate
+opening, ``HOLD_ADVANCE`` must be at least this lateness plus the 123.2 ns
+that such a fragment can take from its Start character to the end of its gap
+(8 preamble bytes, an unsplittable 127 bytes, the mCRC and a 15-byte gap),
+which is 161.3 ns, or 186.3 ns when an entry shorter than 40 ns comes
+before the hold.
 Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
 
 When core time jumps so that the current entry ended more than one cycle ago
