@@ -112,6 +112,26 @@ in this release.
   all. The gate engine takes about 88,000 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
   an entry shorter than 40 ns.
+* Hold rises ``HOLD_ADVANCE`` before the next entry only, so an entry with
+  the hold bit that follows an entry shorter than ``HOLD_ADVANCE`` gets less
+  advance, and none after an entry of zero length. Its express frame can
+  then start up to one unsplittable fragment late.
+* A change of the gate list takes effect 512 ns after its request at the
+  earliest, which is shorter than a long express frame. A frame selected
+  just before the change is judged against the change time, but one
+  selected before the request can run past it.
+* An express frame longer than every open span of its gate never fits, so
+  it stays at the head of its queue and the frames behind it are refused
+  under reason 6 until the list changes.
+* A time step is not detected while a list change is pending (interface
+  section 7.2), so the running entry can last for the length of the step.
+  After a backward step to before the base, the list restarts at the base
+  and holds its gates until then.
+* An on-time frame still pending 2 us after its window closed counts as
+  failed (interface section 9.2). A preemptable stream frame whose
+  continuation is held back for longer, or an outcome held in the queue
+  manager for longer, as while the queues of a port that went down are
+  flushed, gives a missing window although the frame turns good.
 * An express frame can be held back past its gate opening when entries
   shorter than 40 ns come before it and several gates open at once, because
   the engine looks up each gate's close beyond the next two entries one gate
