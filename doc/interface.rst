@@ -1128,15 +1128,28 @@ as its lock flag.
 9.6 Alarm
 ---------
 
-Every missing window increments the stream's count of consecutive misses,
-which saturates at 255, and every satisfied window and every commit clears
-it. A step does not clear it. A window counts when its end is known, so a
-window that closed with pending frames counts at its outcome or its bound
-(section 9.2). A window that closed before a commit of its stream or a
-re-arming step, and is decided or served only after it, changes no count,
-though a missing one still gives its event. Only a critical stream with a threshold other
-than 0 alarms, in the cycle its count reaches the threshold. When the count reaches the
-stream's miss threshold, ``wd_alarm_o`` is raised and held until software
+Each stream counts its consecutive missing windows in window order. Every
+missing window increments the count, which saturates at 255, and every
+satisfied window and every commit clears it. A step does not clear it. A
+window counts when its end is known, so a window that closed with pending
+frames counts at its outcome or its bound (section 9.2). While such a window
+waits, the ends of the stream's later windows are held back and applied
+after its own end. The count in ``WD_STATUS`` then stands at the window
+before the waiting one.
+
+The order is exact while at most one closed window of a stream waits at a
+time. When two or more wait together, the first of them to end is taken as
+the oldest, and the others count when they end, so the count can differ from
+the window order. A re-arming step discards the held ends, and the count
+keeps the value it had before them. A window that closed before a commit of
+its stream or a re-arming step, and is decided or served only after it,
+changes no count, though a missing one still gives its event.
+
+Only a critical stream with a threshold other than 0 alarms, in the cycle its
+count reaches the threshold. A run of held windows that reaches the
+threshold by itself alarms when its last window ends, and a run that needs
+the misses of the waiting window alarms when that window ends. When the
+count reaches the stream's miss threshold, ``wd_alarm_o`` is raised and held until software
 clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
 the stream handle and reason code 1 is injected (section 10.3). Requests for
 injected stops are queued, one per stream, served lowest stream first, and

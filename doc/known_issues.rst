@@ -96,6 +96,16 @@ in this release.
   windows can be flagged late. The watchdog's own testbench fills the store
   (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
   the top-level tests has not been measured.
+* The watchdog counts consecutive misses in window order only while at most
+  one closed window of a stream waits for outcomes (interface section 9.6).
+  Two wait together when a stream's frames are pending at two closes in a
+  row, as with frames that end near each close and P below the 2 us bound.
+  Their ends then count in the order they are known, so a miss, good, miss
+  sequence can alarm and a good, miss, miss sequence can fail to. A count
+  exact for any number of waiting windows needs the held ends kept per
+  window of the store rather than per stream, which has not been built.
+  ``wd_miss_order_large`` and ``wd_miss_order_small`` cover one waiting
+  window.
 * A forward time step below ``REARM_THRESH`` retires the closes inside the
   jump at once, before records counted just ahead of the step are judged.
   After a small backward step, a window whose only on-time frames fall in

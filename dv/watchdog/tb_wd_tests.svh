@@ -1332,6 +1332,69 @@ task automatic test_pending();
 endtask
 
 // ===========================================================================
+// Consecutive misses in window order
+// ===========================================================================
+
+// Good frames just after the opens of windows k_from to k_to, each known
+// good well before the close
+function automatic void open_frames(int stream, longint k_from, longint k_to);
+  for (longint k = k_from; k <= k_to; k++) begin
+    wd_frame f = make_frame(stream, 4 % NumPorts, ns(sched[stream].open_of(k)) + ns(10));
+    f.oc_delay = 20;
+    send(f);
+  end
+endfunction
+
+// Window 2 of each stream holds one frame whose outcome comes between the
+// closes of windows 3 and 4. Critical streams with a threshold of 2.
+task automatic test_miss_order();
+  longint  period = 1024;
+  longint  width = 200;
+  longint  base;
+  longint  stop_at;
+  bit      alarm_seen;
+  int      alarms_before;
+
+  // The outcome comes 1290 ns after the close of window 2
+  $display("phase: miss, good, miss with the first miss known last");
+  base = engine + 5000;
+  configure(9, base, period, width, 1, 1, 2);
+  run_cycles(150);
+  open_frames(9, 0, 1);
+  void'(close_frame(9, 2, 10, 0, OcFail, 1300));
+  open_frames(9, 3, 3);
+  alarms_before = irq_alarm_count;
+  alarm_seen    = 1'b0;
+  stop_at         = sched[9].close_of(4) + 200;
+  while (engine < stop_at) begin
+    run_cycles(1);
+    if (alarm) alarm_seen = 1'b1;
+  end
+  expect_misses(9, 1);
+  if (alarm_seen || irq_alarm_count != alarms_before) fail("miss, good, miss: alarm raised");
+  reg_expect(AddrAlarm, 32'h0);
+  stop_stream(9);
+
+  $display("phase: good, miss, miss with the good known last");
+  base = engine + 5000;
+  configure(10, base, period, width, 1, 1, 2);
+  run_cycles(150);
+  open_frames(10, 0, 1);
+  void'(close_frame(10, 2, 10, 1, OcGood, 1300));
+  run_until(sched[10].close_of(3) + 200);
+  expect_misses(10, 0);
+  run_until(sched[10].close_of(2) + 1500);
+  expect_misses(10, 1);
+  run_until(sched[10].close_of(4) + 200);
+  expect_misses(10, 2);
+  if (!alarm) fail("good, miss, miss: alarm not raised");
+  reg_expect(AddrAlarm, {16'd10, 15'h0, 1'b1});
+  stop_stream(10);
+  reg_write(AddrAlarm, 32'h1);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -1358,6 +1421,7 @@ task automatic run_test(string name);
     "random":         test_random();
     "same_cycle":     test_same_cycle();
     "pending":        test_pending();
+    "miss_order":     test_miss_order();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

@@ -96,6 +96,8 @@ module sl_watchdog
   logic                          handoff_valid;
   logic         [   StreamW-1:0] handoff_stream;
   logic         [   TimeNsW-1:0] handoff_close;
+  logic                          void_valid;
+  logic         [   StreamW-1:0] void_stream;
   logic                          alloc_next;
   logic                          alloc_valid;
   logic         [   StreamW-1:0] alloc_stream;
@@ -289,6 +291,8 @@ module sl_watchdog
       .alloc_stale_o     (alloc_stale),
       .alloc_stepped_o   (alloc_stepped),
       .alloc_close_o     (alloc_close),
+      .void_valid_o      (void_valid),
+      .void_stream_o     (void_stream),
       .oc_valid_o        (kept_oc_valid),
       .oc_stream_o       (kept_oc_stream),
       .oc_window_o       (kept_oc_window),
@@ -451,6 +455,8 @@ module sl_watchdog
       .clear_valid_i    (clear_valid),
       .clear_stream_i   (clear_stream),
       .clear_all_i      (step),
+      .void_valid_i     (void_valid),
+      .void_stream_i    (void_stream),
       .win_we_i         (win_we),
       .win_waddr_i      (win_waddr),
       .win_wdata_i      (win_wdata),

@@ -39,6 +39,9 @@ module sl_wd_service
     input  logic                          clear_valid_i,
     input  logic         [   StreamW-1:0] clear_stream_i,
     input  logic                          clear_all_i,
+    // Re-armed windows that the store found already resolved
+    input  logic                          void_valid_i,
+    input  logic         [   StreamW-1:0] void_stream_i,
     // Window state, own copy
     input  logic                          win_we_i,
     input  logic         [   StreamW-1:0] win_waddr_i,
@@ -333,7 +336,6 @@ module sl_wd_service
   logic                     ready;
   logic                     do_step;
   logic       [  MissW-1:0] miss_q     [NumStreams];
-  logic       [  MissW-1:0] miss_now;
   logic       [  MissW-1:0] miss_new;
 
   assign act = stage_valid[Stages-1];
@@ -342,7 +344,6 @@ module sl_wd_service
   assign act_op = op_q[Stages-1];
   assign act_end = end_q[Stages-1];
   assign act_win = win_q[Stages-1];
-  assign miss_now = miss_q[act_stream];
   assign missing    = (act_op == OpLate) || (act_op == OpRearm && act_end == EndMissing &&
                                              !act_win.quiet);
   assign need_link = (act_op == OpRearm) && !dropped;
@@ -351,26 +352,151 @@ module sl_wd_service
   assign do_step = act && ready;
   assign stall = act && !ready;
 
-  always_comb begin
-    miss_new = miss_now;
-    if (missing) begin
-      miss_new = (miss_now == '1) ? miss_now : miss_now + MissW'(1);
-    end else if (act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet)) begin
-      miss_new = '0;
+  // Changes of the count in window order. While a window of the stream
+  // waits in the store, the ends of its later windows are folded into a
+  // held sequence: the misses ahead of its first good window, whether it
+  // holds a good window, and the misses after its last good window. The
+  // waiting window's own end applies first and the held sequence after it.
+  typedef struct packed {
+    logic             good;
+    logic [MissW-1:0] head;
+    logic [MissW-1:0] tail;
+  } held_t;
+
+  logic  [NumStreams-1:0] hold_q;
+  held_t                  held_read;
+  held_t                  held_write;
+
+  // The acting stream's state is read a stage ahead. No other action of the
+  // stream can change it meanwhile, and a clear drops the action.
+  logic                   read_hold_q;
+  logic                   read_good_q;
+  logic  [     MissW-1:0] read_count_q;
+  logic  [     MissW-1:0] read_head_q;
+  logic  [     MissW-1:0] read_tail_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!stall) begin
+      read_hold_q  <= hold_q[stage_stream[Stages-2]];
+      read_count_q <= miss_q[stage_stream[Stages-2]];
     end
   end
 
+  sl_ram_1r1w #(
+      .Width($bits(held_t)),
+      .Depth(NumStreams)
+  ) u_held (
+      .clk_i  (clk_i),
+      .we_i   (do_step && !dropped),
+      .waddr_i(act_stream),
+      .wdata_i(held_write),
+      .re_i   (!stall && stage_valid[Stages-2]),
+      .raddr_i(stage_stream[Stages-2]),
+      .rdata_o(held_read)
+  );
+
+  assign read_good_q = held_read.good;
+  assign read_head_q = held_read.head;
+  assign read_tail_q = held_read.tail;
+
+  function automatic logic [MissW-1:0] miss_inc(logic [MissW-1:0] value);
+    return (value == '1) ? value : value + MissW'(1);
+  endfunction
+
+  function automatic logic [MissW-1:0] miss_add(logic [MissW-1:0] a, logic [MissW-1:0] b);
+    logic [MissW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[MissW] ? '1 : sum[MissW-1:0];
+  endfunction
+
+  logic             own_good;
+  logic             window_end;
+  logic             resolve;
+  logic             start_hold;
+  logic             reach;
+  logic [MissW-1:0] thresh;
+  logic [MissW-1:0] own_count;
+  logic [MissW-1:0] head_sum;
+  logic             hold_new;
+  logic             good_new;
+  logic [MissW-1:0] head_new;
+  logic [MissW-1:0] tail_new;
+  logic             start_q;
+
+  always_comb begin
+    thresh     = MissW'(act_win.thresh);
+    own_good   = act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
+    window_end = act_op == OpRearm && act_end != EndPending && !act_win.quiet;
+    resolve    = act_op == OpGood || act_op == OpLate;
+    start_hold = act_op == OpRearm && act_end == EndPending && !read_hold_q;
+
+    // Own end
+    own_count  = missing ? miss_inc(read_count_q) : own_good ? '0 : read_count_q;
+    head_sum   = miss_add(own_count, read_head_q);
+
+    miss_new   = own_count;
+    reach      = missing && own_count == thresh && own_count != read_count_q;
+    hold_new   = read_hold_q || start_hold;
+    good_new   = read_good_q && read_hold_q;
+    head_new   = read_hold_q ? read_head_q : '0;
+    tail_new   = read_hold_q ? read_tail_q : '0;
+
+    if (read_hold_q && resolve) begin
+      // Waiting window resolved, then the held sequence
+      miss_new = read_good_q ? read_tail_q : head_sum;
+      reach    = reach || (own_count < thresh && read_head_q < thresh && head_sum >= thresh);
+      hold_new = 1'b0;
+      good_new = 1'b0;
+      head_new = '0;
+      tail_new = '0;
+    end else if (read_hold_q && window_end) begin
+      // Later window held. A run that reaches the threshold without the
+      // waiting window alarms at once.
+      miss_new = read_count_q;
+      if (!missing) begin
+        good_new = 1'b1;
+        tail_new = '0;
+        reach    = 1'b0;
+      end else if (!read_good_q) begin
+        head_new = miss_inc(read_head_q);
+        reach    = head_new == thresh && head_new != read_head_q;
+      end else begin
+        tail_new = miss_inc(read_tail_q);
+        reach    = tail_new == thresh && tail_new != read_tail_q;
+      end
+    end
+  end
+
+  assign held_write = '{good: good_new, head: head_new, tail: tail_new};
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      start_q <= 1'b0;
+      hold_q  <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
         miss_q[s] <= '0;
       end
     end else begin
+      start_q <= do_step && !dropped && start_hold;
       if (do_step && !dropped) begin
         miss_q[act_stream] <= miss_new;
+        hold_q[act_stream] <= hold_new;
+      end
+
+      // A window found resolved at its move into the store holds nothing
+      if (void_valid_i && start_q) begin
+        hold_q[void_stream_i] <= 1'b0;
+      end
+
+      // A step drops the held sequences and a commit the stream's count too.
+      // A held sequence is read only while its stream holds, and starts
+      // empty with the hold.
+      if (clear_all_i) begin
+        hold_q <= '0;
       end
       if (clear_valid_i) begin
         miss_q[clear_stream_i] <= '0;
+        hold_q[clear_stream_i] <= 1'b0;
       end
     end
   end
@@ -438,8 +564,7 @@ module sl_wd_service
   assign ack_good_o = (act_op == OpGood);
   assign ack_rearm_o = (act_op == OpRearm);
 
-  assign alarm_valid_o  = do_step && !dropped && missing && act_win.critical && (act_win.thresh != '0) &&
-      (miss_new == MissW'(act_win.thresh)) && (miss_now != miss_new);
+  assign alarm_valid_o = do_step && !dropped && reach && act_win.critical && (act_win.thresh != '0);
   assign alarm_stream_o = act_stream;
 
   // ===========================================================================

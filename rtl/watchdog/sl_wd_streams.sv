@@ -51,6 +51,8 @@ module sl_wd_streams
     output logic                            alloc_stale_o,
     output logic                            alloc_stepped_o,
     output logic           [   TimeNsW-1:0] alloc_close_o,
+    output logic                            void_valid_o,
+    output logic           [   StreamW-1:0] void_stream_o,
     // Registered outcomes toward the store, and what they met there
     output logic                            oc_valid_o,
     output logic           [   StreamW-1:0] oc_stream_o,
@@ -369,6 +371,8 @@ module sl_wd_streams
         (clear_valid_i && clear_stream_i == handoff_stream_q);
     alloc_stepped_o = moved.stepped || clear_all_i;
     alloc_close_o = handoff_close_q;
+    void_valid_o = handoff_q && !moved.valid;
+    void_stream_o = handoff_stream_q;
   end
 
   // ===========================================================================
