@@ -910,6 +910,16 @@ the windows still open. A window that closed before it goes on waiting for
 its outcomes, and a re-arming step restarts its bound, which then ends 2 us
 after the step.
 
+The window tag is 8 bits wide. It advances by one at every close of the
+stream, and by two at every commit of the stream and every step that finds
+the stream armed. A stream is not armed again while a closed window waits
+for its re-arm, so its tag moves on by at most three before the window
+enters the store. A window in the store that sees sixteen commits of its
+stream or steps ends as failed at the sixteenth, as at its bound. Its bound
+therefore ends at most 32 us after its close, and with P of at least
+1,024 ns the tag moves on by less than 128 while the window waits, so no
+later window of the stream can carry its tag.
+
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails. A window counts at most 15 pending frames, and one that
 reaches 15 waits for a good outcome or the bound.

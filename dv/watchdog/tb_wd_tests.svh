@@ -1394,6 +1394,33 @@ task automatic test_miss_order();
   finish_test(3000);
 endtask
 
+// A window whose frame never resolves, with its stream committed sixteen
+// times while it waits. It ends as failed at the sixteenth commit.
+task automatic test_pending_moves();
+  longint base;
+  longint close;
+  longint before_last;
+  longint after_last;
+
+  base = engine + 5000;
+  configure(11, base, 1074, 400);
+  run_cycles(150);
+  open_frames(11, 0, 1);
+  void'(close_frame(11, 2, 30, 0, OcNone, -1));
+  close = sched[11].close_of(2);
+  run_until(close + 100);
+  stop_stream(11);
+  for (int i = 1; i < 15; i++) reg_write(stream_reg(11, OffCtrlS), 32'h0);
+  if (missing_at[11].size() != 0) fail("moves: window ended before the sixteenth commit");
+  before_last = engine;
+  reg_write(stream_reg(11, OffCtrlS), 32'h0);
+  after_last = engine;
+  if (after_last + 200 >= close + PendBound) fail("moves: the commits reach the bound");
+  run_until(close + PendBound + 500);
+  expect_late("moves", 11, close, before_last, after_last + 80);
+  finish_test(2000);
+endtask
+
 // ===========================================================================
 // Dispatch
 // ===========================================================================
@@ -1422,6 +1449,7 @@ task automatic run_test(string name);
     "same_cycle":     test_same_cycle();
     "pending":        test_pending();
     "miss_order":     test_miss_order();
+    "pending_moves":  test_pending_moves();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

@@ -50,6 +50,7 @@ module sl_wd_kept
 
   localparam int unsigned E = KeptEntries;
   localparam logic [PendW-1:0] PendMax = '1;
+  localparam logic [MoveW-1:0] MoveMax = '1;
 
   // Lowest and highest set bit of an entry vector, alone, by prefix trees
   function automatic logic [E-1:0] lowest_entry(logic [E-1:0] bits);
@@ -113,6 +114,8 @@ module sl_wd_kept
   logic [   WdWinW-1:0] tag_q         [E];
   logic [    PendW-1:0] pend_q        [E];
   logic [  TimeNsW-1:0] close_q       [E];
+  logic [    MoveW-1:0] moves_q       [E];
+  logic [    MoveW-1:0] moves_d       [E];
 
   logic [        E-1:0] valid_d;
   logic [        E-1:0] wait_d;
@@ -164,6 +167,7 @@ module sl_wd_kept
       stale_d[e] = stale_q[e];
       pend_d[e] = pend_q[e];
       restarted_d[e] = restarted_q[e];
+      moves_d[e] = moves_q[e];
       oc_match[e]   = oc_valid_i && valid_q[e] && wait_q[e] && stream_q[e] == oc_stream_i &&
           tag_q[e] == oc_window_i;
       ended = 1'b0;
@@ -195,9 +199,15 @@ module sl_wd_kept
         taken_d[e] = 1'b0;
       end
 
-      // Steps and commits
+      // Steps and commits. The sixteenth ends a record still waiting as
+      // failed, because its stream's window tag has moved on by 32 by then.
       if (step_i || (clear_valid_i && stream_q[e] == clear_stream_i)) begin
         stale_d[e] = 1'b1;
+        if (valid_d[e] && wait_d[e] && moves_q[e] == MoveMax) begin
+          wait_d[e] = 1'b0;
+          flag_d[e] = 1'b1;
+        end
+        moves_d[e] = (moves_q[e] == MoveMax) ? MoveMax : moves_q[e] + 1'b1;
       end
       if (step_i) begin
         restarted_d[e] = 1'b1;
@@ -212,6 +222,7 @@ module sl_wd_kept
         stale_d[e]     = alloc_stale_i;
         pend_d[e]      = alloc_pend_i;
         restarted_d[e] = alloc_stepped_i;
+        moves_d[e]     = '0;
       end
     end
   end
@@ -253,7 +264,8 @@ module sl_wd_kept
       step_time_q <= now_i;
     end
     for (int unsigned e = 0; e < E; e++) begin
-      pend_q[e] <= pend_d[e];
+      pend_q[e]  <= pend_d[e];
+      moves_q[e] <= moves_d[e];
       if (alloc_hot[e]) begin
         stream_q[e] <= alloc_stream_i;
         tag_q[e]    <= alloc_tag_i;

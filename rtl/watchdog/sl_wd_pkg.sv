@@ -42,6 +42,11 @@ package sl_wd_pkg;
   localparam int unsigned KeptIdxW = $clog2(KeptEntries);
   localparam int unsigned KeptCountW = $clog2(KeptEntries + 1);
 
+  // A record of the store ends as failed at the sixteenth commit of its
+  // stream or step, so that its stream's window tag cannot come round to its
+  // own while it waits
+  localparam int unsigned MoveW = 4;
+
   // Engine time bits that the due entries and pending bounds compare
   localparam int unsigned CloseLoW = 20;
   localparam int unsigned DeadlineW = 24;

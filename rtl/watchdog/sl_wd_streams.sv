@@ -293,7 +293,10 @@ module sl_wd_streams
       end
 
       // A new configuration or a time step drops every window still open. The
-      // tag moves on by two so that verdicts still in the lanes match nothing.
+      // tag of an armed stream moves on by two so that verdicts still in the
+      // lanes match nothing. An unarmed stream gives no verdicts, and keeping
+      // its tag bounds how far the tag moves while a closed window waits for
+      // its re-arm.
       // A closed window keeps waiting for its outcomes, and missing events of
       // windows already retired still go out, but neither changes the count
       // of misses any more.
@@ -302,7 +305,7 @@ module sl_wd_streams
         closed_d[s].stepped = closed_d[s].stepped || clear_all_i;
         cur_d[s]            = '0;
         next_d[s]           = '0;
-        tag_d[s]            = tag_q[s] + WdWinW'(2);
+        tag_d[s]            = tag_q[s] + (armed_q[s] ? WdWinW'(2) : WdWinW'(0));
         armed_d[s]          = 1'b0;
         quiet_d[s]          = 1'b0;
         drop_d[s]           = 1'b1;
@@ -354,6 +357,7 @@ module sl_wd_streams
   // which the stream's own next state applies in the same way
   closed_t             moved;
   logic                moved_hit;
+  logic                moved_clear;
   logic    [PendW-1:0] moved_pend;
 
   always_comb begin
@@ -361,14 +365,14 @@ module sl_wd_streams
     moved_hit       = oc_valid_q && oc_q.stream == handoff_stream_q && moved.valid &&
         !moved.ended && oc_q.window == moved.tag;
     moved_pend = moved_hit ? pend_dec(moved.pend) : moved.pend;
+    moved_clear = clear_all_i || (clear_valid_i && clear_stream_i == handoff_stream_q);
     alloc_next_o = handoff_q;
     alloc_valid_o = handoff_q && moved.valid && !(moved_hit && oc_good);
     alloc_stream_o = handoff_stream_q;
     alloc_tag_o = moved.tag;
     alloc_pend_o = moved_pend;
     alloc_ended_o = moved.ended || (moved_hit && moved_pend == '0);
-    alloc_stale_o   = moved.stale || clear_all_i ||
-        (clear_valid_i && clear_stream_i == handoff_stream_q);
+    alloc_stale_o = moved.stale || moved_clear;
     alloc_stepped_o = moved.stepped || clear_all_i;
     alloc_close_o = handoff_close_q;
     void_valid_o = handoff_q && !moved.valid;
