@@ -880,8 +880,10 @@ any of the following holds:
 Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. A frame
 whose port was reset before its header record was formed (section 9.3) does
 not reach the watchdog at all, so it gets no verdict and is not counted. An
-on-time verdict carries a window tag that advances at every re-arm, commit
-and step, so an outcome of an older window matches nothing.
+on-time verdict carries the tag of its window, and the frame's outcome finds
+that window by it: the stream's current or next window, or a closed window
+that still waits for outcomes (section 9.2). A verdict or outcome of a window
+that a commit or step dropped while it was open matches nothing.
 
 9.2 Pending frames and outcomes
 -------------------------------
@@ -908,7 +910,8 @@ verdict, so it finds its window also after later windows of the stream have
 closed. A commit of the stream or a re-arming step drops only
 the windows still open. A window that closed before it goes on waiting for
 its outcomes, and a re-arming step restarts its bound, which then ends 2 us
-after the step.
+after the step. The window keeps its close, and its late missing event
+carries that close as its stamp, also when its bound ran from a step.
 
 The window tag is 8 bits wide. It advances by one at every close of the
 stream, and by two at every commit of the stream and every step that finds
@@ -933,7 +936,11 @@ is satisfied or its late missing event has left. A record that waits for
 outcomes holds at least one frame between its verdict and its outcome, unless
 it waits for its bound. The store is sized as in the table below. Frames of 64 bytes
 end every 67.2 ns at line rate, so two ended frames per port allow an
-outcome up to 134 ns after its frame's end.
+outcome up to 134 ns after its frame's end. The table does not provide for
+records that wait for their bound with no frame in flight, as a window
+whose count reached 15 or whose frames' outcomes never come. Each such
+record keeps its place up to 2 us after its close, or after the last
+re-arming step.
 
 .. list-table:: Records of the store
    :header-rows: 1
@@ -961,10 +968,15 @@ while at least nine records are free, so every such window finds a record.
 While fewer are free, those re-arms wait until outcomes, bounds and late
 missing events free records, and the re-arms of other streams go on. The next
 close of a waiting stream is then loaded late and flagged late but correctly
-(section 9.3), and its frames judged meanwhile can get no verdict. No window
-is lost, and no satisfied window is reported missing. A completion
-held in the queue manager (section 5.3) can keep more frames of a port
-between verdict and outcome than the table allows for.
+(section 9.3). Frames judged meanwhile are judged against the closed window,
+so frames of the next window get their verdicts, while a frame stamped two
+periods or more past the open of the closed window gets no verdict. A re-arm
+that waits less than 2P - W after the close therefore loses no verdict. A
+longer wait, which takes records held to their bound, can leave a window
+after the next one without the verdict of its on-time frame, and that window
+is then reported missing.
+A completion held in the queue manager (section 5.3) can keep more frames of
+a port between verdict and outcome than the table allows for.
 
 9.3 Missing flags
 -----------------
@@ -1107,12 +1119,14 @@ its window. Their worst figures are listed below.
 9.4 Time steps
 --------------
 
-Engine time is the largest core time seen. After a small backward step engine
-time holds until core time passes it again, and a frame judged while it holds
-gets no verdict, because its corrected stamp lies below engine time. A step
-larger than ``REARM_THRESH`` in either direction re-arms every enabled stream
-at the first window whose close lies after the new time, and the windows that
-were open across the step get no verdict.
+Engine time is the largest core time seen since the last step larger than
+``REARM_THRESH``. After a small backward step engine time holds until core
+time passes it again, and a frame judged while it holds gets no verdict,
+because its corrected stamp lies below engine time. A step larger than
+``REARM_THRESH`` in either direction loads the new core time into engine
+time, also when it lies behind. It re-arms every enabled stream at the first
+window whose close lies after the new time, and the windows that were open
+across the step get no verdict.
 
 9.5 Events and the log
 ----------------------
@@ -1390,6 +1404,23 @@ in the table below.
    * - Two windows of one stream are declared missing in one cycle
      - Each pulses ``wd_missing_o`` in a cycle of its own and gives its own
        event
+   * - A frame outcome arrives in the cycle the service engine moves its
+       window into the store
+     - The outcome is applied to the window first, and the window moves as
+       it stands after it. A window made good takes no record, and one whose
+       last pending frame failed moves in as missing.
+   * - ``WD_CTRL_S`` committed after a window's close time but before the
+       close is declared
+     - The window still counts as open and is dropped. It gives no missing
+       event and changes no count.
+   * - ``WD_CTRL_S`` committed after a window closed with pending frames
+       and before it moves into the store, also while its re-arm waits for
+       a record
+     - The window still moves into the store and waits for its outcomes. A
+       missing one gives its flag and event but changes no count.
+   * - A re-arming step in the cycle a waiting window's bound expires
+     - The bound is applied first, so the window ends as missing. It gives
+       its flag and event and changes no count.
    * - Both replicas of a frame complete in one cycle
      - Judged by recovery in enqueue order, one after the other. Which
        replica is enqueued first is free (section 6.5). That one is accepted

@@ -106,6 +106,11 @@ in this release.
   window of the store rather than per stream, which has not been built.
   ``wd_miss_order_large`` and ``wd_miss_order_small`` cover one waiting
   window.
+* A re-arm that waits longer than 2P - W for a record in the watchdog's
+  store leaves frames of the window after the next one without verdicts,
+  and that window is then reported missing although it had a good on-time
+  frame (interface section 9.2). Such a wait needs the store held nearly
+  full by records that wait for their bound. No test reaches it.
 * A forward time step below ``REARM_THRESH`` retires the closes inside the
   jump at once, before records counted just ahead of the step are judged.
   After a small backward step, a window whose only on-time frames fall in
