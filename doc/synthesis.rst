@@ -143,6 +143,7 @@ sl_watchdog        fakeregfile_128x64  event log             8
 sl_watchdog        fakeregfile_128x64  schedule, close       6
                                        wheel
 sl_watchdog        fakeram7_256x32     register stage        4
+sl_watchdog        fakeregfile_128x64  held miss runs        2
 =================  ==================  ====================  ======
 
 The macros are simulated by models of their pins in ``syn/models``. A
@@ -218,7 +219,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,948   11,242.9       0     731     641      819       501  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        260,898   51,678.3      52    17.4       -      533        17  ``make synth-sl_watchdog``
+sl_watchdog        267,770   52,680.6      54    48.0       -      355         7  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9  ``make synth-sl_tsn_switch``
