@@ -916,8 +916,10 @@ any of the following holds:
 Such frames of an enabled stream are counted in ``WD_NO_VERDICT``. A frame
 whose port was reset before its header record was formed (section 9.3) does
 not reach the watchdog at all, so it gets no verdict and is not counted. An
-on-time verdict carries a window tag that advances at every re-arm, commit
-and step, so an outcome of an older window matches nothing.
+on-time verdict carries the tag of its window, and the frame's outcome finds
+that window by it: the stream's current or next window, or a closed window
+that still waits for outcomes (section 9.2). A verdict or outcome of a window
+that a commit or step dropped while it was open matches nothing.
 
 9.2 Pending frames and outcomes
 -------------------------------
@@ -944,7 +946,18 @@ verdict, so it finds its window also after later windows of the stream have
 closed. A commit of the stream or a re-arming step drops only
 the windows still open. A window that closed before it goes on waiting for
 its outcomes, and a re-arming step restarts its bound, which then ends 2 us
-after the step.
+after the step. The window keeps its close, and its late missing event
+carries that close as its stamp, also when its bound ran from a step.
+
+The window tag is 8 bits wide. It advances by one at every close of the
+stream, and by two at every commit of the stream and every step that finds
+the stream armed. A stream is not armed again while a closed window waits
+for its re-arm, so its tag moves on by at most three before the window
+enters the store. A window in the store that sees sixteen commits of its
+stream or steps ends as failed at the sixteenth, as at its bound. Its bound
+therefore ends at most 32 us after its close, and with P of at least
+1,024 ns the tag moves on by less than 128 while the window waits, so no
+later window of the stream can carry its tag.
 
 A window satisfied by one replica therefore stays satisfied when the other
 replica fails. A window counts at most 15 pending frames, and one that
@@ -959,7 +972,11 @@ is satisfied or its late missing event has left. A record that waits for
 outcomes holds at least one frame between its verdict and its outcome, unless
 it waits for its bound. The store is sized as in the table below. Frames of 64 bytes
 end every 67.2 ns at line rate, so two ended frames per port allow an
-outcome up to 134 ns after its frame's end.
+outcome up to 134 ns after its frame's end. The table does not provide for
+records that wait for their bound with no frame in flight, as a window
+whose count reached 15 or whose frames' outcomes never come. Each such
+record keeps its place up to 2 us after its close, or after the last
+re-arming step.
 
 .. list-table:: Records of the store
    :header-rows: 1
@@ -987,10 +1004,15 @@ while at least nine records are free, so every such window finds a record.
 While fewer are free, those re-arms wait until outcomes, bounds and late
 missing events free records, and the re-arms of other streams go on. The next
 close of a waiting stream is then loaded late and flagged late but correctly
-(section 9.3), and its frames judged meanwhile can get no verdict. No window
-is lost, and no satisfied window is reported missing. A completion
-held in the queue manager (section 5.3) can keep more frames of a port
-between verdict and outcome than the table allows for.
+(section 9.3). Frames judged meanwhile are judged against the closed window,
+so frames of the next window get their verdicts, while a frame stamped two
+periods or more past the open of the closed window gets no verdict. A re-arm
+that waits less than 2P - W after the close therefore loses no verdict. A
+longer wait, which takes records held to their bound, can leave a window
+after the next one without the verdict of its on-time frame, and that window
+is then reported missing.
+A completion held in the queue manager (section 5.3) can keep more frames of
+a port between verdict and outcome than the table allows for.
 
 9.3 Missing flags
 -----------------
@@ -1133,12 +1155,14 @@ its window. Their worst figures are listed below.
 9.4 Time steps
 --------------
 
-Engine time is the largest core time seen. After a small backward step engine
-time holds until core time passes it again, and a frame judged while it holds
-gets no verdict, because its corrected stamp lies below engine time. A step
-larger than ``REARM_THRESH`` in either direction re-arms every enabled stream
-at the first window whose close lies after the new time, and the windows that
-were open across the step get no verdict.
+Engine time is the largest core time seen since the last step larger than
+``REARM_THRESH``. After a small backward step engine time holds until core
+time passes it again, and a frame judged while it holds gets no verdict,
+because its corrected stamp lies below engine time. A step larger than
+``REARM_THRESH`` in either direction loads the new core time into engine
+time, also when it lies behind. It re-arms every enabled stream at the first
+window whose close lies after the new time, and the windows that were open
+across the step get no verdict.
 
 9.5 Events and the log
 ----------------------
@@ -1164,15 +1188,28 @@ as its lock flag.
 9.6 Alarm
 ---------
 
-Every missing window increments the stream's count of consecutive misses,
-which saturates at 255, and every satisfied window and every commit clears
-it. A step does not clear it. A window counts when its end is known, so a
-window that closed with pending frames counts at its outcome or its bound
-(section 9.2). A window that closed before a commit of its stream or a
-re-arming step, and is decided or served only after it, changes no count,
-though a missing one still gives its event. Only a critical stream with a threshold other
-than 0 alarms, in the cycle its count reaches the threshold. When the count reaches the
-stream's miss threshold, ``wd_alarm_o`` is raised and held until software
+Each stream counts its consecutive missing windows in window order. Every
+missing window increments the count, which saturates at 255, and every
+satisfied window and every commit clears it. A step does not clear it. A
+window counts when its end is known, so a window that closed with pending
+frames counts at its outcome or its bound (section 9.2). While such a window
+waits, the ends of the stream's later windows are held back and applied
+after its own end. The count in ``WD_STATUS`` then stands at the window
+before the waiting one.
+
+The order is exact while at most one closed window of a stream waits at a
+time. When two or more wait together, the first of them to end is taken as
+the oldest, and the others count when they end, so the count can differ from
+the window order. A re-arming step discards the held ends, and the count
+keeps the value it had before them. A window that closed before a commit of
+its stream or a re-arming step, and is decided or served only after it,
+changes no count, though a missing one still gives its event.
+
+Only a critical stream with a threshold other than 0 alarms, in the cycle its
+count reaches the threshold. A run of held windows that reaches the
+threshold by itself alarms when its last window ends, and a run that needs
+the misses of the waiting window alarms when that window ends. When the
+count reaches the stream's miss threshold, ``wd_alarm_o`` is raised and held until software
 clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
 the stream handle and reason code 1 is injected (section 10.3). Requests for
 injected stops are queued, one per stream, served lowest stream first, and
@@ -1408,6 +1445,23 @@ in the table below.
    * - Two windows of one stream are declared missing in one cycle
      - Each pulses ``wd_missing_o`` in a cycle of its own and gives its own
        event
+   * - A frame outcome arrives in the cycle the service engine moves its
+       window into the store
+     - The outcome is applied to the window first, and the window moves as
+       it stands after it. A window made good takes no record, and one whose
+       last pending frame failed moves in as missing.
+   * - ``WD_CTRL_S`` committed after a window's close time but before the
+       close is declared
+     - The window still counts as open and is dropped. It gives no missing
+       event and changes no count.
+   * - ``WD_CTRL_S`` committed after a window closed with pending frames
+       and before it moves into the store, also while its re-arm waits for
+       a record
+     - The window still moves into the store and waits for its outcomes. A
+       missing one gives its flag and event but changes no count.
+   * - A re-arming step in the cycle a waiting window's bound expires
+     - The bound is applied first, so the window ends as missing. It gives
+       its flag and event and changes no count.
    * - Both replicas of a frame complete in one cycle
      - Judged by recovery in enqueue order, one after the other. Which
        replica is enqueued first is free (section 6.5). That one is accepted
