@@ -13,8 +13,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding is a concrete case that fails on the
 plan as written. The plan was fixed for every finding except where a reason is
 given. A second reading of the plan against the requirements added the cases
-of section 3. Each row names the test or run that covers the case, or says
-that its unit is not built yet.
+of section 3, and the mechanisms revised after they were built were reviewed
+in the same way (section 5). Each row names the test or run that covers the
+case, says that its unit is not built yet, or gives None where the finding
+was answered in the specification or left open.
 
 2 First review
 ==============
@@ -275,3 +277,174 @@ through the parts that were still to be built. The findings are listed below.
        drop.
      - ``wd_steps_large``, ``top_wd_v5_large_s2114``
 
+
+5 Review of the revised watchdog store, gate fit and class change
+=================================================================
+
+The store of closed windows (interface section 9.2), the fit against the
+real close of a gate (7.2) and the wait of a queue that changes class
+(section 12) replaced parts of the plan after it was built. One reviewer
+with only the requirements and the revised specification worked cases
+through them and recomputed their budgets. The findings are listed below.
+Findings that the design met already were answered in the specification.
+
+.. list-table:: Review of the revised mechanisms
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - D1
+     - A port goes down with its queues full, and its flush holds the
+       outcomes of frames of other ports in the queue manager. Windows whose
+       good frame is still pending 2 us after the close are declared
+       missing, and the store runs short of records.
+     - high
+     - None in this release. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D2
+     - A preemptable stream frame whose continuation is held back for more
+       than 2 us resolves after the bound, so a satisfied window is declared
+       missing.
+     - high
+     - None in this release. The bound is the specification's. Listed in
+       ``doc/known_issues.rst``.
+     - None
+   * - D3
+     - A late outcome of window k is counted after window k+1 was judged,
+       which gives a false alarm on miss, good, miss, and no alarm on two
+       real misses in a row.
+     - high
+     - Results of later windows are held while an older window of the
+       stream waits and are applied in window order. Exact for one waiting
+       window per stream. Two waiting windows are listed in
+       ``doc/known_issues.rst``.
+     - ``wd_miss_order_large``, ``wd_miss_order_small``
+   * - D4
+     - A stream that waits for a free record gives no verdict to a frame of
+       the window after next, which can then be declared missing.
+     - high
+     - None. The behaviour is stated in section 9.2 and listed in
+       ``doc/known_issues.rst``.
+     - None
+   * - D5
+     - The sizing of the store leaves out records held to their bound with
+       no frame in flight, and assumes outcomes within 134 ns of frame end.
+     - medium
+     - Both stated in section 9.2. The store was not resized.
+     - ``wd_pending_large`` (store filled)
+   * - D6
+     - A step restarts a record's bound, and the late missing event must
+       still carry the window's close.
+     - medium
+     - No fault. The record keeps the close, stated in section 9.2.
+     - ``wd_pending_large``, ``wd_pending_small`` (step phase)
+   * - D7
+     - Commits and steps advance a stream's window tag while a record of
+       the stream waits, so a new window's outcome could match the record.
+     - medium
+     - A record ends as failed at the 16th commit or step of its stream,
+       and the tag advances only for an armed stream.
+     - ``wd_pending_moves_large``, ``wd_pending_moves_small``
+   * - D8
+     - No outcome stated for an outcome meeting the move into the store, a
+       commit before a close is declared, a step in the cycle of a bound,
+       and engine time after a large backward step.
+     - medium
+     - Four rows of section 12 and one sentence of section 9.4.
+     - None
+   * - D9
+     - After a step larger than ``REARM_THRESH`` the streams are armed one
+       at a time, so the last is unwatched for about 51 us.
+     - high
+     - None in this release. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D10
+     - With ``LATENCY_COMP`` at its reset value an express frame selected
+       100 ns before the close behind a preemptable tail ends after the
+       close.
+     - high
+     - Section 7.2 states what ``LATENCY_COMP`` must cover. The idle-egress
+       time from selection to Start is not given.
+     - None
+   * - D11
+     - A change takes effect 512 ns after its request, less than one long
+       express frame, so a frame selected before the request runs past it.
+     - high
+     - None in this release. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D12
+     - Hold looks one entry ahead, so an entry with the hold bit behind a
+       short entry gets less advance than ``HOLD_ADVANCE``.
+     - high
+     - None in this release. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D13
+     - A backward step to before the list's base holds the gates until the
+       base.
+     - high
+     - None. Cycles start at base + n x cycle with n of zero or more, as
+       section 7.2 states. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D14
+     - A step during a long pending change is not detected, so the running
+       entry lasts for the length of the step.
+     - high
+     - None. Stated in section 7.2 and listed in ``doc/known_issues.rst``.
+     - None
+   * - D15
+     - An entry that starts after the end of the cycle is taken as the
+       close, 26 ns after the real one.
+     - medium
+     - No fault. Only entries that start before the cycle time run, as
+       section 7.2 now states.
+     - ``sched_close_cut_large``, ``sched_close_cut_small``
+   * - D16
+     - The latency of the close lookup was given only as about five cycles
+       a gate, so eligibility could not be modelled.
+     - medium
+     - Section 7.2 gives the cycles of each lookup, its order and the close
+       that applies until it ends.
+     - ``sched_close_large``, ``sched_close_small``
+   * - D17
+     - An express frame longer than every open span of its gate never fits
+       and blocks its queue.
+     - high
+     - None in this release. Listed in ``doc/known_issues.rst``.
+     - None
+   * - D18
+     - A frame of the old class lost to a port reset might hold its queue's
+       wait for ever.
+     - high
+     - No fault. A port going down ends every wait, as section 12 now
+       states.
+     - ``sched_order_large``, ``top_class_order_large_s2701``
+   * - D19
+     - Whether a queue that waits is eligible in its new class, and whether
+       a write that keeps a queue's class makes it wait, were not stated.
+     - medium
+     - Stated in section 12. A waiting queue is not eligible, and only a
+       queue whose class changed with frames in flight waits.
+     - ``sched_order_large``, ``sched_order_small``
+   * - D20
+     - A change of a stream's queue under traffic lets its next frame leave
+       ahead of its backlog.
+     - medium
+     - Section 6.5 states that order holds while the stream's queue stays
+       the same.
+     - None
+   * - D21
+     - The hold lateness after short entries and the least useful
+       ``HOLD_ADVANCE`` were not given.
+     - low
+     - Both stated in section 7.2.
+     - None
+   * - D22
+     - Sections 9.1 and 9.2 disagreed on whether an outcome finds a window
+       that has closed.
+     - low
+     - Section 9.1 reworded.
+     - None
