@@ -26,16 +26,17 @@ Every feature of the specification is built. The items below are not done
 in this release.
 
 * The whole switch misses the core clock before layout at the slow corner
-  by 94.7 ps at four endpoints (``make synth-sl_tsn_switch``,
-  ``doc/synthesis.rst`` section 4). All four are in the time core's copy of
-  ptp time, from the offset into a part's 32-bit carry chain (``off_q`` to
-  ``copy_cy_q`` and ``copy_part_q``), a path that the time core alone meets
-  with 144.7 ps to spare. The best run of the whole switch missed by
-  41.4 ps at six endpoints, before the last changes of the scheduler, the
-  time core and the watchdog. The time core's paths have had two rounds of
-  changes, so this miss is listed rather than fixed in this release. Every
-  unit alone meets the core clock, the port clocks are met everywhere, and
-  the layout estimate of the whole switch meets the clock with 7.9 ps.
+  by 68.2 ps at 70 endpoints (``make synth-sl_tsn_switch``,
+  ``doc/synthesis.rst`` section 4). All are in the gate window of one
+  port's gate engine, from the slots in use through the cut search and the
+  advance to the slot and arithmetic selects (``u_window.used_q`` to
+  ``u_window.pipe_q`` and ``slot_q``), a path that the scheduler alone
+  meets with 142 ps to spare. The best run of the whole switch missed by
+  41.4 ps at six endpoints. The paths of the whole switch have had several
+  rounds of changes, so this miss is listed rather than fixed in this
+  release. Every unit alone meets the core clock, the port clocks are met
+  everywhere, and the layout estimate of the whole switch meets the clock
+  with 30.1 ps.
 * Placement and routing was run unit by unit (``make pnr-UNIT``) on the
   seven units without RAM macros: ``sl_regs``, ``sl_tx_mac``,
   ``sl_rx_mac``, ``sl_time_core``, ``sl_time_replica``, ``sl_port`` and
@@ -48,11 +49,6 @@ in this release.
   not give yet. The whole switch is not laid out, as it is far past the size
   of a single layout. No gate-level simulation of a routed netlist and no
   GDS merge were run.
-* The whole switch has not been synthesized with the crossing bounds that
-  replaced its clock groups (``make synth-sl_tsn_switch``). Its constraints
-  were read on their own by the synthesis program, and every bound found
-  its registers in all eight ports. Its row in ``doc/synthesis.rst``
-  section 4 comes from the run with clock groups.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
   runs with zero delay. On the large build's netlist the target's ``idle``
   and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,

@@ -116,7 +116,7 @@ u_queue_mgr.g_port[0..7].u_rings.u_desc_ram      1r1w        512     63     fake
 u_queue_mgr.g_port[0..7].u_rings.u_len_ram       1r1w        128     48     fakeregfile_128x64  1 x 1             8 
 ===============================================  ==========  ======  =====  ==================  ================  ======
 
-The whole switch holds 245 macros (``make synth-sl_tsn_switch``). The
+The whole switch holds 251 macros (``make synth-sl_tsn_switch``). The
 classifier's ``u_fwd_stage`` (256 x 8) and ``u_install.u_slot`` (256 x 10)
 stay flop arrays. In the small build the data
 banks, link RAMs, key RAMs, lookup tables (16 x 264, on ten fakeram7_64x28),
@@ -222,36 +222,28 @@ sl_estop           131,189   18,110.5       0    58.8       -      431        25
 sl_watchdog        267,770   52,680.6      54    48.0       -      355         7  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,286,123  332,317.1     245   -94.7     424    1,355       7.9  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,331,848  342,184.8     251   -68.2     454      496      30.1  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-94.7 ps at four endpoints, all in the time core. The rows of the receive MAC
-and the replica were measured on the RTL of this release with the crossing
-bounds of section 1. The row of the port was measured on
-the RTL with the counts of frames sent per class, and the scheduler's on the
-RTL with the gate engine's close table, each before the other change, the port's with clock
-groups in place of the crossing bounds. Those of the register block, the
-transmit MAC, the time core and the stop path were measured again with the
-same figures. The rows of the watchdog, the buffer and the queue manager were
-measured on the RTL of this release. The whole switch's row and its count
-of 245 macros were measured before the receive MAC's last change, before
-the watchdog's store of closed windows (interface section 9.2) and with clock groups in place of the
-crossing bounds, so the whole switch has not been synthesized with its
-crossing bounds. Its constraints were read on their own by the synthesis
-program, without synthesis, and every bound found its registers in all eight
-ports with no warning. The classifier's row predates one gate added to its
-result output, and the row of the sequence unit comes from an earlier run on
-RTL that has not changed since. The worst core path of the scheduler alone
-(25.2 ps) starts at a configuration input, whose delay in the unit's
+68.2 ps at 70 endpoints, all in the gate window of one port's gate engine.
+The rows of the receive MAC, the replica, the scheduler, the port, the
+watchdog and the whole switch were measured on the RTL of this release with
+the crossing bounds of section 1. Those of the register block, the transmit
+MAC, the time core and the stop path were measured again on it with the same
+figures. The rows of the buffer and the queue manager were measured on RTL
+that has not changed since. The classifier's row predates one gate added to
+its result output, and the row of the sequence unit comes from an earlier
+run on RTL that has not changed since. The worst core path of the scheduler
+alone (142 ps) starts at a configuration input, whose delay in the unit's
 constraints stands for the register block outside it.
 
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in
 the whole switch, and paths near the clock move between runs with no change
-of their RTL. The whole switch was run five times while the paths it showed
+of their RTL. The whole switch was run seven times while the paths it showed
 were fixed. Its results are listed in the following table.
 
 ===  ===================================================  ========  =========
@@ -264,7 +256,12 @@ Run  RTL                                                  Core      Endpoints
      scheduler division step
 4    scheduler window, time core slope, walker slots      -75.1     6
 5    watchdog stop pick and late-tag decode, buffer read  -94.7     4
-     order, voided results (this release)
+     order, voided results
+6    fit against the real gate close, step hold, class    -62.1     19
+     wait, watchdog store of closed windows, receive
+     decoder, crossing bounds
+7    watchdog miss counts in window order and tag bound   -68.2     70
+     (this release)
 ===  ===================================================  ========  =========
 
 The paths that failed in the last three runs are listed in the following
@@ -272,22 +269,28 @@ table, with the worst slack in ps of each group of endpoints. "Met" marks a
 path that does not fail in that run.
 
 ===========  ==========================================================  =======  =======  =======
-Unit         Path (start to end)                                         Run 3    Run 4    Run 5
+Unit         Path (start to end)                                         Run 5    Run 6    Run 7
 ===========  ==========================================================  =======  =======  =======
-time core    ``off_q`` to ``copy_cy_q``                                  met      met      -94.7
-time core    ``off_q`` to ``copy_part_q``                                met      met      -34.7
-watchdog     ``inj_pend_q`` to ``inj_cand_stream_q``                     met      -75.1    met
-watchdog     ``u_service.stage_stream`` to ``u_streams.late_tag_q``      met      -71.6    met
-scheduler    ``u_window.used_q`` to ``u_window.pipe_q``                  -41.4    met      met
-time core    ``rate_q`` to ``slope_q``                                   -24.7    met      met
-watchdog     ``u_time.engine_q`` to ``u_wheel.walk_next_q``              -16.5    met      met
+scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      met      -62.1    -68.2
+time core    ``off_q`` to ``copy_cy_q``                                  -94.7    met      met
+time core    ``off_q`` to ``copy_part_q``                                -34.7    met      met
+time core    ``rate_q`` to ``slope_q``                                   met      -38.3    met
+stop path    ``u_entries.wait_q`` to ``u_egress.rp_q``                   met      -4.2     met
+watchdog     ``u_time.started_q`` to ``u_arm.step_arm_q``                met      -3.4     met
 ===========  ==========================================================  =======  =======  =======
+
+The scheduler's path runs from the slots in use in a gate window, through
+the search for the slot that a list change cuts and the advance, to the
+select of every slot and its arithmetic. The scheduler alone meets the clock
+with 142 ps to spare, and the path has failed in the whole switch in three of
+the last five runs.
 
 The time core keeps its copy of ptp time in three parts of 32 bits, and the
 carry out of each part is added to the part above at the next edge. Each
 part sums the copy, the rate and the gated offset in carry-save form ahead
-of a 32-bit carry chain, which misses the clock in the whole switch. The time
-core alone meets the clock on this path with 144.7 ps to spare.
+of a 32-bit carry chain, which missed the clock in run 5 of the whole switch
+and met it in runs 6 and 7. The time core alone meets the clock on this path
+with 144.7 ps to spare.
 
 The fixes of this release follow three rules, because synthesis builds
 every adder and comparison as a ripple chain, folds a carry select formed
