@@ -659,14 +659,13 @@ most one such frame per port.
 7.2 Gate lists and hold
 -----------------------
 
-Each port has a gate control list of up to 64 entries, each an interval in
-ns, eight gate bits (one per queue) and a hold bit, with a base time and a
-cycle time. Cycles start at base + n x cycle for every n >= 0, and none
-starts before the base. The entries run in order from
-each cycle start. An entry is cut at the end of the cycle, and when the
-entries end before it, the gates of the last entry stay until the cycle ends.
-A port whose gate engine is disabled (``GATE_CTRL[0]`` clear, the reset state)
-has every gate open and never holds.
+Each port has a gate control list of up to 64 entries, each an interval in ns,
+eight gate bits (one per queue) and a hold bit, with a base time and a cycle
+time. Cycles start at base + n x cycle for every n >= 0, and none starts
+before the base. The entries run in order from each cycle start. An entry is
+cut at the end of the cycle, and when the entries end before it, the gates of
+the last entry stay until the cycle ends. A port whose gate engine is disabled
+(``GATE_CTRL[0]`` clear, the reset state) has every gate open and never holds.
 
 A queue is eligible when it is non-empty, its gate is open and, for an
 express queue, its head frame can end before the gate closes. The frame's
@@ -690,36 +689,34 @@ whose last four cells can still be in the transmit crossing when the next
 frame is selected. With ``LATENCY_COMP`` at its reset value of 0 the fit
 check counts none of this.
 
-The engine holds the running entry and the next two in a window. A close
-that falls in the window is the end of the entry before the one that shuts
-the gate, and until the four-stage arithmetic of that end has settled, the
-end of an earlier entry in the window stands for it. The list walker reads
-an entry when a place in the window is free and places it four core cycles
-later.
-In the next core cycle the engine starts to look up, beyond the window, the
-close of each gate that the placed entry keeps open and whose close is not
-already known, one gate at a time from queue 0 up. Each lookup takes six
-core cycles, or three for a gate that no entry shuts, plus one for each
-cycle in which the walker reads the list, and the fit check uses the close
-from the second core cycle after the lookup ends. A close stays known while
-the entries placed later keep the gate open. Placing an entry abandons a
-lookup that has not yet asked for the closing entry's offset, and the
-close of every gate that the placed entry shuts, and such lookups start
-again for the placed entry. Looking up all eight gates takes 48 core cycles (120 ns). A
-gate open in every entry of the window whose close is not yet known is
-judged against the end of the second next entry, or of the next or the
-running entry while the later ones have been in the window for less than
-four core cycles, so that a frame can wait but never overruns its close.
-The offsets of a list's entries and their closing entries are computed when
-the list's change is requested.
+The engine holds the running entry and the next two in a window. A close that
+falls in the window is the end of the entry before the one that shuts the
+gate, and until the four-stage arithmetic of that end has settled, the end of
+an earlier entry in the window stands for it. The list walker reads an entry
+when a place in the window is free and places it four core cycles later. In
+the next core cycle the engine starts to look up, beyond the window, the close
+of each gate that the placed entry keeps open and whose close is not already
+known, one gate at a time from queue 0 up. Each lookup takes six core cycles,
+or three for a gate that no entry shuts, plus one for each cycle in which the
+walker reads the list, and the fit check uses the close from the second core
+cycle after the lookup ends. A close stays known while the entries placed
+later keep the gate open. Placing an entry abandons a lookup that has not yet
+asked for the closing entry's offset, and the close of every gate that the
+placed entry shuts, and such lookups start again for the placed entry. Looking
+up all eight gates takes 48 core cycles (120 ns). A gate open in every entry
+of the window whose close is not yet known is judged against the end of the
+second next entry, or of the next or the running entry while the later ones
+have been in the window for less than four core cycles, so that a frame can
+wait but never overruns its close. The offsets of a list's entries and their
+closing entries are computed when the list's change is requested.
 
 Hold is high during an entry with its hold bit, and from ``HOLD_ADVANCE`` ns
 before the start of the next entry when that entry has its hold bit. It drops
 when an entry without the hold bit begins, so a port with no schedule never
 holds. An enabled port with no operational list has every gate open and never
-holds either. While hold is raised the transmit MAC preempts a preemptable frame at
-the earliest legal point and starts no new one, so an express frame starts on
-time at its gate opening.
+holds either. While hold is raised the transmit MAC preempts a preemptable
+frame at the earliest legal point and starts no new one, so an express frame
+starts on time at its gate opening.
 
 The administrative list and settings replace the operational ones when
 software requests a change in ``GATE_CTRL``. The change takes effect at the
@@ -735,16 +732,15 @@ A gate or hold change never comes early and comes at most 12.5 ns late, when
 every entry lasts at least 40 ns. A shorter entry, such as one cut by the end
 of a cycle or by a change, can delay the entries after it by up to 25 ns more.
 The transmit MAC sees hold through the port's synchronizer, so a preemptable
-fragment can still start up to 38.1 ns after hold rises in the list, or up
-to 63.1 ns after an entry shorter than 40 ns. The figure is the sum of the
-12.5 ns or 37.5 ns above, up to three port cycles in the synchronizer and
-one port cycle to the Start character. For the line to be free at the gate
-opening, ``HOLD_ADVANCE`` must be at least this lateness plus the 123.2 ns
-that such a fragment can take from its Start character to the end of its gap
-(8 preamble bytes, an unsplittable 127 bytes, the mCRC and a 15-byte gap),
-which is 161.3 ns, or 186.3 ns when an entry shorter than 40 ns comes
-before the hold.
-Hold can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
+fragment can still start up to 38.1 ns after hold rises in the list, or up to
+63.1 ns after an entry shorter than 40 ns. The figure is the sum of the 12.5
+ns or 37.5 ns above, up to three port cycles in the synchronizer and one port
+cycle to the Start character. For the line to be free at the gate opening,
+``HOLD_ADVANCE`` must be at least this lateness plus the 123.2 ns that such a
+fragment can take from its Start character to the end of its gap (8 preamble
+bytes, an unsplittable 127 bytes, the mCRC and a 15-byte gap), which is 161.3
+ns, or 186.3 ns when an entry shorter than 40 ns comes before the hold. Hold
+can look ahead into a new list only when ``HOLD_ADVANCE`` is below 280 ns.
 
 When core time jumps so that the current entry ended more than one cycle ago
 or ends more than one cycle ahead, or bits 63:32 of the time move by more
