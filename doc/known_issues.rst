@@ -50,12 +50,14 @@ in this release.
   of a single layout. No gate-level simulation of a routed netlist and no
   GDS merge were run.
 * Gate-level simulation (``make gatesim``, ``doc/test_plan.rst`` section 8)
-  runs with zero delay. On the large build's netlist the target's ``idle``
-  and ``smoke`` runs passed, and so did ``line_rate``, ``multicast``,
-  ``resets`` and ``errors``, each with one seed. On the small build's
-  netlist only ``idle`` and ``smoke`` were run, and both passed. The other
-  top-level tests and a netlist with the delays of placement and routing
-  have not been simulated. The target does not run in CI, because it needs
+  runs with zero delay. On the large build's netlist of this release the
+  target's ``idle`` and ``smoke`` runs passed, and so did ``resets`` and
+  ``errors``, each with one seed. ``line_rate`` and ``multicast`` passed on
+  the netlist of the previous release and were not run on this one. The
+  small build's netlist of this release was not simulated, and that of the
+  previous release passed ``idle`` and ``smoke``. The other top-level tests
+  and a netlist with the delays of placement and routing have not been
+  simulated. The target does not run in CI, because it needs
   the netlist of ``make synth-sl_tsn_switch``.
 * Line and branch coverage has no figures since the tiling functions of
   the RAM macro wrappers were left out of it. The last whole figure, from
