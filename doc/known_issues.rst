@@ -181,6 +181,9 @@ in this release.
   continuation without its start has its bytes stored before it is dropped.
 * The RAM macro models have timing at one corner only, which synthesis also
   uses at the slow corner.
+* ``top_rx_overflow_large_s2302`` takes 300 s alone and took 524 s in CI
+  with eight tests running together, close to the runner's limit of 600 s
+  (``TEST_TIMEOUT``). On a more heavily loaded machine it timed out once.
 * The crossing bounds ignore clock latency, so they limit the data path of
   each bit and not the skew of the clock tree between the registers that
   launch the bits of one pointer, or between the first synchronizer stages.
