@@ -1422,6 +1422,88 @@ task automatic test_pending_moves();
 endtask
 
 // ===========================================================================
+// Two closed windows of a stream waiting together
+// ===========================================================================
+
+// A good frame of window k on a port, stamped 100 ns after the open and
+// known good 100 ns later
+function automatic void early_frame(int stream, longint k, int port);
+  wd_frame f = make_frame(stream, port, ns(sched[stream].open_of(k)) + ns(100));
+  f.oc_delay = 40;
+  send(f);
+endfunction
+
+// Windows 0 to 12 of a critical stream with a threshold of 2, on ports A (0)
+// and B (1). A 2,000-byte frame's outcome comes 1.7 us after its delimiter
+// and a 64-byte frame's 200 ns after it, so windows 1 and 2, and windows 7
+// and 8, wait for outcomes together and the later window of each pair is
+// decided first.
+task automatic test_miss_order_two();
+  int          stream = 12;
+  longint      period = 1040;
+  longint      width = 400;
+  longint      base;
+  longint      close;
+  longint      alarm_at;
+  int          worst;
+  int          alarms_before;
+  bit          alarm_seen;
+  logic [31:0] word;
+
+  base = engine + 5000;
+  configure(stream, base, period, width, 1, 1, 2);
+  run_cycles(150);
+
+  $display("phase: good, miss, good, miss, good with the first miss known last");
+  early_frame(stream, 0, 0);
+  void'(close_frame(stream, 1, 30, 0, OcFail, 1700));
+  void'(close_frame(stream, 2, 30, 1, OcGood, 200));
+  for (int k = 4; k <= 6; k++) early_frame(stream, k, 0);
+  worst      = 0;
+  alarm_seen = 1'b0;
+  while (engine < sched[stream].close_of(6) + 200) begin
+    reg_read(stream_reg(stream, OffStatus), word);
+    if (int'(word[15:8]) > worst) worst = int'(word[15:8]);
+    if (alarm) alarm_seen = 1'b1;
+  end
+  if (worst >= 2) fail($sformatf("first pair: consecutive misses reached %0d, want below 2", worst));
+  if (alarm_seen || irq_alarm_count != 0) fail("first pair: alarm raised");
+  reg_expect(AddrAlarm, 32'h0);
+  reg_write(AddrAlarm, 32'h1);
+
+  $display("phase: good, miss, miss with the good known last");
+  void'(close_frame(stream, 7, 30, 0, OcGood, 1700));
+  void'(close_frame(stream, 8, 30, 1, OcFail, 200));
+  for (int k = 10; k <= 12; k++) early_frame(stream, k, 0);
+  alarms_before = irq_alarm_count;
+  alarm_at      = -1;
+  close         = sched[stream].close_of(9);
+  while (engine < close + 300) begin
+    run_cycles(1);
+    if (alarm && alarm_at < 0) alarm_at = engine;
+  end
+  if (alarm_at < 0) begin
+    fail("second pair: alarm not raised at the close of window 9");
+  end else begin
+    $display("alarm %0d ns after the close of window 9", alarm_at - close);
+  end
+  if (alarm_at >= 0 && (alarm_at < close || alarm_at > close + 100)) begin
+    fail($sformatf("second pair: alarm raised at %0d ns, window 9 closes at %0d ns", alarm_at,
+                   close));
+  end
+  expect_misses(stream, 2);
+  reg_expect(AddrAlarm, {16'(stream), 15'h0, 1'b1});
+  if (irq_alarm_count != alarms_before + 1) begin
+    fail($sformatf("second pair: %0d alarm interrupts, want 1", irq_alarm_count - alarms_before));
+  end
+  run_until(sched[stream].close_of(12) + 200);
+  expect_misses(stream, 0);
+  stop_stream(stream);
+  reg_write(AddrAlarm, 32'h1);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -1450,6 +1532,8 @@ task automatic run_test(string name);
     "pending":        test_pending();
     "miss_order":     test_miss_order();
     "pending_moves":  test_pending_moves();
+    // Two closed windows waiting together
+    "miss_order_two": test_miss_order_two();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

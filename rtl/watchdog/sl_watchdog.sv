@@ -80,7 +80,6 @@ module sl_watchdog
   logic         [  NumPorts-1:0] session;
 
   logic         [NumStreams-1:0] retire;
-  logic         [NumStreams-1:0] svc_good;
   logic         [NumStreams-1:0] svc_rearm;
   logic         [NumStreams-1:0] svc_pending;
   logic         [   StreamW-1:0] svc_stream;
@@ -88,7 +87,6 @@ module sl_watchdog
   logic                          svc_drop;
   logic                          ack_valid;
   logic         [NumStreams-1:0] ack_hot;
-  logic                          ack_good;
   logic                          ack_rearm;
   logic         [NumStreams-1:0] missing;
   logic                          any_missing;
@@ -96,14 +94,14 @@ module sl_watchdog
   logic                          handoff_valid;
   logic         [   StreamW-1:0] handoff_stream;
   logic         [   TimeNsW-1:0] handoff_close;
-  logic                          void_valid;
-  logic         [   StreamW-1:0] void_stream;
   logic                          alloc_next;
   logic                          alloc_valid;
   logic         [   StreamW-1:0] alloc_stream;
   logic         [    WdWinW-1:0] alloc_tag;
   logic         [     PendW-1:0] alloc_pend;
   logic                          alloc_ended;
+  logic                          alloc_good;
+  logic         [  KeptIdxW-1:0] alloc_index;
   logic                          alloc_stale;
   logic                          alloc_stepped;
   logic         [   TimeNsW-1:0] alloc_close;
@@ -111,7 +109,6 @@ module sl_watchdog
   logic         [   StreamW-1:0] kept_oc_stream;
   logic         [    WdWinW-1:0] kept_oc_window;
   logic                          kept_oc_good;
-  logic                          kept_good;
   logic                          kept_room;
   logic         [           1:0] kept_flag_valid;
   logic         [   StreamW-1:0] kept_flag_stream[         2];
@@ -119,6 +116,7 @@ module sl_watchdog
   logic                          late_valid;
   logic         [   StreamW-1:0] late_stream;
   logic         [  KeptIdxW-1:0] late_index;
+  logic                          late_good;
   logic                          late_stale;
   logic                          late_take;
   logic                          late_done;
@@ -271,9 +269,7 @@ module sl_watchdog
       .clear_all_i       (step),
       .ack_valid_i       (ack_valid),
       .ack_hot_i         (ack_hot),
-      .ack_good_i        (ack_good),
       .ack_rearm_i       (ack_rearm),
-      .svc_good_o        (svc_good),
       .svc_rearm_o       (svc_rearm),
       .svc_pending_o     (svc_pending),
       .svc_stream_i      (svc_stream),
@@ -288,16 +284,14 @@ module sl_watchdog
       .alloc_tag_o       (alloc_tag),
       .alloc_pend_o      (alloc_pend),
       .alloc_ended_o     (alloc_ended),
+      .alloc_good_o      (alloc_good),
       .alloc_stale_o     (alloc_stale),
       .alloc_stepped_o   (alloc_stepped),
       .alloc_close_o     (alloc_close),
-      .void_valid_o      (void_valid),
-      .void_stream_o     (void_stream),
       .oc_valid_o        (kept_oc_valid),
       .oc_stream_o       (kept_oc_stream),
       .oc_window_o       (kept_oc_window),
       .oc_good_o         (kept_oc_good),
-      .kept_good_i       (kept_good),
       .kept_flag_valid_i (kept_flag_valid),
       .kept_flag_stream_i(kept_flag_stream),
       .kept_flag_ready_o (kept_flag_ready),
@@ -322,23 +316,25 @@ module sl_watchdog
       .oc_stream_i    (kept_oc_stream),
       .oc_window_i    (kept_oc_window),
       .oc_good_i      (kept_oc_good),
-      .oc_good_hit_o  (kept_good),
       .alloc_next_i   (alloc_next),
       .alloc_valid_i  (alloc_valid),
       .alloc_stream_i (alloc_stream),
       .alloc_tag_i    (alloc_tag),
       .alloc_pend_i   (alloc_pend),
       .alloc_ended_i  (alloc_ended),
+      .alloc_good_i   (alloc_good),
       .alloc_stale_i  (alloc_stale),
       .alloc_stepped_i(alloc_stepped),
       .alloc_close_i  (alloc_close),
       .room_o         (kept_room),
+      .alloc_index_o  (alloc_index),
       .flag_valid_o   (kept_flag_valid),
       .flag_stream_o  (kept_flag_stream),
       .flag_ready_i   (kept_flag_ready),
       .late_valid_o   (late_valid),
       .late_stream_o  (late_stream),
       .late_index_o   (late_index),
+      .late_good_o    (late_good),
       .late_stale_o   (late_stale),
       .late_take_i    (late_take),
       .done_valid_i   (late_done),
@@ -430,7 +426,6 @@ module sl_watchdog
       .clk_i            (clk_i),
       .rst_n_i          (rst_n_i),
       .time_valid_i     (started),
-      .svc_good_i       (svc_good),
       .svc_rearm_i      (svc_rearm),
       .svc_pending_i    (svc_pending),
       .svc_stream_o     (svc_stream),
@@ -438,11 +433,11 @@ module sl_watchdog
       .svc_drop_i       (svc_drop),
       .ack_valid_o      (ack_valid),
       .ack_hot_o        (ack_hot),
-      .ack_good_o       (ack_good),
       .ack_rearm_o      (ack_rearm),
       .late_valid_i     (late_valid),
       .late_stream_i    (late_stream),
       .late_index_i     (late_index),
+      .late_good_i      (late_good),
       .late_stale_i     (late_stale),
       .late_take_o      (late_take),
       .late_done_o      (late_done),
@@ -452,11 +447,13 @@ module sl_watchdog
       .handoff_valid_o  (handoff_valid),
       .handoff_stream_o (handoff_stream),
       .handoff_close_o  (handoff_close),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_stream_i   (alloc_stream),
+      .alloc_stale_i    (alloc_stale),
+      .alloc_index_i    (alloc_index),
       .clear_valid_i    (clear_valid),
       .clear_stream_i   (clear_stream),
       .clear_all_i      (step),
-      .void_valid_i     (void_valid),
-      .void_stream_i    (void_stream),
       .win_we_i         (win_we),
       .win_waddr_i      (win_waddr),
       .win_wdata_i      (win_wdata),
@@ -540,7 +537,7 @@ module sl_watchdog
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .now_i         (engine_time),
-      .pend_i        (arm_pend_q & ~(svc_good | svc_rearm) & {NumStreams{started}}),
+      .pend_i        (arm_pend_q & ~svc_rearm & {NumStreams{started}}),
       .step_i        (arm_step_q),
       .ack_valid_o   (arm_ack_valid),
       .ack_stream_o  (arm_ack_stream),

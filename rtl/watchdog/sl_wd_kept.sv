@@ -20,7 +20,6 @@ module sl_wd_kept
     input  logic [  StreamW-1:0] oc_stream_i,
     input  logic [   WdWinW-1:0] oc_window_i,
     input  logic                 oc_good_i,
-    output logic                 oc_good_hit_o,
     // Windows moved in from the stream state, each announced a cycle ahead
     input  logic                 alloc_next_i,
     input  logic                 alloc_valid_i,
@@ -28,18 +27,21 @@ module sl_wd_kept
     input  logic [   WdWinW-1:0] alloc_tag_i,
     input  logic [    PendW-1:0] alloc_pend_i,
     input  logic                 alloc_ended_i,
+    input  logic                 alloc_good_i,
     input  logic                 alloc_stale_i,
     input  logic                 alloc_stepped_i,
     input  logic [  TimeNsW-1:0] alloc_close_i,
     output logic                 room_o,
+    output logic [ KeptIdxW-1:0] alloc_index_o,
     // Missing flags, two a cycle
     output logic [          1:0] flag_valid_o,
     output logic [  StreamW-1:0] flag_stream_o  [2],
     input  logic [          1:0] flag_ready_i,
-    // Late missing events toward the service engine
+    // Decided windows toward the service engine
     output logic                 late_valid_o,
     output logic [  StreamW-1:0] late_stream_o,
     output logic [ KeptIdxW-1:0] late_index_o,
+    output logic                 late_good_o,
     output logic                 late_stale_o,
     input  logic                 late_take_i,
     input  logic                 done_valid_i,
@@ -101,10 +103,12 @@ module sl_wd_kept
   // Records
   // ===========================================================================
 
-  // A record waits for outcomes, then owes its missing flag, then waits for
-  // the service engine to send its event, which frees it
+  // A record waits for outcomes until it is decided good or failed. A failed
+  // record then owes its missing flag. Either is then offered to the service
+  // engine, which frees it once it has applied the window's end.
   logic [        E-1:0] valid_q;
   logic [        E-1:0] wait_q;
+  logic [        E-1:0] good_q;
   logic [        E-1:0] flag_q;
   logic [        E-1:0] taken_q;
   logic [        E-1:0] stale_q;
@@ -119,6 +123,7 @@ module sl_wd_kept
 
   logic [        E-1:0] valid_d;
   logic [        E-1:0] wait_d;
+  logic [        E-1:0] good_d;
   logic [        E-1:0] flag_d;
   logic [        E-1:0] taken_d;
   logic [        E-1:0] stale_d;
@@ -142,7 +147,7 @@ module sl_wd_kept
   logic                 late_valid_q;
   logic [ KeptIdxW-1:0] late_index_q;
   logic [  StreamW-1:0] late_stream_q;
-
+  logic                 late_good_q;
 
   always_comb begin
     alloc_hot = (alloc_valid_i && free_any_q) ? entry_hot(free_index_q) : '0;
@@ -157,11 +162,11 @@ module sl_wd_kept
   // Within a cycle an outcome goes before the bound, and both before a step
   // or commit, which restarts the bound of the records still waiting
   always_comb begin
-    oc_good_hit_o = 1'b0;
     for (int unsigned e = 0; e < E; e++) begin
       logic ended;
       valid_d[e] = valid_q[e];
       wait_d[e] = wait_q[e];
+      good_d[e] = good_q[e];
       flag_d[e] = flag_q[e] && !flag_done[e];
       taken_d[e] = taken_q[e] || take_hot[e];
       stale_d[e] = stale_q[e];
@@ -178,9 +183,8 @@ module sl_wd_kept
           pend_d[e] = pend_q[e] - PendW'(1);
         end
         if (oc_good_i) begin
-          valid_d[e] = 1'b0;
           wait_d[e] = 1'b0;
-          oc_good_hit_o = oc_good_hit_o || !stale_q[e];
+          good_d[e] = 1'b1;
         end else if (pend_d[e] == '0) begin
           ended = 1'b1;
         end
@@ -193,7 +197,7 @@ module sl_wd_kept
         flag_d[e] = 1'b1;
       end
 
-      // Events sent
+      // Ends applied
       if (done_hot[e]) begin
         valid_d[e] = 1'b0;
         taken_d[e] = 1'b0;
@@ -213,10 +217,11 @@ module sl_wd_kept
         restarted_d[e] = 1'b1;
       end
 
-      // A window moved in. One that ended on its way here has had its flag.
+      // A window moved in. One that failed on its way here has had its flag.
       if (alloc_hot[e]) begin
         valid_d[e]     = 1'b1;
         wait_d[e]      = !alloc_ended_i;
+        good_d[e]      = alloc_ended_i && alloc_good_i;
         flag_d[e]      = 1'b0;
         taken_d[e]     = 1'b0;
         stale_d[e]     = alloc_stale_i;
@@ -236,6 +241,7 @@ module sl_wd_kept
     if (!rst_n_i) begin
       valid_q   <= '0;
       wait_q    <= '0;
+      good_q    <= '0;
       flag_q    <= '0;
       taken_q   <= '0;
       stale_q   <= '0;
@@ -244,6 +250,7 @@ module sl_wd_kept
     end else begin
       valid_q <= valid_d;
       wait_q <= wait_d;
+      good_q <= good_d;
       flag_q <= flag_d;
       taken_q <= taken_d;
       stale_q <= stale_d;
@@ -306,7 +313,8 @@ module sl_wd_kept
     end
   end
 
-  assign room_o = room_q;
+  assign room_o        = room_q;
+  assign alloc_index_o = free_index_q;
 
   // ===========================================================================
   // Missing flags
@@ -357,11 +365,12 @@ module sl_wd_kept
   assign flag_stream_o = lane_stream_q;
 
   // ===========================================================================
-  // Late missing events
+  // Decided windows
   // ===========================================================================
 
-  // A record whose flag has gone out is offered to the service engine, which
-  // takes it when its stream is free and frees it once the event has left
+  // A record decided good, or failed with its flag gone out, is offered to
+  // the service engine, which takes it when its stream is free and frees it
+  // once it has applied the window's end
   logic [E-1:0] late_cand;
 
   always_comb begin
@@ -374,16 +383,19 @@ module sl_wd_kept
       late_valid_q  <= 1'b0;
       late_index_q  <= '0;
       late_stream_q <= '0;
+      late_good_q   <= 1'b0;
     end else if (!late_valid_q || late_take_i) begin
       late_valid_q  <= |late_cand;
       late_index_q  <= entry_index(lowest_entry(late_cand));
       late_stream_q <= stream_of(lowest_entry(late_cand), stream_q);
+      late_good_q   <= |(lowest_entry(late_cand) & good_q);
     end
   end
 
   assign late_valid_o  = late_valid_q;
   assign late_stream_o = late_stream_q;
   assign late_index_o  = late_index_q;
+  assign late_good_o   = late_good_q;
   assign late_stale_o  = |(stale_q & entry_hot(late_index_q));
 
   always_comb begin
@@ -415,6 +427,11 @@ module sl_wd_kept
   `SL_ASSERT(a_take_offered, !late_take_i || late_valid_q, clk_i, rst_n_i)
   `SL_ASSERT(a_done_taken, !done_valid_i || (valid_q[done_index_i] && taken_q[done_index_i]),
              clk_i, rst_n_i)
+  `SL_ASSERT(a_done_decided, !done_valid_i || !(wait_q[done_index_i] || flag_q[done_index_i]),
+             clk_i, rst_n_i)
+  // A record is freed only when the service engine has applied its end
+  `SL_ASSERT_NEVER(a_free_done, |(valid_q & ~valid_d & ~done_hot), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_good_flag, |(good_q & (wait_q | flag_q)), clk_i, rst_n_i)
   `SL_ASSERT(a_lanes_apart, !(&lane_valid_q) || lane_index_q[0] != lane_index_q[1], clk_i, rst_n_i)
   `SL_ASSERT(a_lane_owes, !lane_valid_q[0] || flag_q[lane_index_q[0]], clk_i, rst_n_i)
 

@@ -30,12 +30,14 @@ package sl_wd_pkg;
   localparam int unsigned PendBoundNs = 2000;
 
   // Store of closed windows with pending frames. Each port can hold four
-  // frames between verdict and outcome: one express and one preemptable
-  // frame being received and two that have ended. A window moves into the
-  // store when its stream is re-armed, and such a re-arm is picked only
-  // while enough records are free for every re-arm picked in the cycles
-  // that the free count trails: the pick, the service stages, the hand-off
-  // register, the record write and the count register.
+  // frames between verdict and the service engine's use of their outcome:
+  // one express and one preemptable frame being received and two that have
+  // ended. A window moves into the store when its stream is re-armed, and
+  // such a re-arm is picked only while enough records are free for every
+  // re-arm picked in the cycles that the free count trails: the pick, the
+  // service stages, the hand-off register, the record write and the count
+  // register. Only these re-arms take records, and a record is freed only
+  // once its end is applied, so the guard holds however long that takes.
   localparam int unsigned KeptPerPort = 4;
   localparam int unsigned KeptGuard = 9;
   localparam int unsigned KeptEntries = KeptPerPort * NumPorts + KeptGuard;

@@ -12,7 +12,6 @@ module sl_wd_service
     input  logic                          rst_n_i,
     input  logic                          time_valid_i,
     // Requests of the stream state
-    input  logic         [NumStreams-1:0] svc_good_i,
     input  logic         [NumStreams-1:0] svc_rearm_i,
     input  logic         [NumStreams-1:0] svc_pending_i,
     output logic         [   StreamW-1:0] svc_stream_o,
@@ -20,12 +19,12 @@ module sl_wd_service
     input  logic                          svc_drop_i,
     output logic                          ack_valid_o,
     output logic         [NumStreams-1:0] ack_hot_o,
-    output logic                          ack_good_o,
     output logic                          ack_rearm_o,
-    // Late missing events of the store, and windows moved into it
+    // Decided windows of the store, and windows moved into it
     input  logic                          late_valid_i,
     input  logic         [   StreamW-1:0] late_stream_i,
     input  logic         [  KeptIdxW-1:0] late_index_i,
+    input  logic                          late_good_i,
     input  logic                          late_stale_i,
     output logic                          late_take_o,
     output logic                          late_done_o,
@@ -35,13 +34,14 @@ module sl_wd_service
     output logic                          handoff_valid_o,
     output logic         [   StreamW-1:0] handoff_stream_o,
     output logic         [   TimeNsW-1:0] handoff_close_o,
+    input  logic                          alloc_valid_i,
+    input  logic         [   StreamW-1:0] alloc_stream_i,
+    input  logic                          alloc_stale_i,
+    input  logic         [  KeptIdxW-1:0] alloc_index_i,
     // Windows dropped by a new configuration or a time step
     input  logic                          clear_valid_i,
     input  logic         [   StreamW-1:0] clear_stream_i,
     input  logic                          clear_all_i,
-    // Re-armed windows that the store found already resolved
-    input  logic                          void_valid_i,
-    input  logic         [   StreamW-1:0] void_stream_i,
     // Window state, own copy
     input  logic                          win_we_i,
     input  logic         [   StreamW-1:0] win_waddr_i,
@@ -86,13 +86,13 @@ module sl_wd_service
   // Pick
   // ===========================================================================
 
-  // One request a cycle is picked, the late missing offered by the store
-  // first, then the lowest stream, leaving out the streams already picked or
-  // in the pipeline. Within a stream a good resolution goes before the
-  // re-arm. A re-arm that moves a window into the store waits while the
-  // store has no room for it. The pick is registered before the window is
-  // read. The streams in the pipeline are kept in a register that follows
-  // the stages, which keeps the decode of six stream numbers off the pick.
+  // One request a cycle is picked, the decided window offered by the store
+  // first, then the re-arm of the lowest stream, leaving out the streams
+  // already picked or in the pipeline. A re-arm that moves a window into the
+  // store waits while the store has no room for it. The pick is registered
+  // before the window is read. The streams in the pipeline are kept in a
+  // register that follows the stages, which keeps the decode of six stream
+  // numbers off the pick.
   logic [    Stages-1:0] stage_valid;
   logic [   StreamW-1:0] stage_stream  [Stages];
   logic [NumStreams-1:0] busy_q;
@@ -113,13 +113,13 @@ module sl_wd_service
   always_comb begin
     late_free = late_valid_i && !busy_q[late_stream_i];
     late_hot  = NumStreams'(1) << late_stream_i;
-    any_free  = (svc_good_i | (svc_rearm_i & ~(svc_pending_i &{NumStreams{!room_i}}))) & ~busy_q;
+    any_free  = svc_rearm_i & ~(svc_pending_i &{NumStreams{!room_i}}) & ~busy_q;
     any_hot   = lowest_one(any_free);
     any_pick  = first_stream(any_free);
   end
 
   // A new pick enters, the last stage leaves when it acts, and a pick that a
-  // step clears leaves as well. A late missing is not cleared by a step,
+  // step clears leaves as well. A decided window is not cleared by a step,
   // because its record in the store waits for it.
   always_comb begin
     busy_enter = '0;
@@ -130,7 +130,7 @@ module sl_wd_service
     if (!stall && stage_valid[Stages-1]) begin
       busy_leave[stage_stream[Stages-1]] = 1'b1;
     end
-    if (clear_all_i && pick_valid_q && pick_op_q != OpLate) begin
+    if (clear_all_i && pick_valid_q && pick_op_q == OpRearm) begin
       busy_leave[pick_stream_q] = 1'b1;
     end
   end
@@ -149,14 +149,14 @@ module sl_wd_service
     if (!rst_n_i) begin
       pick_valid_q <= 1'b0;
     end else if (clear_all_i) begin
-      pick_valid_q <= pick_valid_q && stall && (pick_op_q == OpLate);
+      pick_valid_q <= pick_valid_q && stall && (pick_op_q != OpRearm);
     end else if (!stall) begin
       pick_valid_q <= late_free || any_pick[StreamW];
     end
   end
 
-  // A late missing whose stream is committed or stepped before it is taken
-  // still gives its event, but changes no count
+  // A decided window whose stream is committed or stepped before it is
+  // taken still gives its event, but changes no count
   logic pick_clear;
 
   assign pick_clear = clear_all_i || (clear_valid_i && clear_stream_i == pick_stream_q);
@@ -165,12 +165,12 @@ module sl_wd_service
     if (!stall) begin
       if (late_free) begin
         pick_stream_q <= late_stream_i;
-        pick_op_q     <= OpLate;
+        pick_op_q     <= late_good_i ? OpGood : OpLate;
         pick_index_q  <= late_index_i;
         pick_stale_q  <= late_stale_i || (clear_valid_i && clear_stream_i == late_stream_i);
       end else begin
         pick_stream_q <= any_pick[StreamW-1:0];
-        pick_op_q     <= (|(any_hot & svc_good_i)) ? OpGood : OpRearm;
+        pick_op_q     <= OpRearm;
         pick_index_q  <= '0;
         pick_stale_q  <= 1'b0;
       end
@@ -181,7 +181,7 @@ module sl_wd_service
 
   logic take;
 
-  assign take         = pick_valid_q && !stall && (!clear_all_i || pick_op_q == OpLate);
+  assign take         = pick_valid_q && !stall && (!clear_all_i || pick_op_q != OpRearm);
   assign svc_stream_o = pick_stream_q;
 
   logic [WinW-1:0] win_rdata;
@@ -273,7 +273,7 @@ module sl_wd_service
       drop_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
-      drop_q[0]      <= (pick_op_q == OpLate) ? (pick_stale_q || pick_clear) :
+      drop_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
           (svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q));
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_valid[i] <= stage_valid[i-1];
@@ -336,7 +336,6 @@ module sl_wd_service
   logic                     ready;
   logic                     do_step;
   logic       [  MissW-1:0] miss_q     [NumStreams];
-  logic       [  MissW-1:0] miss_new;
 
   assign act = stage_valid[Stages-1];
   assign dropped = drop_q[Stages-1] || kill[Stages-1];
@@ -352,156 +351,202 @@ module sl_wd_service
   assign do_step = act && ready;
   assign stall = act && !ready;
 
-  // Changes of the count in window order. While a window of the stream
-  // waits in the store, the ends of its later windows are folded into a
-  // held sequence: the misses ahead of its first good window, whether it
-  // holds a good window, and the misses after its last good window. The
-  // waiting window's own end applies first and the held sequence after it.
+  // ===========================================================================
+  // Window order of the miss count
+  // ===========================================================================
+
+  // Every window of a stream that waits in the store is on its stream's
+  // list, oldest first, linked to the waiting records before and after it.
+  // Each record keeps the ends of the windows that follow it up to the next
+  // waiting record: whether one was good, the misses ahead of the first good
+  // window and the misses after the last one (equal without a good window).
+  // A window end known at its re-arm joins the newest record's ends, or the
+  // count when none waits. A decided record joins its own end and its ends
+  // to the record before it, or to the count when it is the oldest. The ends
+  // join associatively, so the count follows the window order whatever the
+  // order of the decisions.
   typedef struct packed {
     logic             good;
     logic [MissW-1:0] head;
     logic [MissW-1:0] tail;
-  } held_t;
+  } ends_t;
 
-  logic  [NumStreams-1:0] hold_q;
-  held_t                  held_read;
-  held_t                  held_write;
+  typedef struct packed {
+    logic                valid;
+    logic [KeptIdxW-1:0] index;
+  } link_t;
 
-  // The acting stream's state is read a stage ahead. No other action of the
-  // stream can change it meanwhile, and a clear drops the action.
-  logic                   read_hold_q;
-  logic                   read_good_q;
-  logic  [     MissW-1:0] read_count_q;
-  logic  [     MissW-1:0] read_head_q;
-  logic  [     MissW-1:0] read_tail_q;
+  ends_t                  after_q        [KeptEntries];
+  link_t                  older_q        [KeptEntries];
+  link_t                  newer_q        [KeptEntries];
+  logic  [NumStreams-1:0] newest_valid_q;
+  logic  [  KeptIdxW-1:0] newest_index_q [ NumStreams];
+
+  // The acting stream's list is read two stages ahead and the ends a stage
+  // ahead. No other action of the stream can change them meanwhile, a record
+  // moved in is linked within a cycle of its re-arm, and a clear drops the
+  // action.
+  link_t                  target_q;
+  link_t                  target_act_q;
+  link_t                  newer_read_q;
+  link_t                  newer_act_q;
+  logic                   target_good_q;
+  logic  [     MissW-1:0] target_head_q;
+  ends_t                  own_ends_q;
+  logic  [     MissW-1:0] tail_in_q;
+
+  // Record fields by index, by AND and OR, because an index of KeptIdxW
+  // bits can pass the last record
+  function automatic link_t link_at(logic [KeptIdxW-1:0] index, link_t links[KeptEntries]);
+    link_t value;
+    value = '0;
+    for (int unsigned e = 0; e < KeptEntries; e++) begin
+      if (index == KeptIdxW'(e)) value |= links[e];
+    end
+    return value;
+  endfunction
+
+  function automatic ends_t ends_at(logic [KeptIdxW-1:0] index, ends_t ends[KeptEntries]);
+    ends_t value;
+    value = '0;
+    for (int unsigned e = 0; e < KeptEntries; e++) begin
+      if (index == KeptIdxW'(e)) value |= ends[e];
+    end
+    return value;
+  endfunction
+
+  ends_t target_read;
+
+  assign target_read = ends_at(target_q.index, after_q);
 
   always_ff @(posedge clk_i) begin
     if (!stall) begin
-      read_hold_q  <= hold_q[stage_stream[Stages-2]];
-      read_count_q <= miss_q[stage_stream[Stages-2]];
-    end
-  end
-
-  sl_ram_1r1w #(
-      .Width($bits(held_t)),
-      .Depth(NumStreams)
-  ) u_held (
-      .clk_i  (clk_i),
-      .we_i   (do_step && !dropped),
-      .waddr_i(act_stream),
-      .wdata_i(held_write),
-      .re_i   (!stall && stage_valid[Stages-2]),
-      .raddr_i(stage_stream[Stages-2]),
-      .rdata_o(held_read)
-  );
-
-  assign read_good_q = held_read.good;
-  assign read_head_q = held_read.head;
-  assign read_tail_q = held_read.tail;
-
-  function automatic logic [MissW-1:0] miss_inc(logic [MissW-1:0] value);
-    return (value == '1) ? value : value + MissW'(1);
-  endfunction
-
-  function automatic logic [MissW-1:0] miss_add(logic [MissW-1:0] a, logic [MissW-1:0] b);
-    logic [MissW:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[MissW] ? '1 : sum[MissW-1:0];
-  endfunction
-
-  logic             own_good;
-  logic             window_end;
-  logic             resolve;
-  logic             start_hold;
-  logic             reach;
-  logic [MissW-1:0] thresh;
-  logic [MissW-1:0] own_count;
-  logic [MissW-1:0] head_sum;
-  logic             hold_new;
-  logic             good_new;
-  logic [MissW-1:0] head_new;
-  logic [MissW-1:0] tail_new;
-  logic             start_q;
-
-  always_comb begin
-    thresh     = MissW'(act_win.thresh);
-    own_good   = act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
-    window_end = act_op == OpRearm && act_end != EndPending && !act_win.quiet;
-    resolve    = act_op == OpGood || act_op == OpLate;
-    start_hold = act_op == OpRearm && act_end == EndPending && !read_hold_q;
-
-    // Own end
-    own_count  = missing ? miss_inc(read_count_q) : own_good ? '0 : read_count_q;
-    head_sum   = miss_add(own_count, read_head_q);
-
-    miss_new   = own_count;
-    reach      = missing && own_count == thresh && own_count != read_count_q;
-    hold_new   = read_hold_q || start_hold;
-    good_new   = read_good_q && read_hold_q;
-    head_new   = read_hold_q ? read_head_q : '0;
-    tail_new   = read_hold_q ? read_tail_q : '0;
-
-    if (read_hold_q && resolve) begin
-      // Waiting window resolved, then the held sequence
-      miss_new = read_good_q ? read_tail_q : head_sum;
-      reach    = reach || (own_count < thresh && read_head_q < thresh && head_sum >= thresh);
-      hold_new = 1'b0;
-      good_new = 1'b0;
-      head_new = '0;
-      tail_new = '0;
-    end else if (read_hold_q && window_end) begin
-      // Later window held. A run that reaches the threshold without the
-      // waiting window alarms at once.
-      miss_new = read_count_q;
-      if (!missing) begin
-        good_new = 1'b1;
-        tail_new = '0;
-        reach    = 1'b0;
-      end else if (!read_good_q) begin
-        head_new = miss_inc(read_head_q);
-        reach    = head_new == thresh && head_new != read_head_q;
+      // Stage 2: a record's neighbours, or the stream's newest record
+      if (op_q[Stages-3] == OpRearm) begin
+        target_q.valid <= newest_valid_q[stage_stream[Stages-3]];
+        target_q.index <= newest_index_q[stage_stream[Stages-3]];
       end else begin
-        tail_new = miss_inc(read_tail_q);
-        reach    = tail_new == thresh && tail_new != read_tail_q;
+        target_q <= link_at(index_q[Stages-3], older_q);
       end
+      newer_read_q <= link_at(index_q[Stages-3], newer_q);
+
+      // Stage 3: the ends to join and the count
+      target_act_q <= target_q;
+      newer_act_q <= newer_read_q;
+      target_good_q <= target_q.valid && target_read.good;
+      target_head_q <= target_read.head;
+      own_ends_q <= (op_q[Stages-2] == OpRearm) ? '0 : ends_at(index_q[Stages-2], after_q);
+      tail_in_q <= target_q.valid ? target_read.tail : miss_q[stage_stream[Stages-2]];
     end
   end
 
-  assign held_write = '{good: good_new, head: head_new, tail: tail_new};
+  function automatic logic [MissW-1:0] miss_run(logic [MissW-1:0] earlier, logic [MissW-1:0] later);
+    logic [MissW+1:0] sum;
+    sum = {2'b0, earlier} + {2'b0, later} + (MissW + 2)'(1);
+    return (sum > (MissW + 2)'({MissW{1'b1}})) ? '1 : sum[MissW-1:0];
+  endfunction
+
+  logic              own_good;
+  logic              known;
+  logic              decided;
+  logic              apply;
+  logic              reach;
+  logic  [MissW-1:0] thresh;
+  logic  [MissW-1:0] run;
+  ends_t             joined;
+
+  // The acting window's end, then the ends after its record when it was
+  // decided, join the target's ends. A run of misses alarms once, when the
+  // join first takes it to the threshold.
+  always_comb begin
+    thresh      = MissW'(act_win.thresh);
+    own_good    = act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
+    known       = own_good || missing;
+    decided     = act_op != OpRearm;
+    apply       = do_step && !dropped && known;
+    run         = miss_run(tail_in_q, own_ends_q.head);
+    joined.good = target_good_q || own_good || own_ends_q.good;
+    joined.head = (target_good_q || own_good) ? target_head_q : run;
+    joined.tail = (own_good || own_ends_q.good) ? own_ends_q.tail : run;
+    reach       = missing && tail_in_q < thresh && own_ends_q.head < thresh && run >= thresh;
+  end
+
+  // Links of a window moved into the store, a cycle after its re-arm acted.
+  // A window whose stream was cleared after its close joins no list.
+  link_t handoff_older_q;
+  logic  alloc_link;
+
+  always_ff @(posedge clk_i) begin
+    if (do_step) begin
+      handoff_older_q <= target_act_q;
+    end
+  end
+
+  assign alloc_link = alloc_valid_i && !alloc_stale_i;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      start_q <= 1'b0;
-      hold_q  <= '0;
+      newest_valid_q <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
-        miss_q[s] <= '0;
+        miss_q[s]         <= '0;
+        newest_index_q[s] <= '0;
+      end
+      for (int unsigned e = 0; e < KeptEntries; e++) begin
+        after_q[e] <= '0;
+        older_q[e] <= '0;
+        newer_q[e] <= '0;
       end
     end else begin
-      start_q <= do_step && !dropped && start_hold;
-      if (do_step && !dropped) begin
-        miss_q[act_stream] <= miss_new;
-        hold_q[act_stream] <= hold_new;
+      // Window ends
+      if (apply) begin
+        if (target_act_q.valid) begin
+          after_q[target_act_q.index] <= joined;
+        end else begin
+          miss_q[act_stream] <= joined.tail;
+        end
       end
 
-      // A window found resolved at its move into the store holds nothing
-      if (void_valid_i && start_q) begin
-        hold_q[void_stream_i] <= 1'b0;
+      // A decided record leaves its list
+      if (apply && decided) begin
+        if (target_act_q.valid) begin
+          newer_q[target_act_q.index] <= newer_act_q;
+        end
+        if (newer_act_q.valid) begin
+          older_q[newer_act_q.index] <= target_act_q;
+        end else begin
+          newest_valid_q[act_stream] <= target_act_q.valid;
+          newest_index_q[act_stream] <= target_act_q.index;
+        end
       end
 
-      // A step drops the held sequences and a commit the stream's count too.
-      // A held sequence is read only while its stream holds, and starts
-      // empty with the hold.
+      // A record joins its stream's list as the newest
+      if (alloc_link) begin
+        after_q[alloc_index_i] <= '0;
+        older_q[alloc_index_i] <= handoff_older_q;
+        newer_q[alloc_index_i] <= '0;
+        if (handoff_older_q.valid) begin
+          newer_q[handoff_older_q.index] <= '{valid: 1'b1, index: alloc_index_i};
+        end
+        newest_valid_q[alloc_stream_i] <= 1'b1;
+        newest_index_q[alloc_stream_i] <= alloc_index_i;
+      end
+
+      // A step drops every list and a commit its stream's list and count
       if (clear_all_i) begin
-        hold_q <= '0;
+        newest_valid_q <= '0;
       end
       if (clear_valid_i) begin
-        miss_q[clear_stream_i] <= '0;
-        hold_q[clear_stream_i] <= 1'b0;
+        miss_q[clear_stream_i]         <= '0;
+        newest_valid_q[clear_stream_i] <= 1'b0;
       end
     end
   end
 
   assign miss_rdata_o = miss_q[miss_raddr_i];
+
+  // ===========================================================================
+  // Requests out
+  // ===========================================================================
 
   always_comb begin
     win_req_o                   = do_step && need_link;
@@ -530,12 +575,12 @@ module sl_wd_service
   assign cnt_o = '{stream: act_stream, index: CntMissing};
 
   // A window that closed with pending frames moves into the store, also when
-  // its stream was cleared meanwhile. The store frees a late missing's record
-  // once its event has left.
+  // its stream was cleared meanwhile. The store frees a decided window's
+  // record once its end is applied.
   assign handoff_valid_o = do_step && (act_op == OpRearm) && (act_end == EndPending);
   assign handoff_stream_o = act_stream;
   assign handoff_close_o = close_q;
-  assign late_done_o = do_step && (act_op == OpLate);
+  assign late_done_o = do_step && decided;
   assign late_done_index_o = index_q[Stages-1];
 
   // The acting stream is decoded from the stage before into a group and a
@@ -561,10 +606,9 @@ module sl_wd_service
   end
 
   assign ack_valid_o = do_step;
-  assign ack_good_o = (act_op == OpGood);
   assign ack_rearm_o = (act_op == OpRearm);
 
-  assign alarm_valid_o = do_step && !dropped && reach && act_win.critical && (act_win.thresh != '0);
+  assign alarm_valid_o = apply && reach && act_win.critical && (act_win.thresh != '0);
   assign alarm_stream_o = act_stream;
 
   // ===========================================================================
@@ -586,5 +630,66 @@ module sl_wd_service
 
   `SL_ASSERT(a_busy_held, busy_q == busy_held, clk_i, rst_n_i)
   `SL_ASSERT(a_ack_hot, !act || ack_hot_o == NumStreams'(1) << act_stream, clk_i, rst_n_i)
+
+  // A record is linked in the cycle after the re-arm that moved it
+  `SL_ASSERT(a_alloc_after_handoff, alloc_valid_i |-> $past(handoff_valid_o), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_lists_apart, apply && decided && alloc_link && alloc_stream_i == act_stream,
+                   clk_i, rst_n_i)
+
+`ifndef SYNTHESIS
+  // Records on a list and their streams, kept for the checks below
+  logic [KeptEntries-1:0] sim_listed_q;
+  logic [    StreamW-1:0] sim_owner_q     [KeptEntries];
+  logic                   sim_newest_good;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sim_listed_q <= '0;
+    end else begin
+      if (apply && decided) begin
+        sim_listed_q[index_q[Stages-1]] <= 1'b0;
+      end
+      if (alloc_link) begin
+        sim_listed_q[alloc_index_i] <= 1'b1;
+        sim_owner_q[alloc_index_i]  <= alloc_stream_i;
+      end
+      if (clear_all_i) begin
+        sim_listed_q <= '0;
+      end
+      if (clear_valid_i) begin
+        for (int unsigned e = 0; e < KeptEntries; e++) begin
+          if (sim_owner_q[e] == clear_stream_i) sim_listed_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sim_newest_good = 1'b1;
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      if (newest_valid_q[s] && !(sim_listed_q[newest_index_q[s]] &&
+                                 sim_owner_q[newest_index_q[s]] == StreamW'(s))) begin
+        sim_newest_good = 1'b0;
+      end
+    end
+  end
+
+  // A decided record's end is applied once, from its own stream's list, and
+  // the links it follows stay within that list
+  `SL_ASSERT(
+      a_apply_listed,
+      !(apply && decided) || (sim_listed_q[index_q[Stages-1]] && sim_owner_q[index_q[Stages-1]] == act_stream),
+      clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_target_listed,
+      !(apply && target_act_q.valid) || (sim_listed_q[target_act_q.index] && sim_owner_q[target_act_q.index] == act_stream),
+      clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_newer_listed,
+      !(apply && decided && newer_act_q.valid) || (sim_listed_q[newer_act_q.index] && sim_owner_q[newer_act_q.index] == act_stream),
+      clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_alloc_listed, alloc_link && sim_listed_q[alloc_index_i], clk_i, rst_n_i)
+  `SL_ASSERT(a_newest_listed, sim_newest_good, clk_i, rst_n_i)
+`endif
 
 endmodule

@@ -29,9 +29,7 @@ module sl_wd_streams
     // Service requests and their acknowledgements
     input  logic                            ack_valid_i,
     input  logic           [NumStreams-1:0] ack_hot_i,
-    input  logic                            ack_good_i,
     input  logic                            ack_rearm_i,
-    output logic           [NumStreams-1:0] svc_good_o,
     output logic           [NumStreams-1:0] svc_rearm_o,
     output logic           [NumStreams-1:0] svc_pending_o,
     input  logic           [   StreamW-1:0] svc_stream_i,
@@ -48,17 +46,15 @@ module sl_wd_streams
     output logic           [    WdWinW-1:0] alloc_tag_o,
     output logic           [     PendW-1:0] alloc_pend_o,
     output logic                            alloc_ended_o,
+    output logic                            alloc_good_o,
     output logic                            alloc_stale_o,
     output logic                            alloc_stepped_o,
     output logic           [   TimeNsW-1:0] alloc_close_o,
-    output logic                            void_valid_o,
-    output logic           [   StreamW-1:0] void_stream_o,
-    // Registered outcomes toward the store, and what they met there
+    // Registered outcomes toward the store
     output logic                            oc_valid_o,
     output logic           [   StreamW-1:0] oc_stream_o,
     output logic           [    WdWinW-1:0] oc_window_o,
     output logic                            oc_good_o,
-    input  logic                            kept_good_i,
     // Missing flags of the store
     input  logic           [           1:0] kept_flag_valid_i,
     input  logic           [   StreamW-1:0] kept_flag_stream_i[         2],
@@ -81,6 +77,7 @@ module sl_wd_streams
   typedef struct packed {
     logic              valid;
     logic              ended;
+    logic              good;
     logic              stale;
     logic              stepped;
     logic [WdWinW-1:0] tag;
@@ -113,7 +110,6 @@ module sl_wd_streams
   logic           [NumStreams-1:0] quiet_q;
   logic           [NumStreams-1:0] drop_q;
   logic           [NumStreams-1:0] drop_d;
-  logic           [NumStreams-1:0] svc_good_q;
   logic           [NumStreams-1:0] svc_rearm_q;
   sl_wd_end_e                      svc_end_q        [NumStreams];
   logic           [NumStreams-1:0] missing_q;
@@ -124,7 +120,6 @@ module sl_wd_streams
   logic           [    WdWinW-1:0] tag_d            [NumStreams];
   logic           [NumStreams-1:0] armed_d;
   logic           [NumStreams-1:0] quiet_d;
-  logic           [NumStreams-1:0] svc_good_d;
   logic           [NumStreams-1:0] svc_rearm_d;
   sl_wd_end_e                      svc_end_d        [NumStreams];
   logic           [NumStreams-1:0] missing_d;
@@ -204,16 +199,14 @@ module sl_wd_streams
       armed_d[s]     = armed_q[s];
       quiet_d[s]     = quiet_q[s];
       drop_d[s]      = drop_q[s];
-      svc_good_d[s]  = svc_good_q[s];
       svc_rearm_d[s] = svc_rearm_q[s];
       svc_end_d[s]   = svc_end_q[s];
       missing_d[s]   = 1'b0;
       slot_busy[s]   = 1'b0;
 
       // Acknowledged service requests
-      if (ack_valid_i && ack_hot_i[s]) begin
-        if (ack_good_i) svc_good_d[s] = 1'b0;
-        if (ack_rearm_i) svc_rearm_d[s] = 1'b0;
+      if (ack_valid_i && ack_hot_i[s] && ack_rearm_i) begin
+        svc_rearm_d[s] = 1'b0;
       end
 
       // On-time verdicts
@@ -228,9 +221,7 @@ module sl_wd_streams
       cur_d[s].pend = pend_add(cur_d[s].pend, add_cur);
       next_d[s].pend = pend_add(next_d[s].pend, add_next);
 
-      // Outcomes turn a pending frame good or take it away. A good frame of
-      // a window closed under the stream's present configuration counts as a
-      // satisfied window.
+      // Outcomes turn a pending frame good or take it away
       oc_hit = oc_valid_q && oc_q.stream == id;
       if (oc_hit && oc_q.window == tag_q[s]) begin
         cur_d[s].pend = pend_dec(cur_d[s].pend);
@@ -242,15 +233,12 @@ module sl_wd_streams
       if (oc_hit && closed_q[s].valid && !closed_q[s].ended && oc_q.window == closed_q[s].tag) begin
         closed_d[s].pend = pend_dec(closed_d[s].pend);
         if (oc_good) begin
-          closed_d[s].valid = 1'b0;
-          svc_good_d[s] = svc_good_d[s] || !closed_q[s].stale;
+          closed_d[s].ended = 1'b1;
+          closed_d[s].good  = 1'b1;
         end else if (closed_d[s].pend == '0) begin
           closed_d[s].ended = 1'b1;
           missing_d[s]      = 1'b1;
         end
-      end
-      if (oc_hit && kept_good_i) begin
-        svc_good_d[s] = 1'b1;
       end
 
       // The window moves into the store
@@ -270,6 +258,7 @@ module sl_wd_streams
           closed_d[s] = '{
               valid: 1'b1,
               ended: 1'b0,
+              good: 1'b0,
               stale: 1'b0,
               stepped: 1'b0,
               tag: tag_q[s],
@@ -311,9 +300,10 @@ module sl_wd_streams
         drop_d[s]           = 1'b1;
       end
 
-      // Requests left at a clear are still served for their events, but
-      // re-arm nothing. The stream is armed again only once they are done.
-      if (!(svc_good_d[s] || svc_rearm_d[s])) begin
+      // A re-arm left at a clear is still served for its event and its move
+      // into the store, but re-arms nothing. The stream is armed again only
+      // once it is done.
+      if (!svc_rearm_d[s]) begin
         drop_d[s] = 1'b0;
       end
     end
@@ -324,7 +314,6 @@ module sl_wd_streams
       armed_q     <= '0;
       quiet_q     <= '0;
       drop_q      <= '0;
-      svc_good_q  <= '0;
       svc_rearm_q <= '0;
       missing_q   <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
@@ -338,7 +327,6 @@ module sl_wd_streams
       armed_q     <= armed_d;
       quiet_q     <= quiet_d;
       drop_q      <= drop_d;
-      svc_good_q  <= svc_good_d;
       svc_rearm_q <= svc_rearm_d;
       missing_q   <= missing_d;
       cur_q       <= cur_d;
@@ -354,7 +342,8 @@ module sl_wd_streams
   // ===========================================================================
 
   // The window leaves as it stands after this cycle's outcome and clears,
-  // which the stream's own next state applies in the same way
+  // which the stream's own next state applies in the same way. It takes a
+  // record also when it was decided on its way.
   closed_t             moved;
   logic                moved_hit;
   logic                moved_clear;
@@ -367,16 +356,15 @@ module sl_wd_streams
     moved_pend = moved_hit ? pend_dec(moved.pend) : moved.pend;
     moved_clear = clear_all_i || (clear_valid_i && clear_stream_i == handoff_stream_q);
     alloc_next_o = handoff_q;
-    alloc_valid_o = handoff_q && moved.valid && !(moved_hit && oc_good);
+    alloc_valid_o = handoff_q && moved.valid;
     alloc_stream_o = handoff_stream_q;
     alloc_tag_o = moved.tag;
     alloc_pend_o = moved_pend;
-    alloc_ended_o = moved.ended || (moved_hit && moved_pend == '0);
+    alloc_ended_o = moved.ended || (moved_hit && (oc_good || moved_pend == '0));
+    alloc_good_o = moved.good || (moved_hit && oc_good);
     alloc_stale_o = moved.stale || moved_clear;
     alloc_stepped_o = moved.stepped || clear_all_i;
     alloc_close_o = handoff_close_q;
-    void_valid_o = handoff_q && !moved.valid;
-    void_stream_o = handoff_stream_q;
   end
 
   // ===========================================================================
@@ -413,7 +401,6 @@ module sl_wd_streams
     end
   end
 
-  assign svc_good_o  = svc_good_q;
   assign svc_rearm_o = svc_rearm_q;
   assign svc_end_o   = svc_end_q[svc_stream_i];
   assign svc_drop_o  = drop_q[svc_stream_i];
@@ -429,5 +416,6 @@ module sl_wd_streams
   `SL_ASSERT_NEVER(a_slot_busy, |slot_busy, clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_retire_unarmed, |(retire_i & ~armed_q), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_handoff_retire, handoff_q && retire_i[handoff_stream_q], clk_i, rst_n_i)
+  `SL_ASSERT(a_handoff_closed, !handoff_q || moved.valid, clk_i, rst_n_i)
 
 endmodule
