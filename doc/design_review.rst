@@ -318,11 +318,11 @@ Findings that the design met already were answered in the specification.
        which gives a false alarm on miss, good, miss, and no alarm on two
        real misses in a row.
      - high
-     - Results of later windows are held while an older window of the
-       stream waits and are applied in window order. Exact for one waiting
-       window per stream. Two waiting windows are listed in
-       ``doc/known_issues.rst``.
-     - ``wd_miss_order_large``, ``wd_miss_order_small``
+     - Fixed in full. Each waiting window's record keeps the ends of the
+       windows after it, and the ends join in window order for any number
+       of waiting windows (section 9.6).
+     - ``wd_miss_order_large``, ``wd_miss_order_small``,
+       ``wd_miss_order_two_large``, ``wd_miss_order_two_small``
    * - D4
      - A stream that waits for a free record gives no verdict to a frame of
        the window after next, which can then be declared missing.

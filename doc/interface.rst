@@ -959,20 +959,23 @@ A window satisfied by one replica therefore stays satisfied when the other
 replica fails. A window counts at most 15 pending frames, and one that
 reaches 15 waits for a good outcome or the bound.
 
-Closed windows that wait for outcomes are held in a store of records shared
-by all streams. A window enters the store when the service engine re-arms its
+Closed windows that wait for outcomes are held in a store of records shared by
+all streams. A window enters the store when the service engine re-arms its
 stream after the close, and outcomes that arrive before then apply to it in
-its stream's entry. Each record holds the stream, the window tag, the count
-of pending frames and the close, from which its bound runs. A record is freed when its window
-is satisfied or its late missing event has left. A record that waits for
-outcomes holds at least one frame between its verdict and its outcome, unless
-it waits for its bound. The store is sized as in the table below. Frames of 64 bytes
-end every 67.2 ns at line rate, so two ended frames per port allow an
-outcome up to 134 ns after its frame's end. The table does not provide for
-records that wait for their bound with no frame in flight, as a window
-whose count reached 15 or whose frames' outcomes never come. Each such
-record keeps its place up to 2 us after its close, or after the last
-re-arming step.
+its stream's entry. A window that these outcomes have already decided enters
+the store all the same. Each record holds the stream, the window tag, the
+count of pending frames and the close, from which its bound runs. Once its
+window is decided, good or failed, the record is offered to the service
+engine, which applies the window's end to the miss count (section 9.6) and
+then frees the record, about 25 ns after the decision when the stream is not
+busy. A record that waits for outcomes holds at least one frame between its
+verdict and its outcome, unless it waits for its bound. The store is sized as
+in the table below. Frames of 64 bytes end every 67.2 ns at line rate, so two
+ended frames per port allow an outcome and its application up to 134 ns after
+its frame's end. The table does not provide for records that wait for their
+bound with no frame in flight, as a window whose count reached 15 or whose
+frames' outcomes never come. Each such record keeps its place up to 2 us after
+its close, or after the last re-arming step.
 
 .. list-table:: Records of the store
    :header-rows: 1
@@ -1190,29 +1193,33 @@ satisfied window and every commit clears it. A step does not clear it. A
 window counts when its end is known, so a window that closed with pending
 frames counts at its outcome or its bound (section 9.2). While such a window
 waits, the ends of the stream's later windows are held back and applied
-after its own end. The count in ``WD_STATUS`` then stands at the window
-before the waiting one.
+after its own end. Any number of a stream's windows can wait together, and
+they can be decided in any order. Their ends and the ends held behind each
+of them still reach the count in window order. The count in ``WD_STATUS``
+stands at the window before the oldest waiting one.
 
-The order is exact while at most one closed window of a stream waits at a
-time. When two or more wait together, the first of them to end is taken as
-the oldest, and the others count when they end, so the count can differ from
-the window order. A re-arming step discards the held ends, and the count
-keeps the value it had before them. A window that closed before a commit of
-its stream or a re-arming step, and is decided or served only after it,
-changes no count, though a missing one still gives its event.
+A window that closed before a commit of its stream or a re-arming step, and
+is decided or served only after it, changes no count, though a missing one
+still gives its event. A re-arming step also discards the ends held behind
+such a window, and the count keeps the value it had before them. A commit
+clears the count as well, so nothing of the windows before it remains.
 
-Only a critical stream with a threshold other than 0 alarms, in the cycle its
-count reaches the threshold. A run of held windows that reaches the
-threshold by itself alarms when its last window ends, and a run that needs
-the misses of the waiting window alarms when that window ends. When the
-count reaches the stream's miss threshold, ``wd_alarm_o`` is raised and held until software
-clears ``WD_ALARM``, interrupt bit 2 is set, and an emergency stop carrying
-the stream handle and reason code 1 is injected (section 10.3). Requests for
-injected stops are queued, one per stream, served lowest stream first, and
-never lost. A stream that reaches its threshold again while its request
-waits adds no second request. An alarm in the cycle that ``WD_ALARM`` is
-cleared keeps the alarm raised with the new stream, and a clear also zeroes
-the stream field.
+Only a critical stream with a threshold other than 0 alarms. A run of
+consecutive missing windows alarms when it reaches the threshold, in the cycle
+that the last window end it needs becomes known. A run of held windows that
+reaches the threshold by itself therefore alarms when its last window ends,
+and a run that needs the miss of a waiting window alarms when that window
+ends. A run alarms once, with one exception: a run of held windows that alarms
+by itself while the windows before the waiting one have reached the threshold
+already. When the waiting window then ends missing, the two join into one run,
+which has alarmed twice. When a run reaches the stream's miss threshold,
+``wd_alarm_o`` is raised and held until software clears ``WD_ALARM``,
+interrupt bit 2 is set, and an emergency stop carrying the stream handle and
+reason code 1 is injected (section 10.3). Requests for injected stops are
+queued, one per stream, served lowest stream first, and never lost. A stream
+that reaches its threshold again while its request waits adds no second
+request. An alarm in the cycle that ``WD_ALARM`` is cleared keeps the alarm
+raised with the new stream, and a clear also zeroes the stream field.
 
 10 Emergency-stop path
 ======================
@@ -1444,7 +1451,7 @@ in the table below.
    * - A frame outcome arrives in the cycle the service engine moves its
        window into the store
      - The outcome is applied to the window first, and the window moves as
-       it stands after it. A window made good takes no record, and one whose
+       it stands after it. A window made good moves in as good, and one whose
        last pending frame failed moves in as missing.
    * - ``WD_CTRL_S`` committed after a window's close time but before the
        close is declared

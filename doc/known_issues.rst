@@ -94,16 +94,18 @@ in this release.
   windows can be flagged late. The watchdog's own testbench fills the store
   (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
   the top-level tests has not been measured.
-* The watchdog counts consecutive misses in window order only while at most
-  one closed window of a stream waits for outcomes (interface section 9.6).
-  Two wait together when a stream's frames are pending at two closes in a
-  row, as with frames that end near each close and P below the 2 us bound.
-  Their ends then count in the order they are known, so a miss, good, miss
-  sequence can alarm and a good, miss, miss sequence can fail to. A count
-  exact for any number of waiting windows needs the held ends kept per
-  window of the store rather than per stream, which has not been built.
-  ``wd_miss_order_large`` and ``wd_miss_order_small`` cover one waiting
-  window.
+* A run of consecutive misses of a critical stream can alarm twice. Windows
+  held behind a waiting window alarm as soon as their own misses reach the
+  threshold (interface section 9.6). When the waiting window then ends
+  missing and the windows before it had reached the threshold already, the
+  two runs are one run that has alarmed twice. With ``INJ_CTRL[0]`` set, a
+  second stop is injected if the first request has left. A single alarm
+  would have to wait for the waiting window's end, up to 2 us.
+* Across a re-arming step the watchdog's miss count skips the windows that
+  the step drops: those decided or served after it, and the ends held
+  behind a waiting window (interface section 9.6). No end is applied out of
+  window order, but misses on both sides of a skipped good window can join
+  into one run and alarm.
 * A re-arm that waits longer than 2P - W for a record in the watchdog's
   store leaves frames of the window after the next one without verdicts,
   and that window is then reported missing although it had a good on-time
