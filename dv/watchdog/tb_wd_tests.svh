@@ -1504,6 +1504,277 @@ task automatic test_miss_order_two();
 endtask
 
 // ===========================================================================
+// Window order across a re-arming step
+// ===========================================================================
+
+// A re-arming step of about 1 ms that lands a given time after a close of
+// the stream, in the gap before its next window, so no window lies open
+// across it. Returns the engine time after the step.
+task automatic step_after_close(int stream, longint after_ns, output longint stepped);
+  longint target = engine + 1_000_000;
+  target = sched[stream].close_of(
+      floor_div(target - sched[stream].start - sched[stream].width, sched[stream].period) + 1) +
+      after_ns;
+  time_step(target - (now >>> 16), 1'b1);
+  stepped = engine;
+  $display("step to %0d ns, %0d ns after a close of stream %0d", stepped, after_ns, stream);
+endtask
+
+// Reads the consecutive misses of a stream until a time and returns the
+// largest value seen
+task automatic worst_misses(int stream, longint until_ns, output int worst);
+  logic [31:0] word;
+  worst = 0;
+  while (engine < until_ns) begin
+    reg_read(stream_reg(stream, OffStatus), word);
+    if (int'(word[15:8]) > worst) worst = int'(word[15:8]);
+  end
+endtask
+
+// Injected stops of a stream, from a place in the list of those taken
+function automatic int stops_of(int stream, int from = 0);
+  int count = 0;
+  for (int i = from; i < inj_got.size(); i++) if (inj_got[i].stream == StreamW'(stream)) count++;
+  return count;
+endfunction
+
+// Case C: window 3 closes with a good frame pending across the step, and the
+// first window after the step is missing. Stream 14 learns the good 1290 ns
+// after the close, behind that miss, and stream 15 410 ns after the step,
+// ahead of it. Case D: many streams close together, the step comes while
+// their re-arms are queued or in the service pipeline, and some of the
+// windows wait for outcomes across it.
+task automatic test_miss_order_step();
+  longint period = 1024;
+  longint width = 200;
+  longint base;
+  longint stepped;
+  longint close;
+  int     worst;
+  int     alarms_before;
+  int     pending;
+  int     queued;
+  int     stops_before;
+  int     list                    [2];
+  longint delays                  [2] = '{60, 90};
+
+  $display("phase: good window pending across a step, then a miss");
+  list[0] = 14;
+  list[1] = 15;
+  base = engine + 5000;
+  foreach (list[i]) configure(list[i], base, period, width, 1, 1, 2);
+  run_cycles(300);
+  foreach (list[i]) open_frames(list[i], 0, 1);
+  void'(close_frame(14, 3, 10, 0, OcGood, 1300));
+  void'(close_frame(15, 3, 10, 1, OcGood, 620));
+  close = sched[14].close_of(3);
+  run_until(sched[14].close_of(2) + 200);
+  foreach (list[i]) expect_misses(list[i], 1);
+  alarms_before = irq_alarm_count;
+  run_until(close + 200);
+  step_after_close(14, 50, stepped);
+  foreach (list[i]) begin
+    wd_sched sc = sched[list[i]];
+    if (sc.quiet >= 0 || sc.close_of(sc.first) < stepped + 900) fail("step landed in a window");
+    open_frames(list[i], sc.first + 1, sc.first + 4);
+  end
+  run_until(stepped + 600);
+  expect_misses(14, 1);
+  expect_misses(15, 0);
+  worst_misses(14, stepped + 1400, worst);
+  if (worst != 1) fail($sformatf("step: stream 14 reached %0d consecutive misses, want 1", worst));
+  foreach (list[i]) expect_misses(list[i], 1);
+  run_until(sched[14].close_of(sched[14].first + 2) + 200);
+  foreach (list[i]) expect_misses(list[i], 0);
+  if (irq_alarm_count != alarms_before || alarm) fail("step: alarm raised");
+  foreach (list[i]) begin
+    if (stops_of(list[i]) != 0) fail($sformatf("step: stop injected for stream %0d", list[i]));
+    stop_stream(list[i]);
+  end
+  reg_write(AddrAlarm, 32'h1);
+
+  // Thirty-two critical streams with a threshold of 2 close windows 1 and 2
+  // together. Window 1 misses. Window 2 is good on the streams 4n and 4n+2
+  // and missing on 4n+1 and 4n+3, and waits for its outcome on 4n+2 and 4n+3
+  // below 16. The step comes 60 ns after the close of window 2, and then
+  // 90 ns after it.
+  foreach (delays[d]) begin
+    $display("phase: re-arms queued at a step %0d ns after the close keep their ends", delays[d]);
+    base = engine + 30_000;
+    for (int s = 0; s < 32; s++) configure(s, base, 40_000, 2000, 1, 1, 2);
+    run_cycles(200);
+    pending = 0;
+    for (int s = 0; s < 32; s++) begin
+      open_frames(s, 0, 0);
+      if (s % 4 == 0 || (s % 4 == 2 && s >= 16)) open_frames(s, 2, 2);
+      if (s % 4 >= 2 && s < 16) begin
+        void'(close_frame(s, 2, 30 + 70 * (pending / NumPorts), pending % NumPorts,
+                          (s % 4 == 2) ? OcGood : OcFail, 800));
+        pending++;
+      end
+    end
+    alarms_before = irq_alarm_count;
+    stops_before  = inj_got.size();
+    close         = sched[0].close_of(2);
+    run_until(close + delays[d]);
+    queued = $countones(u_dut.u_streams.svc_rearm_q);
+    $display("re-arms not yet served at the step: %0d of 32", queued);
+    if (queued == 0 && d == 0) fail("queued: the step found no re-arm waiting");
+    step_after_close(0, 1000, stepped);
+    run_until(stepped + 20_000);
+    for (int s = 0; s < 32; s++) begin
+      bit miss2 = (s % 4 == 1) || (s % 4 == 3);
+      int stops = stops_of(s, stops_before);
+      int events = missing_count(s, close);
+      expect_misses(s, miss2 ? 2 : 0);
+      if (stops != (miss2 ? 1 : 0)) begin
+        fail($sformatf("queued: %0d stops injected for stream %0d, want %0d", stops, s,
+                       miss2 ? 1 : 0));
+      end
+      if (events != (miss2 ? 1 : 0)) begin
+        fail($sformatf("queued: %0d missing events of window 2 of stream %0d", events, s));
+      end
+    end
+    if (irq_alarm_count - alarms_before != 16) begin
+      fail($sformatf("queued: %0d alarm interrupts, want 16", irq_alarm_count - alarms_before));
+    end
+    for (int s = 0; s < 32; s++) stop_stream(s);
+    reg_write(AddrAlarm, 32'h1);
+    run_cycles(400);
+  end
+  finish_test(3000);
+endtask
+
+// ===========================================================================
+// Alarm of a run that waits for a window ahead of it
+// ===========================================================================
+
+// Cases A and B with a threshold of 1: a window whose frame fails 1290 ns
+// after its close, followed by a missing window. Then runs held behind two
+// waiting windows across a step, with a threshold of 2.
+task automatic test_miss_order_alarm();
+  longint  period = 1024;
+  longint  width = 200;
+  longint  base;
+  longint  stepped;
+  longint  fail_at;
+  longint  alarm_at;
+  longint  good_at;
+  int      alarms_before;
+  wd_frame f;
+
+  $display("phase: miss known last, then a miss, threshold 1");
+  base = engine + 5000;
+  configure(9, base, period, width, 1, 1, 1);
+  run_cycles(150);
+  open_frames(9, 0, 1);
+  f = close_frame(9, 2, 10, 0, OcFail, 1300);
+  open_frames(9, 4, 6);
+  fail_at       = sched[9].close_of(2) + 1290;
+  alarms_before = irq_alarm_count;
+  alarm_at      = -1;
+  while (engine < sched[9].close_of(6) + 200) begin
+    run_cycles(1);
+    if (alarm && alarm_at < 0) alarm_at = engine;
+  end
+  if (irq_alarm_count - alarms_before != 1 || stops_of(9) != 1) begin
+    fail($sformatf("threshold 1: %0d alarm interrupts and %0d stops, want one each",
+                   irq_alarm_count - alarms_before, stops_of(9)));
+  end
+  if (alarm_at >= 0 && alarm_at < fail_at) begin
+    fail($sformatf("threshold 1: alarm %0d ns before the failure of window 2", fail_at - alarm_at));
+  end
+  expect_misses(9, 0);
+  stop_stream(9);
+  reg_write(AddrAlarm, 32'h1);
+
+  $display("phase: a run that has alarmed, joined after the clear, threshold 1");
+  base = engine + 5000;
+  configure(13, base, period, width, 1, 1, 1);
+  run_cycles(150);
+  open_frames(13, 0, 0);
+  f = close_frame(13, 2, 10, 1, OcFail, 1300);
+  open_frames(13, 4, 6);
+  alarms_before = irq_alarm_count;
+  run_until(sched[13].close_of(1) + 200);
+  expect_misses(13, 1);
+  if (!alarm || irq_alarm_count - alarms_before != 1) fail("cleared run: window 1 raised no alarm");
+  reg_write(AddrAlarm, 32'h1);
+  alarms_before = irq_alarm_count;
+  run_until(sched[13].close_of(2) + 1500);
+  expect_misses(13, 3);
+  run_until(sched[13].close_of(6) + 200);
+  expect_misses(13, 0);
+  if (alarm || irq_alarm_count != alarms_before) fail("cleared run: alarm raised again");
+  reg_expect(AddrAlarm, 32'h0);
+  if (stops_of(13) != 1) fail($sformatf("cleared run: %0d stops, want 1", stops_of(13)));
+  stop_stream(13);
+
+  $display("phase: runs held behind two waiting windows across a step, threshold 2");
+  // Windows 3 and 4 wait, the frame of window 3 never resolves and fails at
+  // the bound that the step restarts, and the two windows after the step are
+  // missing. Stream 20 counts 0 before window 3 and its window 4 turns good
+  // after both misses, so its run alarms when that good is known. Stream 21
+  // has alarmed at window 2, which was cleared, and its window 4 fails.
+  base = engine + 5000;
+  configure(20, base, period, 100, 1, 1, 2);
+  configure(21, base, period, 100, 1, 1, 2);
+  run_cycles(300);
+  open_frames(20, 0, 2);
+  open_frames(21, 0, 0);
+  // The outcome of window 4 comes 1830 ns after the step, which comes 150 ns
+  // after the close of window 4
+  void'(close_frame(20, 3, 10, 0, OcNone, -1));
+  void'(close_frame(21, 3, 10, 2, OcNone, -1));
+  void'(close_frame(20, 4, 10, 1, OcGood, 1990));
+  void'(close_frame(21, 4, 10, 3, OcFail, 1990));
+  good_at = sched[20].close_of(4) + 1980;
+  run_until(sched[21].close_of(2) + 300);
+  expect_misses(21, 2);
+  if (!alarm) fail("held runs: window 2 of stream 21 raised no alarm");
+  reg_write(AddrAlarm, 32'h1);
+  alarms_before = irq_alarm_count;
+  run_until(sched[20].close_of(4) + 150);
+  step_after_close(20, 324, stepped);
+  good_at = good_at - sched[20].close_of(4) - 150 + stepped;
+  for (int s = 20; s <= 21; s++) begin
+    wd_sched sc = sched[s];
+    if (sc.quiet >= 0 || sc.close_of(sc.first + 1) > stepped + 1800) fail("step landed late");
+    open_frames(s, sc.first + 2, sc.first + 5);
+  end
+  alarm_at = -1;
+  while (engine < stepped + 2300) begin
+    run_cycles(1);
+    if (alarm && alarm_at < 0) alarm_at = engine;
+  end
+  if (alarm_at < 0) begin
+    fail("held runs: stream 20 raised no alarm");
+  end else if (alarm_at < good_at) begin
+    fail($sformatf("held runs: alarm %0d ns before the good outcome of window 4",
+                   good_at - alarm_at));
+  end else begin
+    $display("alarm %0d ns after the good outcome of window 4", alarm_at - good_at);
+  end
+  reg_expect(AddrAlarm, {16'd20, 15'h0, 1'b1});
+  if (irq_alarm_count - alarms_before != 1) begin
+    fail($sformatf("held runs: %0d alarm interrupts, want 1", irq_alarm_count - alarms_before));
+  end
+  expect_misses(20, 2);
+  expect_misses(21, 6);
+  if (stops_of(20) != 1 || stops_of(21) != 1) begin
+    fail($sformatf("held runs: %0d and %0d stops for streams 20 and 21, want 1 each", stops_of(20),
+                   stops_of(21)));
+  end
+  run_until(sched[20].close_of(sched[20].first + 3) + 200);
+  expect_misses(20, 0);
+  expect_misses(21, 0);
+  stop_stream(20);
+  stop_stream(21);
+  reg_write(AddrAlarm, 32'h1);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -1534,6 +1805,9 @@ task automatic run_test(string name);
     "pending_moves":  test_pending_moves();
     // Two closed windows waiting together
     "miss_order_two": test_miss_order_two();
+    // Window order across a step, and the alarm of a held run
+    "miss_order_step":  test_miss_order_step();
+    "miss_order_alarm": test_miss_order_alarm();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

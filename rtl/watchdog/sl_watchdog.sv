@@ -85,6 +85,7 @@ module sl_watchdog
   logic         [   StreamW-1:0] svc_stream;
   sl_wd_end_e                    svc_end;
   logic                          svc_drop;
+  logic                          svc_stale;
   logic                          ack_valid;
   logic         [NumStreams-1:0] ack_hot;
   logic                          ack_rearm;
@@ -275,6 +276,7 @@ module sl_watchdog
       .svc_stream_i      (svc_stream),
       .svc_end_o         (svc_end),
       .svc_drop_o        (svc_drop),
+      .svc_stale_o       (svc_stale),
       .handoff_valid_i   (handoff_valid),
       .handoff_stream_i  (handoff_stream),
       .handoff_close_i   (handoff_close),
@@ -431,6 +433,7 @@ module sl_watchdog
       .svc_stream_o     (svc_stream),
       .svc_end_i        (svc_end),
       .svc_drop_i       (svc_drop),
+      .svc_stale_i      (svc_stale),
       .ack_valid_o      (ack_valid),
       .ack_hot_o        (ack_hot),
       .ack_rearm_o      (ack_rearm),

@@ -10,7 +10,8 @@ module sl_wd_kept
 (
     input  logic                 clk_i,
     input  logic                 rst_n_i,
-    // Engine time, and the steps and commits that make records stale
+    // Engine time, the steps that restart bounds and the commits that make
+    // records stale
     input  logic [DeadlineW-1:0] now_i,
     input  logic                 step_i,
     input  logic                 clear_valid_i,
@@ -205,8 +206,10 @@ module sl_wd_kept
 
       // Steps and commits. The sixteenth ends a record still waiting as
       // failed, because its stream's window tag has moved on by 32 by then.
-      if (step_i || (clear_valid_i && stream_q[e] == clear_stream_i)) begin
+      if (clear_valid_i && stream_q[e] == clear_stream_i) begin
         stale_d[e] = 1'b1;
+      end
+      if (step_i || (clear_valid_i && stream_q[e] == clear_stream_i)) begin
         if (valid_d[e] && wait_d[e] && moves_q[e] == MoveMax) begin
           wait_d[e] = 1'b0;
           flag_d[e] = 1'b1;

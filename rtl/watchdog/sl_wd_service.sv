@@ -17,6 +17,7 @@ module sl_wd_service
     output logic         [   StreamW-1:0] svc_stream_o,
     input  sl_wd_end_e                    svc_end_i,
     input  logic                          svc_drop_i,
+    input  logic                          svc_stale_i,
     output logic                          ack_valid_o,
     output logic         [NumStreams-1:0] ack_hot_o,
     output logic                          ack_rearm_o,
@@ -155,11 +156,11 @@ module sl_wd_service
     end
   end
 
-  // A decided window whose stream is committed or stepped before it is
-  // taken still gives its event, but changes no count
+  // A decided window whose stream is committed before it is taken still
+  // gives its event, but changes no count. A step leaves it in its place.
   logic pick_clear;
 
-  assign pick_clear = clear_all_i || (clear_valid_i && clear_stream_i == pick_stream_q);
+  assign pick_clear = clear_valid_i && clear_stream_i == pick_stream_q;
 
   always_ff @(posedge clk_i) begin
     if (!stall) begin
@@ -204,15 +205,19 @@ module sl_wd_service
   // ===========================================================================
 
   // Stage 0 has the window from the RAM, stage 1 the offsets, stage 2 the low
-  // halves of the sums, stage 3 the full sums and stage 4 acts. A request of
-  // a stream that is cleared meanwhile still gives its missing event and
-  // moves its window into the store, but changes nothing else.
+  // halves of the sums, stage 3 the full sums and stage 4 acts. A re-arm of a
+  // stream that is committed or stepped meanwhile re-arms nothing, but still
+  // gives its missing event and moves its window into the store. Its end
+  // still counts after a step, and is void after a commit.
   logic [Stages-1:0] kill;
+  logic [Stages-1:0] void_kill;
   logic [Stages-1:0] drop_q;
+  logic [Stages-1:0] void_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Stages; i++) begin
-      kill[i] = clear_all_i || (clear_valid_i && clear_stream_i == stage_stream[i]);
+      void_kill[i] = clear_valid_i && clear_stream_i == stage_stream[i];
+      kill[i]      = clear_all_i || void_kill[i];
     end
   end
 
@@ -271,16 +276,21 @@ module sl_wd_service
     if (!rst_n_i) begin
       stage_valid <= '0;
       drop_q      <= '0;
+      void_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
       drop_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
-          (svc_drop_i || (clear_valid_i && clear_stream_i == pick_stream_q));
+          (svc_drop_i || pick_clear);
+      void_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
+          (svc_stale_i || pick_clear);
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_valid[i] <= stage_valid[i-1];
         drop_q[i]      <= drop_q[i-1] || kill[i-1];
+        void_q[i]      <= void_q[i-1] || void_kill[i-1];
       end
     end else begin
       drop_q <= drop_q | kill;
+      void_q <= void_q | void_kill;
     end
   end
 
@@ -326,6 +336,7 @@ module sl_wd_service
 
   logic                     act;
   logic                     dropped;
+  logic                     voided;
   logic       [StreamW-1:0] act_stream;
   op_e                      act_op;
   sl_wd_end_e               act_end;
@@ -339,6 +350,7 @@ module sl_wd_service
 
   assign act = stage_valid[Stages-1];
   assign dropped = drop_q[Stages-1] || kill[Stages-1];
+  assign voided = void_q[Stages-1] || void_kill[Stages-1];
   assign act_stream = stage_stream[Stages-1];
   assign act_op = op_q[Stages-1];
   assign act_end = end_q[Stages-1];
@@ -364,7 +376,8 @@ module sl_wd_service
   // count when none waits. A decided record joins its own end and its ends
   // to the record before it, or to the count when it is the oldest. The ends
   // join associatively, so the count follows the window order whatever the
-  // order of the decisions.
+  // order of the decisions. A step leaves the lists as they are, because
+  // every window that closed before it still ends in its place.
   typedef struct packed {
     logic             good;
     logic [MissW-1:0] head;
@@ -450,25 +463,39 @@ module sl_wd_service
   logic              known;
   logic              decided;
   logic              apply;
+  logic              left_known;
+  logic              reach_join;
+  logic              reach_lead;
   logic              reach;
   logic  [MissW-1:0] thresh;
   logic  [MissW-1:0] run;
   ends_t             joined;
 
   // The acting window's end, then the ends after its record when it was
-  // decided, join the target's ends. A run of misses alarms once, when the
-  // join first takes it to the threshold.
+  // decided, join the target's ends.
+  //
+  // A run alarms once, when the count reaches the threshold in window order,
+  // and so only once every window back to the last satisfied one has ended.
+  // The misses of a summary that follow a good window in it have a known
+  // count, and are checked as they join. Its leading misses do not, until
+  // the window ahead of them ends. A miss that joins the count, or a
+  // summary that holds a good window, is checked against the run it joins.
+  // A decided good record makes the leading misses of its own ends known,
+  // and they are checked from zero.
   always_comb begin
     thresh      = MissW'(act_win.thresh);
     own_good    = act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
     known       = own_good || missing;
     decided     = act_op != OpRearm;
-    apply       = do_step && !dropped && known;
+    apply       = do_step && !voided && known;
     run         = miss_run(tail_in_q, own_ends_q.head);
     joined.good = target_good_q || own_good || own_ends_q.good;
     joined.head = (target_good_q || own_good) ? target_head_q : run;
     joined.tail = (own_good || own_ends_q.good) ? own_ends_q.tail : run;
-    reach       = missing && tail_in_q < thresh && own_ends_q.head < thresh && run >= thresh;
+    left_known  = !target_act_q.valid || target_good_q;
+    reach_join  = missing && left_known && tail_in_q < thresh && run >= thresh;
+    reach_lead  = own_good && own_ends_q.head >= thresh;
+    reach       = reach_join || reach_lead;
   end
 
   // Links of a window moved into the store, a cycle after its re-arm acted.
@@ -531,10 +558,7 @@ module sl_wd_service
         newest_index_q[alloc_stream_i] <= alloc_index_i;
       end
 
-      // A step drops every list and a commit its stream's list and count
-      if (clear_all_i) begin
-        newest_valid_q <= '0;
-      end
+      // A commit drops its stream's list and count
       if (clear_valid_i) begin
         miss_q[clear_stream_i]         <= '0;
         newest_valid_q[clear_stream_i] <= 1'b0;
@@ -653,9 +677,6 @@ module sl_wd_service
         sim_listed_q[alloc_index_i] <= 1'b1;
         sim_owner_q[alloc_index_i]  <= alloc_stream_i;
       end
-      if (clear_all_i) begin
-        sim_listed_q <= '0;
-      end
       if (clear_valid_i) begin
         for (int unsigned e = 0; e < KeptEntries; e++) begin
           if (sim_owner_q[e] == clear_stream_i) sim_listed_q[e] <= 1'b0;
@@ -690,6 +711,57 @@ module sl_wd_service
       clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_alloc_listed, alloc_link && sim_listed_q[alloc_index_i], clk_i, rst_n_i)
   `SL_ASSERT(a_newest_listed, sim_newest_good, clk_i, rst_n_i)
+
+  // Whether the last run of the count, and of each summary that holds a
+  // good window, has reached the threshold at some join. The run of a
+  // summary without a good window has no known count and is kept clear.
+  logic [KeptEntries-1:0] sim_tail_hit_q;
+  logic [ NumStreams-1:0] sim_count_hit_q;
+  logic                   sim_left_hit;
+  logic                   sim_joined_hit;
+  logic                   sim_joined_known;
+
+  always_comb begin
+    sim_left_hit = target_act_q.valid ? sim_tail_hit_q[target_act_q.index] :
+        sim_count_hit_q[act_stream];
+    if (own_ends_q.good) begin
+      sim_joined_hit = decided && sim_tail_hit_q[index_q[Stages-1]];
+    end else if (own_good) begin
+      sim_joined_hit = reach_lead;
+    end else begin
+      sim_joined_hit = left_known && (sim_left_hit || reach_join);
+    end
+    sim_joined_known = !target_act_q.valid || joined.good;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sim_tail_hit_q  <= '0;
+      sim_count_hit_q <= '0;
+    end else begin
+      if (apply) begin
+        if (target_act_q.valid) begin
+          sim_tail_hit_q[target_act_q.index] <= sim_joined_hit;
+        end else begin
+          sim_count_hit_q[act_stream] <= sim_joined_hit;
+        end
+      end
+      if (alloc_link) begin
+        sim_tail_hit_q[alloc_index_i] <= 1'b0;
+      end
+      if (clear_valid_i) begin
+        sim_count_hit_q[clear_stream_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Every run crosses the threshold at one join only, and a run with a known
+  // count stands at the threshold or above exactly when it has crossed it
+  `SL_ASSERT_NEVER(a_run_crossed_once, apply && reach_join && sim_left_hit, clk_i, rst_n_i)
+  `SL_ASSERT(
+      a_run_crossed_known,
+      !(apply && sim_joined_known && thresh != '0) || sim_joined_hit == (joined.tail >= thresh),
+      clk_i, rst_n_i)
 `endif
 
 endmodule

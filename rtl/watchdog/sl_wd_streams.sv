@@ -35,6 +35,7 @@ module sl_wd_streams
     input  logic           [   StreamW-1:0] svc_stream_i,
     output sl_wd_end_e                      svc_end_o,
     output logic                            svc_drop_o,
+    output logic                            svc_stale_o,
     // Windows closed with pending frames, moved into the store at their
     // re-arm
     input  logic                            handoff_valid_i,
@@ -72,8 +73,8 @@ module sl_wd_streams
   } slot_t;
 
   // A window that closed with pending frames waits here until its re-arm
-  // moves it into the store. It may end meanwhile, good or failed, and is
-  // marked stale by a commit or a step.
+  // moves it into the store. It may end meanwhile, good or failed. A commit
+  // marks it stale and a step restarts its bound.
   typedef struct packed {
     logic              valid;
     logic              ended;
@@ -110,6 +111,8 @@ module sl_wd_streams
   logic           [NumStreams-1:0] quiet_q;
   logic           [NumStreams-1:0] drop_q;
   logic           [NumStreams-1:0] drop_d;
+  logic           [NumStreams-1:0] stale_q;
+  logic           [NumStreams-1:0] stale_d;
   logic           [NumStreams-1:0] svc_rearm_q;
   sl_wd_end_e                      svc_end_q        [NumStreams];
   logic           [NumStreams-1:0] missing_q;
@@ -199,6 +202,7 @@ module sl_wd_streams
       armed_d[s]     = armed_q[s];
       quiet_d[s]     = quiet_q[s];
       drop_d[s]      = drop_q[s];
+      stale_d[s]     = stale_q[s];
       svc_rearm_d[s] = svc_rearm_q[s];
       svc_end_d[s]   = svc_end_q[s];
       missing_d[s]   = 1'b0;
@@ -287,24 +291,30 @@ module sl_wd_streams
       // its tag bounds how far the tag moves while a closed window waits for
       // its re-arm.
       // A closed window keeps waiting for its outcomes, and missing events of
-      // windows already retired still go out, but neither changes the count
-      // of misses any more.
+      // windows already retired still go out. After a step their ends still
+      // count in window order, after a commit they count no more.
       if (clear_all_i || (clear_valid_i && clear_stream_i == id)) begin
-        closed_d[s].stale   = 1'b1;
-        closed_d[s].stepped = closed_d[s].stepped || clear_all_i;
-        cur_d[s]            = '0;
-        next_d[s]           = '0;
-        tag_d[s]            = tag_q[s] + (armed_q[s] ? WdWinW'(2) : WdWinW'(0));
-        armed_d[s]          = 1'b0;
-        quiet_d[s]          = 1'b0;
-        drop_d[s]           = 1'b1;
+        cur_d[s]   = '0;
+        next_d[s]  = '0;
+        tag_d[s]   = tag_q[s] + (armed_q[s] ? WdWinW'(2) : WdWinW'(0));
+        armed_d[s] = 1'b0;
+        quiet_d[s] = 1'b0;
+        drop_d[s]  = 1'b1;
+      end
+      if (clear_all_i) begin
+        closed_d[s].stepped = 1'b1;
+      end
+      if (clear_valid_i && clear_stream_i == id) begin
+        closed_d[s].stale = 1'b1;
+        stale_d[s]        = 1'b1;
       end
 
       // A re-arm left at a clear is still served for its event and its move
       // into the store, but re-arms nothing. The stream is armed again only
       // once it is done.
       if (!svc_rearm_d[s]) begin
-        drop_d[s] = 1'b0;
+        drop_d[s]  = 1'b0;
+        stale_d[s] = 1'b0;
       end
     end
   end
@@ -314,6 +324,7 @@ module sl_wd_streams
       armed_q     <= '0;
       quiet_q     <= '0;
       drop_q      <= '0;
+      stale_q     <= '0;
       svc_rearm_q <= '0;
       missing_q   <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
@@ -327,6 +338,7 @@ module sl_wd_streams
       armed_q     <= armed_d;
       quiet_q     <= quiet_d;
       drop_q      <= drop_d;
+      stale_q     <= stale_d;
       svc_rearm_q <= svc_rearm_d;
       missing_q   <= missing_d;
       cur_q       <= cur_d;
@@ -346,7 +358,7 @@ module sl_wd_streams
   // record also when it was decided on its way.
   closed_t             moved;
   logic                moved_hit;
-  logic                moved_clear;
+  logic                moved_commit;
   logic    [PendW-1:0] moved_pend;
 
   always_comb begin
@@ -354,7 +366,7 @@ module sl_wd_streams
     moved_hit       = oc_valid_q && oc_q.stream == handoff_stream_q && moved.valid &&
         !moved.ended && oc_q.window == moved.tag;
     moved_pend = moved_hit ? pend_dec(moved.pend) : moved.pend;
-    moved_clear = clear_all_i || (clear_valid_i && clear_stream_i == handoff_stream_q);
+    moved_commit = clear_valid_i && clear_stream_i == handoff_stream_q;
     alloc_next_o = handoff_q;
     alloc_valid_o = handoff_q && moved.valid;
     alloc_stream_o = handoff_stream_q;
@@ -362,7 +374,7 @@ module sl_wd_streams
     alloc_pend_o = moved_pend;
     alloc_ended_o = moved.ended || (moved_hit && (oc_good || moved_pend == '0));
     alloc_good_o = moved.good || (moved_hit && oc_good);
-    alloc_stale_o = moved.stale || moved_clear;
+    alloc_stale_o = moved.stale || moved_commit;
     alloc_stepped_o = moved.stepped || clear_all_i;
     alloc_close_o = handoff_close_q;
   end
@@ -404,6 +416,7 @@ module sl_wd_streams
   assign svc_rearm_o = svc_rearm_q;
   assign svc_end_o   = svc_end_q[svc_stream_i];
   assign svc_drop_o  = drop_q[svc_stream_i];
+  assign svc_stale_o = stale_q[svc_stream_i];
   assign armed_o     = armed_q;
   assign tag_o       = tag_q;
 
