@@ -320,9 +320,12 @@ Findings that the design met already were answered in the specification.
      - high
      - Fixed in full. Each waiting window's record keeps the ends of the
        windows after it, and the ends join in window order for any number
-       of waiting windows (section 9.6).
+       of waiting windows and across re-arming steps. A run alarms once,
+       when the count at its threshold is known (section 9.6).
      - ``wd_miss_order_large``, ``wd_miss_order_small``,
-       ``wd_miss_order_two_large``, ``wd_miss_order_two_small``
+       ``wd_miss_order_two_large``, ``wd_miss_order_two_small``,
+       ``wd_miss_order_step_large``, ``wd_miss_order_step_small``,
+       ``wd_miss_order_alarm_large``, ``wd_miss_order_alarm_small``
    * - D4
      - A stream that waits for a free record gives no verdict to a frame of
        the window after next, which can then be declared missing.

@@ -1189,37 +1189,48 @@ as its lock flag.
 
 Each stream counts its consecutive missing windows in window order. Every
 missing window increments the count, which saturates at 255, and every
-satisfied window and every commit clears it. A step does not clear it. A
-window counts when its end is known, so a window that closed with pending
-frames counts at its outcome or its bound (section 9.2). While such a window
-waits, the ends of the stream's later windows are held back and applied
-after its own end. Any number of a stream's windows can wait together, and
-they can be decided in any order. Their ends and the ends held behind each
-of them still reach the count in window order. The count in ``WD_STATUS``
-stands at the window before the oldest waiting one.
+satisfied window clears it. A window counts when its end is known, so a
+window that closed with pending frames counts at its outcome or its bound
+(section 9.2). While such a window waits, the ends of the stream's later
+windows are held back and applied after its own end. Any number of a
+stream's windows can wait together, and they can be decided in any order.
+Their ends and the ends held behind each of them still reach the count in
+window order. The count in ``WD_STATUS`` stands at the window before the
+oldest waiting one.
 
-A window that closed before a commit of its stream or a re-arming step, and
-is decided or served only after it, changes no count, though a missing one
-still gives its event. A re-arming step also discards the ends held behind
-such a window, and the count keeps the value it had before them. A commit
-clears the count as well, so nothing of the windows before it remains.
+A re-arming step neither clears the count nor changes the order. Every window
+that closed before the step keeps its place and counts when it ends. This
+holds for a window that waits for outcomes, for the ends held behind it, and
+for a window whose re-arm was still waiting to be served at the step. Only
+the windows still open at the step are dropped (section 9.2). They count
+neither as satisfied nor as missing, and the same holds for a window that
+lies open across the step in the new time (section 9.1). A waiting window
+that ends as failed at its sixteenth step counts as a miss in its place.
 
-Only a critical stream with a threshold other than 0 alarms. A run of
-consecutive missing windows alarms when it reaches the threshold, in the cycle
-that the last window end it needs becomes known. A run of held windows that
-reaches the threshold by itself therefore alarms when its last window ends,
-and a run that needs the miss of a waiting window alarms when that window
-ends. A run alarms once, with one exception: a run of held windows that alarms
-by itself while the windows before the waiting one have reached the threshold
-already. When the waiting window then ends missing, the two join into one run,
-which has alarmed twice. When a run reaches the stream's miss threshold,
-``wd_alarm_o`` is raised and held until software clears ``WD_ALARM``,
-interrupt bit 2 is set, and an emergency stop carrying the stream handle and
-reason code 1 is injected (section 10.3). Requests for injected stops are
-queued, one per stream, served lowest stream first, and never lost. A stream
-that reaches its threshold again while its request waits adds no second
-request. An alarm in the cycle that ``WD_ALARM`` is cleared keeps the alarm
-raised with the new stream, and a clear also zeroes the stream field.
+A commit of the stream clears its count. A window that closed before the
+commit and is decided or served only after it changes no count and raises no
+alarm, though a missing one still gives its flag and its event.
+
+Only a critical stream with a threshold T other than 0 alarms. A run of
+consecutive missing windows alarms once, for the window at which the count
+reaches T in window order. The alarm is raised in the cycle that this count
+becomes known, which is when that window and every window after the last
+satisfied one before it, or after the commit, have ended. A run that follows
+a satisfied window among the held ends therefore alarms as soon as its T-th
+miss is known. Misses held behind a waiting window alarm only once that
+window has ended. When it is satisfied they are counted from 0, and when it
+is missing they join the run before it, which alarms only if its count was
+below T before the join. A run never alarms a second time, also when it
+grows on after ``WD_ALARM`` has been cleared.
+
+When a run reaches the stream's miss threshold, ``wd_alarm_o`` is raised and
+held until software clears ``WD_ALARM``, interrupt bit 2 is set, and an
+emergency stop carrying the stream handle and reason code 1 is injected
+(section 10.3). Requests for injected stops are queued, one per stream, served
+lowest stream first, and never lost. A stream that reaches its threshold again
+while its request waits adds no second request. An alarm in the cycle that
+``WD_ALARM`` is cleared keeps the alarm raised with the new stream, and a
+clear also zeroes the stream field.
 
 10 Emergency-stop path
 ======================
@@ -1457,6 +1468,10 @@ in the table below.
        close is declared
      - The window still counts as open and is dropped. It gives no missing
        event and changes no count.
+   * - A re-arming step after a window's close time but before the close
+       is declared
+     - The window still counts as open and is dropped. It gives no missing
+       event and changes no count.
    * - ``WD_CTRL_S`` committed after a window closed with pending frames
        and before it moves into the store, also while its re-arm waits for
        a record
@@ -1464,7 +1479,7 @@ in the table below.
        missing one gives its flag and event but changes no count.
    * - A re-arming step in the cycle a waiting window's bound expires
      - The bound is applied first, so the window ends as missing. It gives
-       its flag and event and changes no count.
+       its flag and event and counts as a miss in its place.
    * - Both replicas of a frame complete in one cycle
      - Judged by recovery in enqueue order, one after the other. Which
        replica is enqueued first is free (section 6.5). That one is accepted

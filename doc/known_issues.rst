@@ -94,18 +94,13 @@ in this release.
   windows can be flagged late. The watchdog's own testbench fills the store
   (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
   the top-level tests has not been measured.
-* A run of consecutive misses of a critical stream can alarm twice. Windows
-  held behind a waiting window alarm as soon as their own misses reach the
-  threshold (interface section 9.6). When the waiting window then ends
-  missing and the windows before it had reached the threshold already, the
-  two runs are one run that has alarmed twice. With ``INJ_CTRL[0]`` set, a
-  second stop is injected if the first request has left. A single alarm
-  would have to wait for the waiting window's end, up to 2 us.
-* Across a re-arming step the watchdog's miss count skips the windows that
-  the step drops: those decided or served after it, and the ends held
-  behind a waiting window (interface section 9.6). No end is applied out of
-  window order, but misses on both sides of a skipped good window can join
-  into one run and alarm.
+* A run of consecutive misses of a critical stream raises no alarm when the
+  window that completes it closed before a commit of the stream and ends
+  after it, as a window whose pending frame fails after the commit. The
+  commit clears the count, and such a window changes no count (interface
+  section 9.6), although in window order it came before the clear. It still
+  gives its missing flag and event. Only an alarm is lost, not a false one
+  raised.
 * A re-arm that waits longer than 2P - W for a record in the watchdog's
   store leaves frames of the window after the next one without verdicts,
   and that window is then reported missing although it had a good on-time
