@@ -94,16 +94,13 @@ in this release.
   windows can be flagged late. The watchdog's own testbench fills the store
   (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
   the top-level tests has not been measured.
-* The watchdog counts consecutive misses in window order only while at most
-  one closed window of a stream waits for outcomes (interface section 9.6).
-  Two wait together when a stream's frames are pending at two closes in a
-  row, as with frames that end near each close and P below the 2 us bound.
-  Their ends then count in the order they are known, so a miss, good, miss
-  sequence can alarm and a good, miss, miss sequence can fail to. A count
-  exact for any number of waiting windows needs the held ends kept per
-  window of the store rather than per stream, which has not been built.
-  ``wd_miss_order_large`` and ``wd_miss_order_small`` cover one waiting
-  window.
+* A run of consecutive misses of a critical stream raises no alarm when the
+  window that completes it closed before a commit of the stream and ends
+  after it, as a window whose pending frame fails after the commit. The
+  commit clears the count, and such a window changes no count (interface
+  section 9.6), although in window order it came before the clear. It still
+  gives its missing flag and event. Only an alarm is lost, not a false one
+  raised.
 * A re-arm that waits longer than 2P - W for a record in the watchdog's
   store leaves frames of the window after the next one without verdicts,
   and that window is then reported missing although it had a good on-time
