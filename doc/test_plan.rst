@@ -740,3 +740,42 @@ cycles.
      - 387 s
      - 33,539 core, at least 13,099 of each port
      - 384 started, 121 left
+
+9 Watchdog unit tests
+=====================
+
+The watchdog's own testbench (``dv/watchdog``) feeds ``sl_watchdog`` with
+delimiter counts, judge requests and frame outcomes, and compares its
+verdicts, flags, events, registers and stop requests with the testbench's
+own model. Its tests and seeds are given in ``dv/watchdog/tests.list``.
+The tests that check the count of consecutive misses in window order with
+random windows are listed in the table below.
+
+.. list-table:: Random tests of the miss count
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``wd_miss_order_random_large_s64``,
+       ``wd_miss_order_random_large_s65``,
+       ``wd_miss_order_random_large_s66``,
+       ``wd_miss_order_random_small_s67``,
+       ``wd_miss_order_random_small_s68``,
+       ``wd_miss_order_random_small_s69``
+     - Six streams with periods of 1,024 to 1,200 ns and windows of 200 to
+       400 ns, four of them critical with thresholds 1 to 4, one not
+       critical and one with threshold 0, over 48 windows each. A window
+       holds a good frame known before its close, no frame, an on-time
+       frame whose good or failed outcome comes 150 to 1,800 ns after its
+       delimiter, two such frames on two ports, or a frame whose outcome
+       never comes. Up to three windows of a stream wait at once and end
+       in any order. The model applies each window's end in window order
+       (interface section 9.6). Every alarm must rise, and its stop request
+       come, within 120 ns of the end that completes its run of misses, and
+       no other may come. ``WD_ALARM`` is read and cleared after each rise.
+       ``WD_STATUS`` is read whenever a stream has had no close or end for
+       300 ns. Every missing window must be flagged within 120 ns of its
+       end. Three streams are committed again while a window waits, which
+       clears the count and leaves the waiting windows without effect on
+       it.

@@ -210,4 +210,30 @@ package tb_wd_pkg;
     int                sched_id;
   endclass
 
+  // ===========================================================================
+  // Windows of the random order test
+  // ===========================================================================
+
+  typedef enum {
+    FillGood,
+    FillNone,
+    FillPending,
+    FillPair,
+    FillLost
+  } order_fill_e;
+
+  class order_window;
+    int          stream;
+    longint      index;
+    longint      close;
+    order_fill_e fill;
+    wd_frame     frames      [$];
+    longint      planned_end;
+    // Known once every outcome has come
+    longint      end_ns;
+    bit          missing;
+    bit          counts;
+    longint      applied;
+  endclass
+
 endpackage

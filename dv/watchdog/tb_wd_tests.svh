@@ -1422,6 +1422,603 @@ task automatic test_pending_moves();
 endtask
 
 // ===========================================================================
+// Consecutive misses in window order, random
+// ===========================================================================
+
+// An alarm and its stop request must follow the end that completes a run of
+// misses within OrderAlarmTolerance, and a missing flag its window's end
+// within OrderFlagTolerance. Both exceed the 80 ns flag target because this
+// testbench judges a record up to 71 ns after its delimiter, where the
+// switch takes 42 ns, and a close waits for every record counted before it.
+localparam longint OrderAlarmTolerance = 120;
+localparam longint OrderFlagTolerance = 120;
+localparam int OrderStreams = 6;
+
+order_window order_windows     [int] [$];
+longint      order_commits     [int] [$];
+bit          order_critical    [int];
+int          order_thresh      [int];
+bit          order_watch;
+longint      order_rises       [$];
+longint      order_falls       [$];
+int          order_stop_stream [$];
+longint      order_stop_at     [$];
+longint      order_field_at    [$];
+int          order_field       [$];
+
+// Rises and falls of wd_alarm_o and the stop requests, with their times
+task automatic order_monitor();
+  bit raised = 1'b0;
+  while (order_watch) begin
+    @(posedge clk);
+    if (alarm && !raised) order_rises.push_back(now >>> 16);
+    if (!alarm && raised) order_falls.push_back(now >>> 16);
+    raised = alarm;
+    if (inj_valid && inj_ready) begin
+      order_stop_stream.push_back(int'(inj.stream));
+      order_stop_at.push_back(now >>> 16);
+    end
+  end
+endtask
+
+// End of a window from its frames' outcomes. The first good outcome
+// satisfies it. It is missing once every frame has failed, or at the bound
+// while one is still pending.
+function automatic void order_end(order_window w);
+  longint first_good = -1;
+  longint last_fail = -1;
+  bit     lost = 1'b0;
+  int     pending = 0;
+
+  foreach (w.frames[i]) begin
+    wd_frame f = w.frames[i];
+    if (f.judged && f.got != VerdictOnTime) continue;
+    pending++;
+    if (f.outcome == OcNone || f.oc_ns < 0) begin
+      lost = 1'b1;
+    end else if (f.outcome == OcGood) begin
+      if (first_good < 0 || f.oc_ns < first_good) first_good = f.oc_ns;
+    end else if (f.oc_ns > last_fail) begin
+      last_fail = f.oc_ns;
+    end
+  end
+  w.missing = 1'b0;
+  w.end_ns  = w.close;
+  if (w.fill == FillGood) return;
+  if (pending == 0) begin
+    w.missing = 1'b1;
+  end else if (first_good >= 0) begin
+    if (first_good > w.close) w.end_ns = first_good;
+  end else if (lost) begin
+    w.missing = 1'b1;
+    w.end_ns  = w.close + PendBound;
+  end else begin
+    w.missing = 1'b1;
+    if (last_fail > w.close) w.end_ns = last_fail;
+  end
+endfunction
+
+// The count of a stream replayed in window order up to a time. Each end is
+// applied once every earlier end is known. A commit clears the count, and
+// the windows closed before it change it no more.
+function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
+                                     ref longint alarm_at[$], ref longint alarm_index[$]);
+  int     count = 0;
+  longint chain = 0;
+  longint epoch = -1;
+  int     next = 0;
+  longint commits[$];
+
+  commits = order_commits[stream];
+  at.delete();
+  value.delete();
+  alarm_at.delete();
+  alarm_index.delete();
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    longint      applied;
+    if (w.close > upto) break;
+    order_end(w);
+    applied = (w.end_ns > chain) ? w.end_ns : chain;
+    while (next < commits.size() && commits[next] <= applied && commits[next] <= upto) begin
+      count = 0;
+      at.push_back(commits[next]);
+      value.push_back(0);
+      epoch = commits[next];
+      chain = 0;
+      next++;
+      applied = w.end_ns;
+    end
+    w.applied = applied;
+    w.counts  = (w.close >= epoch);
+    if (!w.counts) continue;
+    if (!w.missing) count = 0;
+    else if (count < 255) count++;
+    at.push_back(applied);
+    value.push_back(count);
+    if (w.missing && order_critical[stream] && order_thresh[stream] != 0 &&
+        count == order_thresh[stream]) begin
+      alarm_at.push_back(applied);
+      alarm_index.push_back(w.index);
+    end
+    chain = applied;
+  end
+  while (next < commits.size() && commits[next] <= upto) begin
+    at.push_back(commits[next]);
+    value.push_back(0);
+    next++;
+  end
+endfunction
+
+function automatic int order_count_at(int stream, longint time_ns);
+  longint at         [$];
+  int     value      [$];
+  longint alarm_at   [$];
+  longint alarm_index[$];
+  int     count = 0;
+  order_replay(stream, time_ns, at, value, alarm_at, alarm_index);
+  foreach (at[i]) if (at[i] <= time_ns) count = value[i];
+  return count;
+endfunction
+
+// A stream is quiet when its last close and every end before it lie 300 ns
+// back, with every outcome in, and its next close lies 200 ns ahead
+function automatic bit order_quiet(int stream, longint time_ns, output longint last_close);
+  longint latest = -1;
+  longint next_close = -1;
+  last_close = -1;
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if (w.close > time_ns) begin
+      next_close = w.close;
+      break;
+    end
+    last_close = w.close;
+    if (w.planned_end > latest) latest = w.planned_end;
+    foreach (w.frames[j]) begin
+      wd_frame f = w.frames[j];
+      if (f.outcome != OcNone && f.oc_ns < 0) return 1'b0;
+      if (f.oc_ns > latest) latest = f.oc_ns;
+    end
+  end
+  if (last_close < 0 || latest + 300 > time_ns) return 1'b0;
+  if (next_close >= 0 && next_close < time_ns + 200) return 1'b0;
+  if (order_commits[stream].size() > 0 && order_commits[stream][$] + 300 > time_ns) return 1'b0;
+  return 1'b1;
+endfunction
+
+// No planned end of the stream lies near a time, so that a commit there
+// falls clearly before or after every end
+function automatic bit order_clear(int stream, longint time_ns);
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if (w.planned_end >= time_ns - 120 && w.planned_end <= time_ns + 100) return 1'b0;
+    if (w.close >= time_ns - 200 && w.close <= time_ns + 200) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Windows 0 to count - 1 of every stream, filled in close order. A window
+// is left good or missing while the store already holds as many waiting
+// windows as the limit, so that no re-arm waits for a record.
+function automatic void order_plan(int list[OrderStreams], int count, int commit_at[OrderStreams]);
+  order_window all      [$];
+  longint      wait_from[$];
+  longint      wait_to  [$];
+  int          limit = int'(sl_wd_pkg::KeptEntries) - 9 - 4;
+
+  foreach (list[i]) begin
+    for (int k = 0; k < count; k++) begin
+      order_window w = new();
+      w.stream = list[i];
+      w.index  = k;
+      w.close  = sched[list[i]].close_of(k);
+      order_windows[list[i]].push_back(w);
+      for (int j = 0; j <= all.size(); j++) begin
+        if (j == all.size() || all[j].close > w.close) begin
+          all.insert(j, w);
+          break;
+        end
+      end
+    end
+  end
+
+  foreach (all[n]) begin
+    order_window w = all[n];
+    int          s = w.stream;
+    int          busy = 0;
+    int          pick = $urandom_range(99);
+    bit          forced = 1'b0;
+    longint      finish = w.close;
+    foreach (list[i]) if (list[i] == s && commit_at[i] == int'(w.index)) forced = 1'b1;
+    foreach (wait_from[i]) if (wait_from[i] <= w.close && wait_to[i] > w.close) busy++;
+    if (forced) w.fill = FillPending;
+    else if (busy >= limit) w.fill = (pick < 55) ? FillGood : FillNone;
+    else if (pick < 30) w.fill = FillGood;
+    else if (pick < 55) w.fill = FillNone;
+    else if (pick < 80) w.fill = FillPending;
+    else if (pick < 92) w.fill = FillPair;
+    else w.fill = FillLost;
+
+    unique case (w.fill)
+      FillGood: open_frames(s, w.index, w.index);
+      FillNone: ;
+      FillPending: begin
+        longint   lead = 10 + $urandom_range(50);
+        longint   delay = forced ? 800 + $urandom_range(1000) : 150 + $urandom_range(1650);
+        oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
+        w.frames.push_back(close_frame(s, w.index, lead, $urandom_range(NumPorts - 1), kind,
+                                       delay));
+        finish = w.close - lead + delay;
+      end
+      FillPair: begin
+        int     port_a = $urandom_range(NumPorts - 1);
+        int     port_b = (port_a + 1 + $urandom_range(NumPorts - 2)) % NumPorts;
+        longint first_good = -1;
+        longint last_fail = -1;
+        for (int j = 0; j < 2; j++) begin
+          longint   lead = 10 + $urandom_range(50);
+          longint   delay = 150 + $urandom_range(1650);
+          oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
+          longint   done = w.close - lead + delay;
+          w.frames.push_back(close_frame(s, w.index, lead, (j == 0) ? port_a : port_b, kind,
+                                         delay));
+          if (kind == OcGood && (first_good < 0 || done < first_good)) first_good = done;
+          if (kind == OcFail && done > last_fail) last_fail = done;
+        end
+        finish = (first_good >= 0) ? first_good : last_fail;
+      end
+      FillLost: begin
+        w.frames.push_back(close_frame(s, w.index, 10 + $urandom_range(50), $urandom_range(
+                                       NumPorts - 1), OcNone, -1));
+        if ($urandom_range(1)) begin
+          w.frames.push_back(close_frame(s, w.index, 10 + $urandom_range(50), $urandom_range(
+                                         NumPorts - 1), OcFail, 150 + $urandom_range(1650)));
+        end
+        finish = w.close + PendBound;
+      end
+    endcase
+    w.planned_end = (finish > w.close) ? finish : w.close;
+    if (w.planned_end > w.close) begin
+      wait_from.push_back(w.close);
+      wait_to.push_back(w.planned_end + 100);
+    end
+  end
+endfunction
+
+// Whether a window of the stream closed in a span with its frames pending
+// while an earlier window still waited
+function automatic bit order_together(int stream, longint from_ns, longint to_ns);
+  foreach (order_windows[stream][a]) begin
+    order_window w = order_windows[stream][a];
+    for (int b = a + 1; b < order_windows[stream].size(); b++) begin
+      order_window v = order_windows[stream][b];
+      if (v.close >= w.end_ns) break;
+      if (v.close >= from_ns && v.close <= to_ns && v.end_ns > v.close) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Whether a later window closed in a span while an earlier window waited
+// after one of its frames had failed
+function automatic bit order_part_failed(int stream, longint from_ns, longint to_ns);
+  foreach (order_windows[stream][a]) begin
+    order_window w = order_windows[stream][a];
+    foreach (w.frames[j]) begin
+      wd_frame f = w.frames[j];
+      if (f.outcome != OcFail || f.oc_ns < 0 || f.oc_ns >= w.end_ns) continue;
+      for (int b = a + 1; b < order_windows[stream].size(); b++) begin
+        order_window v = order_windows[stream][b];
+        if (v.close >= w.end_ns) break;
+        if (v.close >= from_ns && v.close <= to_ns && v.close > f.oc_ns) return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic void order_show(int stream, longint from_ns, longint to_ns);
+  $display("  stream %0d: two windows waited together from %0d to %0d ns: %s", stream, from_ns,
+           to_ns, order_together(stream, from_ns, to_ns) ? "yes" : "no");
+  $display("  stream %0d: a window closed after a frame of a waiting one failed: %s", stream,
+           order_part_failed(stream, from_ns, to_ns) ? "yes" : "no");
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if (w.close < from_ns || w.close > to_ns) continue;
+    $display("  stream %0d window %0d: close %0d, %s, %s at %0d, applied %0d%s", stream, w.index,
+             w.close, w.fill.name(), w.missing ? "missing" : "good", w.end_ns, w.applied,
+             w.counts ? "" : ", counts nothing");
+    foreach (w.frames[j]) begin
+      $display("    frame on port %0d, %s outcome at %0d", w.frames[j].port,
+               w.frames[j].outcome.name(), w.frames[j].oc_ns);
+    end
+  end
+  foreach (order_commits[stream][i]) $display("  stream %0d committed at %0d", stream,
+                                             order_commits[stream][i]);
+endfunction
+
+function automatic bit order_alarm_high(longint from_ns, longint to_ns);
+  foreach (order_rises[i]) begin
+    longint fall = (i < order_falls.size()) ? order_falls[i] : 64'h7FFF_FFFF_FFFF_FFFF;
+    if (order_rises[i] <= to_ns && fall > from_ns) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Alarms, stop requests, WD_ALARM reads and missing flags against the model
+function automatic void order_check(int list[OrderStreams]);
+  int     due_stream[$];
+  longint due_at    [$];
+  longint due_index [$];
+  bit     stop_used [$];
+  longint worst = -1;
+  longint flag_worst = -1;
+  int     together = 0;
+  int     overtaken = 0;
+  int     fills     [5];
+
+  foreach (order_stop_at[j]) stop_used.push_back(1'b0);
+  foreach (list[i]) begin
+    int     s = list[i];
+    longint at         [$];
+    int     value      [$];
+    longint alarm_at   [$];
+    longint alarm_index[$];
+    order_window missed[$];
+    bit     used       [$];
+
+    order_replay(s, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
+    foreach (alarm_at[j]) begin
+      due_stream.push_back(s);
+      due_at.push_back(alarm_at[j]);
+      due_index.push_back(alarm_index[j]);
+    end
+
+    // Windows that waited together, and later ones that ended first
+    foreach (order_windows[s][a]) begin
+      order_window w = order_windows[s][a];
+      fills[w.fill]++;
+      for (int b = a + 1; b < order_windows[s].size(); b++) begin
+        order_window v = order_windows[s][b];
+        if (v.close >= w.end_ns) break;
+        if (v.end_ns > v.close) begin
+          together++;
+          if (v.end_ns < w.end_ns) overtaken++;
+        end
+      end
+    end
+
+    // One flag per missing window within the tolerance of its end
+    foreach (order_windows[s][a]) begin
+      order_window w = order_windows[s][a];
+      if (!w.missing) continue;
+      for (int j = 0; j <= missed.size(); j++) begin
+        if (j == missed.size() || missed[j].end_ns > w.end_ns) begin
+          missed.insert(j, w);
+          break;
+        end
+      end
+    end
+    foreach (missing_at[s][j]) used.push_back(1'b0);
+    foreach (missed[m]) begin
+      bit found = 1'b0;
+      foreach (missing_at[s][j]) begin
+        if (!used[j] && missing_at[s][j] >= missed[m].end_ns - 3 &&
+            missing_at[s][j] <= missed[m].end_ns + OrderFlagTolerance) begin
+          used[j] = 1'b1;
+          found   = 1'b1;
+          if (missing_at[s][j] - missed[m].end_ns > flag_worst) begin
+            flag_worst = missing_at[s][j] - missed[m].end_ns;
+          end
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("stream %0d window %0d (close %0d, %s): no missing flag from %0d to %0d ns",
+                       s, missed[m].index, missed[m].close, missed[m].fill.name(),
+                       missed[m].end_ns, missed[m].end_ns + OrderFlagTolerance));
+        show_missing(s);
+      end
+    end
+    foreach (used[j]) begin
+      if (!used[j]) fail($sformatf("stream %0d: missing flag at %0d ns of no missing window", s,
+                                   missing_at[s][j]));
+    end
+  end
+
+  // Every alarm due gives its stop request and a raised wd_alarm_o
+  foreach (due_at[d]) begin
+    bit found = 1'b0;
+    foreach (order_stop_at[j]) begin
+      if (!stop_used[j] && order_stop_stream[j] == due_stream[d] &&
+          order_stop_at[j] >= due_at[d] - 3 && order_stop_at[j] <= due_at[d] + OrderAlarmTolerance)
+          begin
+        stop_used[j] = 1'b1;
+        found        = 1'b1;
+        if (order_stop_at[j] - due_at[d] > worst) worst = order_stop_at[j] - due_at[d];
+        break;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("stream %0d window %0d: alarm due at %0d ns, no stop request by %0d ns",
+                     due_stream[d], due_index[d], due_at[d], due_at[d] + OrderAlarmTolerance));
+      order_show(due_stream[d], due_at[d] - 6000, due_at[d] + 1000);
+    end
+    if (!order_alarm_high(due_at[d] - 3, due_at[d] + OrderAlarmTolerance)) begin
+      fail($sformatf("stream %0d window %0d: alarm due at %0d ns, wd_alarm_o low", due_stream[d],
+                     due_index[d], due_at[d]));
+    end
+  end
+  foreach (order_stop_at[j]) begin
+    if (!stop_used[j]) begin
+      fail($sformatf("stream %0d: alarm and stop request at %0d ns, none due",
+                     order_stop_stream[j], order_stop_at[j]));
+      if (order_windows.exists(order_stop_stream[j])) begin
+        order_show(order_stop_stream[j], order_stop_at[j] - 6000, order_stop_at[j] + 1000);
+      end
+    end
+  end
+  foreach (order_rises[r]) begin
+    bit found = 1'b0;
+    foreach (due_at[d]) begin
+      if (order_rises[r] >= due_at[d] - 3 && order_rises[r] <= due_at[d] + OrderAlarmTolerance)
+        found = 1'b1;
+    end
+    if (!found) fail($sformatf("wd_alarm_o rose at %0d ns, no alarm due", order_rises[r]));
+  end
+  foreach (order_field_at[r]) begin
+    bit found = 1'b0;
+    foreach (due_at[d]) begin
+      if (due_stream[d] == order_field[r] && due_at[d] - 3 <= order_field_at[r] &&
+          due_at[d] + OrderAlarmTolerance + 300 >= order_field_at[r]) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("WD_ALARM read at %0d ns names stream %0d, which had no alarm due",
+                     order_field_at[r], order_field[r]));
+    end
+  end
+
+  $display("windows: %0d good, %0d missing, %0d pending, %0d with two frames, %0d lost",
+           fills[FillGood], fills[FillNone], fills[FillPending], fills[FillPair], fills[FillLost]);
+  $display("windows closed while an earlier one waited: %0d, of which %0d ended first", together,
+           overtaken);
+  $display("alarms due %0d, stop requests %0d, wd_alarm_o rises %0d, worst latency %0d ns",
+           due_at.size(), order_stop_at.size(), order_rises.size(), worst);
+  $display("missing flags: worst latency %0d ns from the window's end", flag_worst);
+  if (overtaken == 0) fail("no window ended ahead of an earlier one of its stream");
+endfunction
+
+// Six streams of periods 1,024 to 1,200 ns, each window good at once, empty,
+// pending for up to 1.8 us, pending on two ports or never resolved. Three
+// streams are committed again while a window waits, and every stream is
+// stopped after its last window.
+task automatic test_miss_order_random();
+  int          list        [OrderStreams];
+  bit          crit        [OrderStreams] = '{1, 1, 1, 1, 0, 1};
+  int          limit       [OrderStreams] = '{1, 2, 3, 4, 2, 0};
+  int          commit_at   [OrderStreams];
+  bit          committed   [OrderStreams];
+  bit          stopped     [OrderStreams];
+  longint      checked     [OrderStreams];
+  int          windows = 48;
+  longint      base = engine + 5000;
+  longint      end_at = 0;
+  int          quiet_reads = 0;
+  int          commits = 0;
+  logic [31:0] word;
+
+  foreach (list[i]) begin
+    bit taken;
+    do begin
+      list[i] = $urandom_range(NumStreams - 1);
+      taken   = 1'b0;
+      for (int j = 0; j < i; j++) if (list[j] == list[i]) taken = 1'b1;
+    end while (taken);
+  end
+  foreach (list[i]) begin
+    longint period = 1024 + $urandom_range(176);
+    longint width = 200 + $urandom_range(200);
+    int     s = list[i];
+    configure(s, base + $urandom_range(1000), period, width, 1, crit[i], limit[i]);
+    order_critical[s] = crit[i];
+    order_thresh[s]   = limit[i];
+    order_commits[s].push_back(0);
+    order_commits[s].delete();
+    commit_at[i] = (i % 2 == 0) ? $urandom_range(windows - 6, windows / 2) : -1;
+    checked[i]   = -1;
+    $display("stream %0d: period %0d, window %0d, critical %0d, threshold %0d", s, period, width,
+             crit[i], limit[i]);
+  end
+  run_cycles(150);
+  order_plan(list, windows, commit_at);
+  foreach (list[i]) begin
+    longint last = order_windows[list[i]][windows-1].close;
+    if (last > end_at) end_at = last;
+  end
+  end_at += PendBound + 600;
+
+  order_watch = 1'b1;
+  fork
+    order_monitor();
+  join_none
+
+  while (engine < end_at) begin
+    bit acted = 1'b0;
+
+    // Alarm: read the stream that raised it, then clear it
+    if (alarm) begin
+      reg_read(AddrAlarm, word);
+      order_field_at.push_back(engine);
+      order_field.push_back(word[0] ? int'(word[31:16]) : -1);
+      reg_write(AddrAlarm, 32'h1);
+      continue;
+    end
+
+    foreach (list[i]) begin
+      int     s = list[i];
+      longint last_close;
+      if (acted || stopped[i]) continue;
+
+      // Commit while a window waits
+      if (commit_at[i] >= 0 && !committed[i]) begin
+        longint close = order_windows[s][commit_at[i]].close;
+        longint next_open = sched[s].open_of(commit_at[i] + 1);
+        if (engine >= close + 200 && engine < next_open - 300 && order_clear(s, engine)) begin
+          configure(s, sched[s].start, sched[s].period, sched[s].width, 1, crit[i], limit[i]);
+          order_commits[s].push_back(engine);
+          committed[i] = 1'b1;
+          commits++;
+          acted = 1'b1;
+          continue;
+        end else if (engine >= next_open - 300) begin
+          $display("stream %0d: no room for the commit after window %0d", s, commit_at[i]);
+          committed[i] = 1'b1;
+        end
+      end
+
+      // Stop after the last window, before the next one opens
+      begin
+        longint close = order_windows[s][windows-1].close;
+        longint next_open = sched[s].open_of(windows);
+        if (engine >= close + 200 && (order_clear(s, engine) || engine >= next_open - 200)) begin
+          stop_stream(s);
+          order_commits[s].push_back(engine);
+          stopped[i] = 1'b1;
+          acted      = 1'b1;
+          continue;
+        end
+      end
+
+      // Count at a quiet point
+      if (order_quiet(s, engine, last_close) && last_close != checked[i]) begin
+        int want = order_count_at(s, engine);
+        reg_read(stream_reg(s, OffStatus), word);
+        if (int'(word[15:8]) != want || !word[0]) begin
+          fail($sformatf("stream %0d at %0d ns: WD_STATUS 0x%08h, want %0d consecutive misses",
+                         s, engine, word, want));
+          order_show(s, engine - 6000, engine);
+        end
+        checked[i] = last_close;
+        quiet_reads++;
+        acted = 1'b1;
+      end
+    end
+    if (!acted) run_cycles(1);
+  end
+  order_watch = 1'b0;
+  run_cycles(2);
+
+  $display("quiet reads of WD_STATUS: %0d, commits while windows waited: %0d", quiet_reads,
+           commits);
+  if (quiet_reads < windows) fail($sformatf("only %0d quiet reads of WD_STATUS", quiet_reads));
+  order_check(list);
+  finish_test(3000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -1450,6 +2047,7 @@ task automatic run_test(string name);
     "pending":        test_pending();
     "miss_order":     test_miss_order();
     "pending_moves":  test_pending_moves();
+    "miss_order_random": test_miss_order_random();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
