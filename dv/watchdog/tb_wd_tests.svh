@@ -1435,9 +1435,21 @@ localparam longint OrderFlagTolerance = 120;
 localparam int OrderStreams = 6;
 
 order_window order_windows     [int] [$];
-longint      order_commits     [int] [$];
 bit          order_critical    [int];
 int          order_thresh      [int];
+// Commits and re-arming steps of a stream. Windows that closed before
+// order_break_close change no count once the break has come, at
+// order_break_at, and a commit clears the count.
+longint      order_break_at    [int] [$];
+longint      order_break_close [int] [$];
+bit          order_break_clear [int] [$];
+// Per stream: the close after which it is committed again, the close after
+// which it is stopped, and the last close checked at a quiet point
+longint      order_commit_close[int];
+longint      order_stop_close  [int];
+longint      order_checked     [int];
+int          order_quiet_reads;
+int          order_commits;
 bit          order_watch;
 longint      order_rises       [$];
 longint      order_falls       [$];
@@ -1461,14 +1473,21 @@ task automatic order_monitor();
   end
 endtask
 
+function automatic void order_break(int stream, longint at, longint close, bit clear);
+  order_break_at[stream].push_back(at);
+  order_break_close[stream].push_back(close);
+  order_break_clear[stream].push_back(clear);
+endfunction
+
 // End of a window from its frames' outcomes. The first good outcome
 // satisfies it. It is missing once every frame has failed, or at the bound
-// while one is still pending.
+// while one is still pending. A re-arming step restarts the bound.
 function automatic void order_end(order_window w);
   longint first_good = -1;
   longint last_fail = -1;
   bit     lost = 1'b0;
   int     pending = 0;
+  longint bound = w.close + PendBound;
 
   foreach (w.frames[i]) begin
     wd_frame f = w.frames[i];
@@ -1482,6 +1501,12 @@ function automatic void order_end(order_window w);
       last_fail = f.oc_ns;
     end
   end
+  foreach (order_break_at[w.stream][b]) begin
+    if (!order_break_clear[w.stream][b] && order_break_close[w.stream][b] > w.close &&
+        order_break_close[w.stream][b] < bound) begin
+      bound = order_break_at[w.stream][b] + PendBound;
+    end
+  end
   w.missing = 1'b0;
   w.end_ns  = w.close;
   if (w.fill == FillGood) return;
@@ -1491,7 +1516,7 @@ function automatic void order_end(order_window w);
     if (first_good > w.close) w.end_ns = first_good;
   end else if (lost) begin
     w.missing = 1'b1;
-    w.end_ns  = w.close + PendBound;
+    w.end_ns  = bound;
   end else begin
     w.missing = 1'b1;
     if (last_fail > w.close) w.end_ns = last_fail;
@@ -1499,17 +1524,16 @@ function automatic void order_end(order_window w);
 endfunction
 
 // The count of a stream replayed in window order up to a time. Each end is
-// applied once every earlier end is known. A commit clears the count, and
-// the windows closed before it change it no more.
+// applied once every earlier end is known. After a commit or a re-arming
+// step the windows closed before it change the count no more, and a commit
+// clears it.
 function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
                                      ref longint alarm_at[$], ref longint alarm_index[$]);
   int     count = 0;
   longint chain = 0;
   longint epoch = -1;
   int     next = 0;
-  longint commits[$];
 
-  commits = order_commits[stream];
   at.delete();
   value.delete();
   alarm_at.delete();
@@ -1520,11 +1544,14 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
     if (w.close > upto) break;
     order_end(w);
     applied = (w.end_ns > chain) ? w.end_ns : chain;
-    while (next < commits.size() && commits[next] <= applied && commits[next] <= upto) begin
-      count = 0;
-      at.push_back(commits[next]);
-      value.push_back(0);
-      epoch = commits[next];
+    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= applied &&
+           order_break_at[stream][next] <= upto) begin
+      if (order_break_clear[stream][next]) begin
+        count = 0;
+        at.push_back(order_break_at[stream][next]);
+        value.push_back(0);
+      end
+      epoch = order_break_close[stream][next];
       chain = 0;
       next++;
       applied = w.end_ns;
@@ -1543,9 +1570,11 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
     end
     chain = applied;
   end
-  while (next < commits.size() && commits[next] <= upto) begin
-    at.push_back(commits[next]);
-    value.push_back(0);
+  while (next < order_break_at[stream].size() && order_break_at[stream][next] <= upto) begin
+    if (order_break_clear[stream][next]) begin
+      at.push_back(order_break_at[stream][next]);
+      value.push_back(0);
+    end
     next++;
   end
 endfunction
@@ -1562,7 +1591,8 @@ function automatic int order_count_at(int stream, longint time_ns);
 endfunction
 
 // A stream is quiet when its last close and every end before it lie 300 ns
-// back, with every outcome in, and its next close lies 200 ns ahead
+// back, with every outcome in, its next close lies 200 ns ahead, and it has
+// been armed again after its last commit or step
 function automatic bit order_quiet(int stream, longint time_ns, output longint last_close);
   longint latest = -1;
   longint next_close = -1;
@@ -1583,37 +1613,41 @@ function automatic bit order_quiet(int stream, longint time_ns, output longint l
   end
   if (last_close < 0 || latest + 300 > time_ns) return 1'b0;
   if (next_close >= 0 && next_close < time_ns + 200) return 1'b0;
-  if (order_commits[stream].size() > 0 && order_commits[stream][$] + 300 > time_ns) return 1'b0;
+  if (order_break_at[stream].size() > 0 && order_break_at[stream][$] + 600 > time_ns) return 1'b0;
   return 1'b1;
 endfunction
 
-// No planned end of the stream lies near a time, so that a commit there
-// falls clearly before or after every end
+// No planned end of the stream lies near a time, so that a commit or step
+// there falls clearly before or after every end
 function automatic bit order_clear(int stream, longint time_ns);
   foreach (order_windows[stream][i]) begin
     order_window w = order_windows[stream][i];
-    if (w.planned_end >= time_ns - 120 && w.planned_end <= time_ns + 100) return 1'b0;
+    if (w.planned_end >= time_ns - 150 && w.planned_end <= time_ns + 100) return 1'b0;
     if (w.close >= time_ns - 200 && w.close <= time_ns + 200) return 1'b0;
   end
   return 1'b1;
 endfunction
 
-// Windows 0 to count - 1 of every stream, filled in close order. A window
-// is left good or missing while the store already holds as many waiting
-// windows as the limit, so that no re-arm waits for a record.
-function automatic void order_plan(int list[OrderStreams], int count, int commit_at[OrderStreams]);
+// Windows k_from to k_to of the streams, filled in close order. A window is
+// left good or missing while the store already holds as many waiting
+// windows as the limit, so that no re-arm waits for a record. The window
+// after which a stream is committed waits past the commit. With a step
+// time, the last two windows of each stream wait past it and every earlier
+// one ends 400 ns before it.
+function automatic void order_plan(int streams[$], longint k_from[$], longint k_to[$],
+                                   longint commit_at[$], longint step_at);
   order_window all      [$];
   longint      wait_from[$];
   longint      wait_to  [$];
   int          limit = int'(sl_wd_pkg::KeptEntries) - 9 - 4;
 
-  foreach (list[i]) begin
-    for (int k = 0; k < count; k++) begin
+  foreach (streams[i]) begin
+    for (longint k = k_from[i]; k <= k_to[i]; k++) begin
       order_window w = new();
-      w.stream = list[i];
+      w.stream = streams[i];
       w.index  = k;
-      w.close  = sched[list[i]].close_of(k);
-      order_windows[list[i]].push_back(w);
+      w.close  = sched[streams[i]].close_of(k);
+      order_windows[streams[i]].push_back(w);
       for (int j = 0; j <= all.size(); j++) begin
         if (j == all.size() || all[j].close > w.close) begin
           all.insert(j, w);
@@ -1629,27 +1663,45 @@ function automatic void order_plan(int list[OrderStreams], int count, int commit
     int          busy = 0;
     int          pick = $urandom_range(99);
     bit          forced = 1'b0;
+    bit          slow = 1'b0;
     longint      finish = w.close;
-    foreach (list[i]) if (list[i] == s && commit_at[i] == int'(w.index)) forced = 1'b1;
+    // Latest outcome, from the close
+    longint      room = 1790;
+    longint      after_step = step_at + 200 + $urandom_range(600);
+    foreach (streams[i]) begin
+      if (streams[i] == s && commit_at[i] == w.index) forced = 1'b1;
+      if (streams[i] == s && step_at > 0 && w.index > k_to[i] - 2) slow = 1'b1;
+    end
+    if (step_at > 0 && !slow && step_at - 400 - w.close < room) room = step_at - 400 - w.close;
     foreach (wait_from[i]) if (wait_from[i] <= w.close && wait_to[i] > w.close) busy++;
     if (forced) w.fill = FillPending;
-    else if (busy >= limit) w.fill = (pick < 55) ? FillGood : FillNone;
+    else if (busy >= limit || room < 150) w.fill = (pick < 55) ? FillGood : FillNone;
     else if (pick < 30) w.fill = FillGood;
     else if (pick < 55) w.fill = FillNone;
     else if (pick < 80) w.fill = FillPending;
     else if (pick < 92) w.fill = FillPair;
     else w.fill = FillLost;
+    if (w.fill == FillLost && step_at > 0 && w.close + PendBound > step_at - 400) begin
+      w.fill = FillPending;
+    end
+    if (slow) begin
+      if (after_step - w.close <= 1840) w.fill = (pick < 50) ? FillPending : FillPair;
+      else if (w.close + PendBound >= step_at + 200) w.fill = FillLost;
+      else w.fill = FillNone;
+    end
 
     unique case (w.fill)
       FillGood: open_frames(s, w.index, w.index);
       FillNone: ;
       FillPending: begin
         longint   lead = 10 + $urandom_range(50);
-        longint   delay = forced ? 800 + $urandom_range(1000) : 150 + $urandom_range(1650);
+        longint   done = w.close + 90 + $urandom_range(room - 90);
         oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
+        if (forced) done = w.close + 950 + $urandom_range(800);
+        if (slow) done = after_step;
         w.frames.push_back(close_frame(s, w.index, lead, $urandom_range(NumPorts - 1), kind,
-                                       delay));
-        finish = w.close - lead + delay;
+                                       done - w.close + lead));
+        finish = done;
       end
       FillPair: begin
         int     port_a = $urandom_range(NumPorts - 1);
@@ -1658,11 +1710,19 @@ function automatic void order_plan(int list[OrderStreams], int count, int commit
         longint last_fail = -1;
         for (int j = 0; j < 2; j++) begin
           longint   lead = 10 + $urandom_range(50);
-          longint   delay = 150 + $urandom_range(1650);
+          longint   done = w.close + 90 + $urandom_range(room - 90);
           oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
-          longint   done = w.close - lead + delay;
+          if (slow && j == 0) kind = OcFail;
+          if (slow && j == 0) begin
+            if (step_at - 400 - w.close >= 150) begin
+              done = w.close + 90 + $urandom_range(step_at - 490 - w.close);
+            end else begin
+              done = after_step + 100;
+            end
+          end
+          if (slow && j == 1) done = after_step;
           w.frames.push_back(close_frame(s, w.index, lead, (j == 0) ? port_a : port_b, kind,
-                                         delay));
+                                         done - w.close + lead));
           if (kind == OcGood && (first_good < 0 || done < first_good)) first_good = done;
           if (kind == OcFail && done > last_fail) last_fail = done;
         end
@@ -1671,9 +1731,11 @@ function automatic void order_plan(int list[OrderStreams], int count, int commit
       FillLost: begin
         w.frames.push_back(close_frame(s, w.index, 10 + $urandom_range(50), $urandom_range(
                                        NumPorts - 1), OcNone, -1));
-        if ($urandom_range(1)) begin
-          w.frames.push_back(close_frame(s, w.index, 10 + $urandom_range(50), $urandom_range(
-                                         NumPorts - 1), OcFail, 150 + $urandom_range(1650)));
+        if ($urandom_range(1) && !slow) begin
+          longint lead = 10 + $urandom_range(50);
+          longint done = w.close + 90 + $urandom_range(room - 90);
+          w.frames.push_back(close_frame(s, w.index, lead, $urandom_range(NumPorts - 1), OcFail,
+                                         done - w.close + lead));
         end
         finish = w.close + PendBound;
       end
@@ -1734,8 +1796,11 @@ function automatic void order_show(int stream, longint from_ns, longint to_ns);
                w.frames[j].outcome.name(), w.frames[j].oc_ns);
     end
   end
-  foreach (order_commits[stream][i]) $display("  stream %0d committed at %0d", stream,
-                                             order_commits[stream][i]);
+  foreach (order_break_at[stream][i]) begin
+    $display("  stream %0d %s at %0d, for windows closed before %0d", stream,
+             order_break_clear[stream][i] ? "committed" : "stepped", order_break_at[stream][i],
+             order_break_close[stream][i]);
+  end
 endfunction
 
 function automatic bit order_alarm_high(longint from_ns, longint to_ns);
@@ -1744,6 +1809,90 @@ function automatic bit order_alarm_high(longint from_ns, longint to_ns);
     if (order_rises[i] <= to_ns && fall > from_ns) return 1'b1;
   end
   return 1'b0;
+endfunction
+
+// Clears each alarm after reading the stream that raised it, reads
+// WD_STATUS at quiet points, commits streams again and stops each after its
+// last window, until a time
+task automatic order_run(int streams[$], longint end_at);
+  logic [31:0] word;
+
+  while (engine < end_at) begin
+    bit acted = 1'b0;
+
+    // Alarm raised
+    if (alarm) begin
+      reg_read(AddrAlarm, word);
+      order_field_at.push_back(engine);
+      order_field.push_back(word[0] ? int'(word[31:16]) : -1);
+      reg_write(AddrAlarm, 32'h1);
+      continue;
+    end
+
+    foreach (streams[i]) begin
+      int     s = streams[i];
+      longint last_close;
+      if (acted || !stream_on[s]) continue;
+
+      // Commit while a window waits
+      if (order_commit_close[s] >= 0) begin
+        longint close = order_commit_close[s];
+        longint next_open = close + sched[s].period - sched[s].width;
+        if (engine >= close + 200 && engine < next_open - 300 && order_clear(s, engine)) begin
+          configure(s, sched[s].start, sched[s].period, sched[s].width, 1, order_critical[s],
+                    order_thresh[s]);
+          order_break(s, engine, engine, 1'b1);
+          order_commit_close[s] = -1;
+          order_commits++;
+          acted = 1'b1;
+          continue;
+        end else if (engine >= next_open - 300) begin
+          $display("stream %0d: no room for the commit after the close at %0d", s, close);
+          order_commit_close[s] = -1;
+        end
+      end
+
+      // Stop after the last window, before the next one opens
+      if (order_stop_close[s] >= 0) begin
+        longint close = order_stop_close[s];
+        longint next_open = close + sched[s].period - sched[s].width;
+        if (engine >= close + 200 && (order_clear(s, engine) || engine >= next_open - 200)) begin
+          stop_stream(s);
+          order_break(s, engine, engine, 1'b1);
+          order_stop_close[s] = -1;
+          acted = 1'b1;
+          continue;
+        end
+      end
+
+      // Count at a quiet point
+      if (order_quiet(s, engine, last_close) && last_close != order_checked[s]) begin
+        int want = order_count_at(s, engine);
+        reg_read(stream_reg(s, OffStatus), word);
+        if (int'(word[15:8]) != want || !word[0]) begin
+          fail($sformatf("stream %0d at %0d ns: WD_STATUS 0x%08h, want %0d consecutive misses",
+                         s, engine, word, want));
+          order_show(s, engine - 6000, engine);
+        end
+        order_checked[s] = last_close;
+        order_quiet_reads++;
+        acted = 1'b1;
+      end
+    end
+    if (!acted) run_cycles(1);
+  end
+endtask
+
+// Whether a time lies in the gap of every stream, given times after a close
+// and before the next open
+function automatic bit order_in_gaps(int streams[$], longint time_ns, longint after,
+                                     longint ahead);
+  foreach (streams[i]) begin
+    wd_sched sc = sched[streams[i]];
+    longint  k = floor_div(time_ns - sc.start, sc.period);
+    if (time_ns < sc.close_of(k) + after || time_ns > sc.open_of(k + 1) - ahead) return 1'b0;
+  end
+  return 1'b1;
 endfunction
 
 // Alarms, stop requests, WD_ALARM reads and missing flags against the model
@@ -1760,13 +1909,13 @@ function automatic void order_check(int list[OrderStreams]);
 
   foreach (order_stop_at[j]) stop_used.push_back(1'b0);
   foreach (list[i]) begin
-    int     s = list[i];
-    longint at         [$];
-    int     value      [$];
-    longint alarm_at   [$];
-    longint alarm_index[$];
-    order_window missed[$];
-    bit     used       [$];
+    int          s = list[i];
+    longint      at         [$];
+    int          value      [$];
+    longint      alarm_at   [$];
+    longint      alarm_index[$];
+    order_window missed     [$];
+    bit          used       [$];
 
     order_replay(s, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
     foreach (alarm_at[j]) begin
@@ -1893,23 +2042,24 @@ endfunction
 
 // Six streams of periods 1,024 to 1,200 ns, each window good at once, empty,
 // pending for up to 1.8 us, pending on two ports or never resolved. Three
-// streams are committed again while a window waits, and every stream is
-// stopped after its last window.
+// streams are committed again while a window waits. Then two of the streams
+// start again, and a re-arming step comes while their windows wait.
 task automatic test_miss_order_random();
-  int          list        [OrderStreams];
-  bit          crit        [OrderStreams] = '{1, 1, 1, 1, 0, 1};
-  int          limit       [OrderStreams] = '{1, 2, 3, 4, 2, 0};
-  int          commit_at   [OrderStreams];
-  bit          committed   [OrderStreams];
-  bit          stopped     [OrderStreams];
-  longint      checked     [OrderStreams];
-  int          windows = 48;
-  longint      base = engine + 5000;
-  longint      end_at = 0;
-  int          quiet_reads = 0;
-  int          commits = 0;
-  logic [31:0] word;
+  int     list     [OrderStreams];
+  bit     crit     [OrderStreams] = '{1, 1, 1, 1, 0, 1};
+  int     limit    [OrderStreams] = '{1, 2, 3, 4, 2, 0};
+  int     windows = 48;
+  int     streams  [$];
+  longint k_from   [$];
+  longint k_to     [$];
+  longint commit_at[$];
+  longint base = engine + 5000;
+  longint end_at = 0;
+  longint stepped_from;
+  longint stepped;
+  longint target;
 
+  $display("phase: six streams, three committed again while windows wait");
   foreach (list[i]) begin
     bit taken;
     do begin
@@ -1925,95 +2075,110 @@ task automatic test_miss_order_random();
     configure(s, base + $urandom_range(1000), period, width, 1, crit[i], limit[i]);
     order_critical[s] = crit[i];
     order_thresh[s]   = limit[i];
-    order_commits[s].push_back(0);
-    order_commits[s].delete();
-    commit_at[i] = (i % 2 == 0) ? $urandom_range(windows - 6, windows / 2) : -1;
-    checked[i]   = -1;
+    order_checked[s]  = -1;
+    order_break(s, engine, engine, 1'b1);
+    streams.push_back(s);
+    k_from.push_back(0);
+    k_to.push_back(windows - 1);
+    commit_at.push_back((i % 2 == 0) ? $urandom_range(windows - 6, windows / 2) : -1);
     $display("stream %0d: period %0d, window %0d, critical %0d, threshold %0d", s, period, width,
              crit[i], limit[i]);
   end
   run_cycles(150);
-  order_plan(list, windows, commit_at);
-  foreach (list[i]) begin
-    longint last = order_windows[list[i]][windows-1].close;
-    if (last > end_at) end_at = last;
+  order_plan(streams, k_from, k_to, commit_at, 0);
+  foreach (streams[i]) begin
+    int s = streams[i];
+    order_commit_close[s] = (commit_at[i] >= 0) ? sched[s].close_of(commit_at[i]) : -1;
+    order_stop_close[s]   = sched[s].close_of(windows - 1);
+    if (order_stop_close[s] > end_at) end_at = order_stop_close[s];
   end
-  end_at += PendBound + 600;
 
   order_watch = 1'b1;
   fork
     order_monitor();
   join_none
+  order_run(streams, end_at + PendBound + 600);
 
-  while (engine < end_at) begin
-    bit acted = 1'b0;
-
-    // Alarm: read the stream that raised it, then clear it
-    if (alarm) begin
-      reg_read(AddrAlarm, word);
-      order_field_at.push_back(engine);
-      order_field.push_back(word[0] ? int'(word[31:16]) : -1);
-      reg_write(AddrAlarm, 32'h1);
-      continue;
-    end
-
-    foreach (list[i]) begin
-      int     s = list[i];
-      longint last_close;
-      if (acted || stopped[i]) continue;
-
-      // Commit while a window waits
-      if (commit_at[i] >= 0 && !committed[i]) begin
-        longint close = order_windows[s][commit_at[i]].close;
-        longint next_open = sched[s].open_of(commit_at[i] + 1);
-        if (engine >= close + 200 && engine < next_open - 300 && order_clear(s, engine)) begin
-          configure(s, sched[s].start, sched[s].period, sched[s].width, 1, crit[i], limit[i]);
-          order_commits[s].push_back(engine);
-          committed[i] = 1'b1;
-          commits++;
-          acted = 1'b1;
-          continue;
-        end else if (engine >= next_open - 300) begin
-          $display("stream %0d: no room for the commit after window %0d", s, commit_at[i]);
-          committed[i] = 1'b1;
-        end
-      end
-
-      // Stop after the last window, before the next one opens
-      begin
-        longint close = order_windows[s][windows-1].close;
-        longint next_open = sched[s].open_of(windows);
-        if (engine >= close + 200 && (order_clear(s, engine) || engine >= next_open - 200)) begin
-          stop_stream(s);
-          order_commits[s].push_back(engine);
-          stopped[i] = 1'b1;
-          acted      = 1'b1;
-          continue;
-        end
-      end
-
-      // Count at a quiet point
-      if (order_quiet(s, engine, last_close) && last_close != checked[i]) begin
-        int want = order_count_at(s, engine);
-        reg_read(stream_reg(s, OffStatus), word);
-        if (int'(word[15:8]) != want || !word[0]) begin
-          fail($sformatf("stream %0d at %0d ns: WD_STATUS 0x%08h, want %0d consecutive misses",
-                         s, engine, word, want));
-          order_show(s, engine - 6000, engine);
-        end
-        checked[i] = last_close;
-        quiet_reads++;
-        acted = 1'b1;
-      end
-    end
-    if (!acted) run_cycles(1);
+  $display("phase: a re-arming step while windows wait");
+  // Two streams start again, and the step comes in a gap of both
+  streams = '{list[0], list[1]};
+  base    = engine + 3000;
+  foreach (streams[i]) begin
+    int s = streams[i];
+    configure(s, base + $urandom_range(1000), 1024 + $urandom_range(176), 200 + $urandom_range(200
+              ), 1, order_critical[s], order_thresh[s]);
+    order_break(s, engine, engine, 1'b1);
+    order_checked[s] = -1;
+    $display("stream %0d: period %0d, window %0d", s, sched[s].period, sched[s].width);
   end
+  run_cycles(150);
+  target = base + 12_000;
+  while (!order_in_gaps(streams, target, 300, 100)) target++;
+  k_from    = '{0, 0};
+  k_to      = '{0, 0};
+  commit_at = '{-1, -1};
+  foreach (streams[i]) begin
+    k_to[i] = floor_div(target - sched[streams[i]].start, sched[streams[i]].period);
+  end
+  order_plan(streams, k_from, k_to, commit_at, target);
+  order_run(streams, target - 100);
+  run_until(target);
+  if (!(order_in_gaps(streams, engine, 300, 100) && order_clear(streams[0], engine) &&
+        order_clear(streams[1], engine))) begin
+    fail($sformatf("step: missed its instant at %0d ns", target));
+  end
+
+  // The new time lies in a gap of both streams, 450 ns before the next open
+  // so that both are armed again by then
+  target = engine + 1_000_000;
+  while (!order_in_gaps(streams, target, 50, 450) && target < engine + 3_000_000) target++;
+  stepped_from = engine;
+  time_step(target - (now >>> 16), 1'b1);
+  stepped = engine;
+  $display("step from %0d to %0d ns", stepped_from, stepped);
+  foreach (streams[i]) begin
+    int      s = streams[i];
+    wd_sched sc = sched[s];
+    if (sc.quiet >= 0 || sc.open_of(sc.first) < stepped + 400) fail("step landed in a window");
+    // Waiting windows move to the new time base
+    foreach (order_windows[s][j]) begin
+      order_window w = order_windows[s][j];
+      if (w.planned_end + 150 < stepped_from) continue;
+      if (w.fill == FillLost) w.planned_end = stepped + PendBound;
+      else w.planned_end += stepped - stepped_from;
+    end
+    order_break(s, stepped, stepped_from, 1'b0);
+    k_from[i] = sc.first;
+    k_to[i]   = sc.first + 11;
+  end
+  order_plan(streams, k_from, k_to, commit_at, 0);
+  end_at = 0;
+  foreach (streams[i]) begin
+    int s = streams[i];
+    order_stop_close[s] = sched[s].close_of(k_to[i]);
+    if (order_stop_close[s] > end_at) end_at = order_stop_close[s];
+  end
+  order_run(streams, end_at + PendBound + 600);
   order_watch = 1'b0;
   run_cycles(2);
+  begin
+    int across = 0;
+    foreach (streams[i]) begin
+      foreach (order_windows[streams[i]][j]) begin
+        order_window w = order_windows[streams[i]][j];
+        order_end(w);
+        if (w.close < stepped_from && w.end_ns >= stepped) across++;
+      end
+    end
+    $display("windows waiting across the step: %0d", across);
+    if (across == 0) fail("step: no window waited across it");
+  end
 
-  $display("quiet reads of WD_STATUS: %0d, commits while windows waited: %0d", quiet_reads,
-           commits);
-  if (quiet_reads < windows) fail($sformatf("only %0d quiet reads of WD_STATUS", quiet_reads));
+  $display("quiet reads of WD_STATUS: %0d, commits while windows waited: %0d", order_quiet_reads,
+           order_commits);
+  if (order_quiet_reads < windows) begin
+    fail($sformatf("only %0d quiet reads of WD_STATUS", order_quiet_reads));
+  end
   order_check(list);
   finish_test(3000);
 endtask
