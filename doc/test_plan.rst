@@ -766,20 +766,24 @@ random windows are listed in the table below.
      - Six streams with periods of 1,024 to 1,200 ns and windows of 200 to
        400 ns, four of them critical with thresholds 1 to 4, one not
        critical and one with threshold 0, over 48 windows each. A window
-       holds a good frame known before its close, no frame, an on-time
-       frame just before the close whose good or failed outcome comes 90 to
-       1,790 ns after the close, two such frames on two ports, or a frame
-       whose outcome never comes. Up to three windows of a stream wait at once and end
-       in any order. The model applies each window's end in window order
+       holds a good frame known before its close, no frame, an on-time frame
+       just before the close whose good or failed outcome comes 90 to 1,790
+       ns after the close, two such frames on two ports, or a frame whose
+       outcome never comes. Up to three windows of a stream wait at once and
+       end in any order. The model applies each window's end in window order
        (interface section 9.6). Every alarm must rise, and its stop request
-       come, within 120 ns of the end that completes its run of misses, and
-       no other may come. ``WD_ALARM`` is read and cleared after each rise.
-       ``WD_STATUS`` is read whenever a stream has had no close or end for
-       300 ns. Every missing window must be flagged within 120 ns of its
-       end. Three streams are committed again while a window waits, which
-       clears the count and leaves the waiting windows without effect on
-       it. Two of the streams then start again, and a re-arming step of
-       about 1 ms lands in a gap of both while their last two windows wait.
-       The count keeps its value across the step, the windows closed before
-       it change it no more, and the bound of a window still pending ends
-       2 us after the step.
+       come, within 120 ns of the moment that the count of its run becomes
+       known, and no other may come. That is the latest end among the window
+       at which the count reaches the threshold and every window back to the
+       last satisfied one or the commit, so a run that follows a satisfied
+       window alarms while an earlier window still waits. ``WD_ALARM`` is
+       read and cleared after each rise. ``WD_STATUS`` is read whenever a
+       stream has had no close or end for 300 ns. Every missing window must
+       be flagged within 120 ns of its end. Three streams are committed
+       again while a window waits, which clears the count and leaves the
+       waiting windows without effect on it. Two of the streams then start
+       again, and a re-arming step of about 1 ms lands in a gap of both
+       while their last two windows wait. The count keeps its value across
+       the step, the windows closed before it count in their places when
+       they end, and the bound of a window still pending ends 2 us after the
+       step.

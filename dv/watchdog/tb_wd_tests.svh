@@ -1425,8 +1425,8 @@ endtask
 // Consecutive misses in window order, random
 // ===========================================================================
 
-// An alarm and its stop request must follow the end that completes a run of
-// misses within OrderAlarmTolerance, and a missing flag its window's end
+// An alarm and its stop request must follow the end that makes the count of
+// its run known within OrderAlarmTolerance, and a missing flag its window's end
 // within OrderFlagTolerance. Both exceed the 80 ns flag target because this
 // testbench judges a record up to 71 ns after its delimiter, where the
 // switch takes 42 ns, and a close waits for every record counted before it.
@@ -1437,9 +1437,10 @@ localparam int OrderStreams = 6;
 order_window order_windows     [int] [$];
 bit          order_critical    [int];
 int          order_thresh      [int];
-// Commits and re-arming steps of a stream. Windows that closed before
-// order_break_close change no count once the break has come, at
-// order_break_at, and a commit clears the count.
+// Commits and re-arming steps of a stream, at order_break_at. A commit
+// clears the count, and windows that closed before it and end after it
+// change no count. A step restarts the bound of every window still waiting
+// that closed before order_break_close, the time before the step.
 longint      order_break_at    [int] [$];
 longint      order_break_close [int] [$];
 bit          order_break_clear [int] [$];
@@ -1524,13 +1525,16 @@ function automatic void order_end(order_window w);
 endfunction
 
 // The count of a stream replayed in window order up to a time. Each end is
-// applied once every earlier end is known. After a commit or a re-arming
-// step the windows closed before it change the count no more, and a commit
-// clears it.
+// applied once every earlier end is known. The alarm of a run is due once
+// the window at which the count reaches the threshold, and every window
+// back to the last satisfied one or the commit, has ended, although an
+// earlier window may still wait. A step keeps every window in its place.
+// It lands in a gap, so no window is open across it.
 function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
                                      ref longint alarm_at[$], ref longint alarm_index[$]);
   int     count = 0;
   longint chain = 0;
+  longint known = 0;
   longint epoch = -1;
   int     next = 0;
 
@@ -1544,28 +1548,35 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
     if (w.close > upto) break;
     order_end(w);
     applied = (w.end_ns > chain) ? w.end_ns : chain;
+
+    // Commits before this end
     while (next < order_break_at[stream].size() && order_break_at[stream][next] <= applied &&
            order_break_at[stream][next] <= upto) begin
       if (order_break_clear[stream][next]) begin
         count = 0;
         at.push_back(order_break_at[stream][next]);
         value.push_back(0);
+        epoch   = order_break_close[stream][next];
+        chain   = 0;
+        known   = 0;
+        applied = w.end_ns;
       end
-      epoch = order_break_close[stream][next];
-      chain = 0;
       next++;
-      applied = w.end_ns;
     end
     w.applied = applied;
     w.counts  = (w.close >= epoch);
     if (!w.counts) continue;
+
+    // Count in window order, alarm when the run is known
+    if (!w.missing) known = w.end_ns;
+    else if (w.end_ns > known) known = w.end_ns;
     if (!w.missing) count = 0;
     else if (count < 255) count++;
     at.push_back(applied);
     value.push_back(count);
     if (w.missing && order_critical[stream] && order_thresh[stream] != 0 &&
         count == order_thresh[stream]) begin
-      alarm_at.push_back(applied);
+      alarm_at.push_back(known);
       alarm_index.push_back(w.index);
     end
     chain = applied;
@@ -1787,7 +1798,9 @@ function automatic void order_show(int stream, longint from_ns, longint to_ns);
            order_part_failed(stream, from_ns, to_ns) ? "yes" : "no");
   foreach (order_windows[stream][i]) begin
     order_window w = order_windows[stream][i];
-    if (w.close < from_ns || w.close > to_ns) continue;
+    if ((w.close < from_ns || w.close > to_ns) && (w.end_ns < from_ns || w.end_ns > to_ns)) begin
+      continue;
+    end
     $display("  stream %0d window %0d: close %0d, %s, %s at %0d, applied %0d%s", stream, w.index,
              w.close, w.fill.name(), w.missing ? "missing" : "good", w.end_ns, w.applied,
              w.counts ? "" : ", counts nothing");
