@@ -1918,6 +1918,7 @@ function automatic void order_check(int list[OrderStreams]);
   longint flag_worst = -1;
   int     together = 0;
   int     overtaken = 0;
+  int     part_failed = 0;
   int     fills     [5];
 
   foreach (order_stop_at[j]) stop_used.push_back(1'b0);
@@ -1947,6 +1948,14 @@ function automatic void order_check(int list[OrderStreams]);
         if (v.end_ns > v.close) begin
           together++;
           if (v.end_ns < w.end_ns) overtaken++;
+        end
+      end
+      foreach (w.frames[j]) begin
+        wd_frame f = w.frames[j];
+        if (f.outcome != OcFail || f.oc_ns < 0 || f.oc_ns >= w.end_ns) continue;
+        for (int b = a + 1; b < order_windows[s].size(); b++) begin
+          if (order_windows[s][b].close >= w.end_ns) break;
+          if (order_windows[s][b].close > f.oc_ns) part_failed++;
         end
       end
     end
@@ -2047,6 +2056,7 @@ function automatic void order_check(int list[OrderStreams]);
            fills[FillGood], fills[FillNone], fills[FillPending], fills[FillPair], fills[FillLost]);
   $display("windows closed while an earlier one waited: %0d, of which %0d ended first", together,
            overtaken);
+  $display("windows closed after a frame of a waiting one failed: %0d", part_failed);
   $display("alarms due %0d, stop requests %0d, wd_alarm_o rises %0d, worst latency %0d ns",
            due_at.size(), order_stop_at.size(), order_rises.size(), worst);
   $display("missing flags: worst latency %0d ns from the window's end", flag_worst);
