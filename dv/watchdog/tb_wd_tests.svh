@@ -1919,6 +1919,7 @@ function automatic void order_check(int list[OrderStreams]);
   int     together = 0;
   int     overtaken = 0;
   int     part_failed = 0;
+  int     shared = 0;
   int     fills     [5];
 
   foreach (order_stop_at[j]) stop_used.push_back(1'b0);
@@ -1933,9 +1934,11 @@ function automatic void order_check(int list[OrderStreams]);
 
     order_replay(s, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
     foreach (alarm_at[j]) begin
-      due_stream.push_back(s);
-      due_at.push_back(alarm_at[j]);
-      due_index.push_back(alarm_index[j]);
+      int place = 0;
+      while (place < due_at.size() && due_at[place] <= alarm_at[j]) place++;
+      due_stream.insert(place, s);
+      due_at.insert(place, alarm_at[j]);
+      due_index.insert(place, alarm_index[j]);
     end
 
     // Windows that waited together, and later ones that ended first
@@ -1998,7 +2001,9 @@ function automatic void order_check(int list[OrderStreams]);
     end
   end
 
-  // Every alarm due gives its stop request and a raised wd_alarm_o
+  // Every alarm due gives its stop request and a raised wd_alarm_o, in the
+  // order of their moments. An alarm of a stream whose earlier request has
+  // not left yet adds no request, so it may share that one.
   foreach (due_at[d]) begin
     bit found = 1'b0;
     foreach (order_stop_at[j]) begin
@@ -2009,6 +2014,14 @@ function automatic void order_check(int list[OrderStreams]);
         found        = 1'b1;
         if (order_stop_at[j] - due_at[d] > worst) worst = order_stop_at[j] - due_at[d];
         break;
+      end
+    end
+    foreach (order_stop_at[j]) begin
+      if (!found && stop_used[j] && order_stop_stream[j] == due_stream[d] &&
+          order_stop_at[j] >= due_at[d] - 3 && order_stop_at[j] <= due_at[d] + OrderAlarmTolerance)
+          begin
+        found = 1'b1;
+        shared++;
       end
     end
     if (!found) begin
@@ -2059,6 +2072,7 @@ function automatic void order_check(int list[OrderStreams]);
   $display("windows closed after a frame of a waiting one failed: %0d", part_failed);
   $display("alarms due %0d, stop requests %0d, wd_alarm_o rises %0d, worst latency %0d ns",
            due_at.size(), order_stop_at.size(), order_rises.size(), worst);
+  $display("alarms sharing the stop request of an earlier one: %0d", shared);
   $display("missing flags: worst latency %0d ns from the window's end", flag_worst);
   if (overtaken == 0) fail("no window ended ahead of an earlier one of its stream");
 endfunction
