@@ -145,17 +145,6 @@ in this release.
   continuation is held back for longer, or an outcome held in the queue
   manager for longer, as while the queues of a port that went down are
   flushed, gives a missing window although the frame turns good.
-* A closed window that waits for two pending frames is seen to be taken by
-  the miss count as ended when the first of them fails, while the other is
-  still pending. The ends of the stream's later windows then count at once,
-  ahead of the waiting window's own end, although interface section 9.6
-  gives the order as exact for one waiting window. In
-  ``wd_miss_order_random_small_s68`` a critical stream with threshold 1
-  alarms 69 ns after the close of an empty window, while the window before
-  it still waits for its second frame. After such a case, or two windows
-  waiting together, a stream is also seen to count a missing window at its
-  close while one window with one frame waits, even after a new commit of
-  the stream (``wd_miss_order_random_large_s65``).
 * An express frame can be held back past its gate opening when entries
   shorter than 40 ns come before it and several gates open at once, because
   the engine looks up each gate's close beyond the next two entries one gate
