@@ -1528,8 +1528,9 @@ endfunction
 // applied once every earlier end is known. The alarm of a run is due once
 // the window at which the count reaches the threshold, and every window
 // back to the last satisfied one or the commit, has ended, although an
-// earlier window may still wait. A step keeps every window in its place.
-// It lands in a gap, so no window is open across it.
+// earlier window may still wait. It is lost when that moment comes after
+// the next commit. A step keeps every window in its place. It lands in a
+// gap, so no window is open across it.
 function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
                                      ref longint alarm_at[$], ref longint alarm_index[$]);
   int     count = 0;
@@ -1558,7 +1559,6 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
         value.push_back(0);
         epoch   = order_break_close[stream][next];
         chain   = 0;
-        known   = 0;
         applied = w.end_ns;
       end
       next++;
@@ -1566,19 +1566,10 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
     w.applied = applied;
     w.counts  = (w.close >= epoch);
     if (!w.counts) continue;
-
-    // Count in window order, alarm when the run is known
-    if (!w.missing) known = w.end_ns;
-    else if (w.end_ns > known) known = w.end_ns;
     if (!w.missing) count = 0;
     else if (count < 255) count++;
     at.push_back(applied);
     value.push_back(count);
-    if (w.missing && order_critical[stream] && order_thresh[stream] != 0 &&
-        count == order_thresh[stream]) begin
-      alarm_at.push_back(known);
-      alarm_index.push_back(w.index);
-    end
     chain = applied;
   end
   while (next < order_break_at[stream].size() && order_break_at[stream][next] <= upto) begin
@@ -1587,6 +1578,40 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
       value.push_back(0);
     end
     next++;
+  end
+
+  // Alarms, each when its run's count is known
+  count = 0;
+  next  = 0;
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    longint      cut = 64'h7FFF_FFFF_FFFF_FFFF;
+    if (w.close > upto) break;
+    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= w.close) begin
+      if (order_break_clear[stream][next]) begin
+        count = 0;
+        known = 0;
+      end
+      next++;
+    end
+    for (int b = next; b < order_break_at[stream].size(); b++) begin
+      if (order_break_clear[stream][b]) begin
+        cut = order_break_at[stream][b];
+        break;
+      end
+    end
+    if (!w.missing) begin
+      count = 0;
+      known = w.end_ns;
+      continue;
+    end
+    if (w.end_ns > known) known = w.end_ns;
+    if (count < 255) count++;
+    if (order_critical[stream] && order_thresh[stream] != 0 && count == order_thresh[stream] &&
+        known < cut) begin
+      alarm_at.push_back(known);
+      alarm_index.push_back(w.index);
+    end
   end
 endfunction
 
