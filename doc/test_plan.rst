@@ -776,14 +776,17 @@ random windows are listed in the table below.
        known, and no other may come. That is the latest end among the window
        at which the count reaches the threshold and every window back to the
        last satisfied one or the commit, so a run that follows a satisfied
-       window alarms while an earlier window still waits. ``WD_ALARM`` is
-       read and cleared after each rise. ``WD_STATUS`` is read whenever a
-       stream has had no close or end for 300 ns. Every missing window must
-       be flagged within 120 ns of its end. Three streams are committed
-       again while a window waits, which clears the count and leaves the
-       waiting windows without effect on it. Two of the streams then start
-       again, and a re-arming step of about 1 ms lands in a gap of both
-       while their last two windows wait. The count keeps its value across
-       the step, the windows closed before it count in their places when
-       they end, and the bound of a window still pending ends 2 us after the
-       step.
+       window alarms while an earlier window still waits. An alarm whose
+       moment comes after the next commit of its stream is not due, and an
+       alarm may share the stop request of an earlier one of its stream that
+       has not left yet, as the interface allows one waiting request per
+       stream. ``WD_ALARM`` is read and cleared after each rise.
+       ``WD_STATUS`` is read whenever a stream has had no close or end for
+       300 ns. Every missing window must be flagged within 120 ns of its
+       end. Three streams are committed again while a window waits, which
+       clears the count and leaves the waiting windows without effect on it.
+       Two of the streams then start again, and a re-arming step of about 1
+       ms lands in a gap of both while their last two windows wait. The
+       count keeps its value across the step, the windows closed before it
+       count in their places when they end, and the bound of a window still
+       pending ends 2 us after the step.
