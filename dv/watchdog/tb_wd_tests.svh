@@ -1,11 +1,7 @@
-// =============================================================================
-// tb_wd_tests.svh: watchdog test sequences
-// =============================================================================
-
-// ===========================================================================
-// Registers
-// ===========================================================================
-
+// ======================================================================// tb_wd_tests.svh: watchdog test sequences
+// ======================================================================
+// ====================================================================// Registers
+// ====================================================================
 task automatic test_regs();
   int stream;
   logic [31:0] word;
@@ -97,10 +93,8 @@ task automatic check_commit(int stream, longint period, longint width, bit valid
   reg_expect(stream_reg(stream, OffStatus), 32'(valid));
 endtask
 
-// ===========================================================================
-// Zone edges
-// ===========================================================================
-
+// ====================================================================// Zone edges
+// ====================================================================
 // Stamps on the open and close edges and around the gap midpoint, for even and
 // odd gaps, each in a window of its own so that the missing windows are known
 task automatic test_edges();
@@ -151,10 +145,8 @@ task automatic test_edges();
   if (loaded_before == 0) fail("no on-time frame came after its close was loaded in the due set");
 endtask
 
-// ===========================================================================
-// Many closes together
-// ===========================================================================
-
+// ====================================================================// Many closes together
+// ====================================================================
 // Closes of many streams at one instant or spread over one microsecond. Even
 // windows close with nothing in flight. Just before each odd close every port
 // sees a delimiter, counted as late as the close delay allows and judged from
@@ -232,10 +224,8 @@ function automatic void report_latency(int count, bit spread, longint period, lo
   if (worst[1] > 80) fail($sformatf("flag latency %0d ns with records in flight", worst[1]));
 endfunction
 
-// ===========================================================================
-// Closes loaded after their close
-// ===========================================================================
-
+// ====================================================================// Closes loaded after their close
+// ====================================================================
 // Sixty-four closes at one instant, 24 ns before the end of a wheel slot,
 // fill the due set, so the closes of eight more streams 30 ns later, in the
 // next slot, are loaded only once the first retire, after their own close.
@@ -272,10 +262,8 @@ task automatic test_late_load();
   if (loaded < windows * late) fail("the closes with a frame were loaded ahead of their close");
 endtask
 
-// ===========================================================================
-// Shortest period with closes at slot ends
-// ===========================================================================
-
+// ====================================================================// Shortest period with closes at slot ends
+// ====================================================================
 task automatic test_short_period();
   int     count = (NumStreams >= 24) ? 24 : NumStreams;
   longint base = ((engine + 20_000) / 1024) * 1024;
@@ -320,10 +308,8 @@ function automatic void random_frames(int first, int count, longint k_from, long
   end
 endfunction
 
-// ===========================================================================
-// Verdict lanes under re-arm load
-// ===========================================================================
-
+// ====================================================================// Verdict lanes under re-arm load
+// ====================================================================
 task automatic test_rearm_load();
   int     count = NumStreams / 2;
   longint base = engine + 20_000;
@@ -351,10 +337,8 @@ task automatic test_rearm_load();
   finish_test();
 endtask
 
-// ===========================================================================
-// Failed frames, the miss threshold, alarm and injected stops
-// ===========================================================================
-
+// ====================================================================// Failed frames, the miss threshold, alarm and injected stops
+// ====================================================================
 task automatic test_alarm();
   longint base = engine + 20_000;
   longint period = 4000;
@@ -430,10 +414,8 @@ task automatic test_alarm();
   check_counters();
 endtask
 
-// ===========================================================================
-// Replicas, late missing and the pending bound
-// ===========================================================================
-
+// ====================================================================// Replicas, late missing and the pending bound
+// ====================================================================
 // Two replicas a window: one good and one failed in either order and time,
 // both failed, failures after the close, and outcomes that never come
 task automatic test_replicas();
@@ -519,10 +501,8 @@ function automatic void check_late_flags();
   end
 endfunction
 
-// ===========================================================================
-// Ports that hold a close, and port resets
-// ===========================================================================
-
+// ====================================================================// Ports that hold a close, and port resets
+// ====================================================================
 task automatic test_count_ahead();
   longint base = engine + 20_000;
   longint close;
@@ -602,10 +582,8 @@ task automatic test_port_reset();
   if (latency_max > 12_000) fail($sformatf("a close waited %0d ns", latency_max));
 endtask
 
-// ===========================================================================
-// Time steps, epochs and unlocked stamps
-// ===========================================================================
-
+// ====================================================================// Time steps, epochs and unlocked stamps
+// ====================================================================
 // Frames of every stream every 40 cycles, stamped a little before now
 task automatic steady_traffic(int count, longint duration_ns);
   longint stop = engine + duration_ns;
@@ -673,10 +651,8 @@ task automatic test_steps();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Steps across 2^32 ns
-// ===========================================================================
-
+// ====================================================================// Steps across 2^32 ns
+// ====================================================================
 // The step bounds are formed in two 32-bit halves. A backward step is taken
 // while the low half of engine time lies below the threshold above 2^32 ns,
 // so the lower bound needs the borrow into the high half.
@@ -709,10 +685,8 @@ task automatic test_steps_carry();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Re-arming step just before a window opens
-// ===========================================================================
-
+// ====================================================================// Re-arming step just before a window opens
+// ====================================================================
 // One on-time frame early in each window of the streams, leaving out the
 // window of one stream whose close is given
 task automatic window_traffic(int list[2], longint until_ns, int skip_stream = -1,
@@ -792,10 +766,8 @@ task automatic test_step_open();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Event log
-// ===========================================================================
-
+// ====================================================================// Event log
+// ====================================================================
 // Events that enter the log, in the order they left the event port
 function automatic void loggable(int from, bit on_time, ref sl_wd_event_t list[$]);
   list.delete();
@@ -885,10 +857,8 @@ task automatic test_evlog();
   check_counters();
 endtask
 
-// ===========================================================================
-// Counters read while they count
-// ===========================================================================
-
+// ====================================================================// Counters read while they count
+// ====================================================================
 task automatic test_counter_race();
   logic   [31:0] value;
   logic   [31:0] last;
@@ -920,10 +890,8 @@ task automatic test_counter_race();
   finish_test();
 endtask
 
-// ===========================================================================
-// Random traffic with register reads
-// ===========================================================================
-
+// ====================================================================// Random traffic with register reads
+// ====================================================================
 task automatic test_random();
   int            count = (NumStreams >= 32) ? 32 : NumStreams;
   longint        stop;
@@ -967,10 +935,8 @@ task automatic test_random();
   run_cycles(1000);
   finish_test(3000);
 endtask
-// ===========================================================================
-// A verdict in the cycle of its window's retirement
-// ===========================================================================
-
+// ====================================================================// A verdict in the cycle of its window's retirement
+// ====================================================================
 // On-time frames judged from eight cycles before to three after the cycle in
 // which their window's close passes. Their records are never counted, so the
 // close does not wait for them; no port gets more than 127 such records, as
@@ -1039,10 +1005,8 @@ function automatic longint sched_close(int stream, longint k);
   return history[stream][0].close_of(k);
 endfunction
 
-// ===========================================================================
-// Windows closed with pending frames
-// ===========================================================================
-
+// ====================================================================// Windows closed with pending frames
+// ====================================================================
 // On-time frames early in windows k_from to k_to, each good a little after
 // its verdict
 function automatic void quick_frames(int stream, longint k_from, longint k_to);
@@ -1331,10 +1295,8 @@ task automatic test_pending();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Consecutive misses in window order
-// ===========================================================================
-
+// ====================================================================// Consecutive misses in window order
+// ====================================================================
 // Good frames just after the opens of windows k_from to k_to, each known
 // good well before the close
 function automatic void open_frames(int stream, longint k_from, longint k_to);
@@ -1421,10 +1383,8 @@ task automatic test_pending_moves();
   finish_test(2000);
 endtask
 
-// ===========================================================================
-// Two closed windows of a stream waiting together
-// ===========================================================================
-
+// ====================================================================// Two closed windows of a stream waiting together
+// ====================================================================
 // A good frame of window k on a port, stamped 100 ns after the open and
 // known good 100 ns later
 function automatic void early_frame(int stream, longint k, int port);
@@ -1503,10 +1463,8 @@ task automatic test_miss_order_two();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Window order across a re-arming step
-// ===========================================================================
-
+// ====================================================================// Window order across a re-arming step
+// ====================================================================
 // A re-arming step of about 1 ms that lands a given time after a close of
 // the stream, in the gap before its next window, so no window lies open
 // across it. Returns the engine time after the step.
@@ -1645,10 +1603,8 @@ task automatic test_miss_order_step();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Alarm of a run that waits for a window ahead of it
-// ===========================================================================
-
+// ====================================================================// Alarm of a run that waits for a window ahead of it
+// ====================================================================
 // Cases A and B with a threshold of 1: a window whose frame fails 1290 ns
 // after its close, followed by a missing window. Then runs held behind two
 // waiting windows across a step, with a threshold of 2.
@@ -1774,10 +1730,830 @@ task automatic test_miss_order_alarm();
   finish_test(3000);
 endtask
 
-// ===========================================================================
-// Dispatch
-// ===========================================================================
+// ====================================================================// Consecutive misses in window order, random
+// ====================================================================
+// An alarm and its stop request must follow the end that makes the count of
+// its run known within OrderAlarmTolerance, and a missing flag its window's end
+// within OrderFlagTolerance. Both exceed the 80 ns flag target because this
+// testbench judges a record up to 71 ns after its delimiter, where the
+// switch takes 42 ns, and a close waits for every record counted before it.
+localparam longint OrderAlarmTolerance = 120;
+localparam longint OrderFlagTolerance = 120;
+localparam int OrderStreams = 6;
 
+order_window order_windows     [int] [$];
+bit          order_critical    [int];
+int          order_thresh      [int];
+// Commits and re-arming steps of a stream, at order_break_at. A commit
+// clears the count, and windows that closed before it and end after it
+// change no count. A step restarts the bound of every window still waiting
+// that closed before order_break_close, the time before the step.
+longint      order_break_at    [int] [$];
+longint      order_break_close [int] [$];
+bit          order_break_clear [int] [$];
+// Per stream: the close after which it is committed again, the close after
+// which it is stopped, and the last close checked at a quiet point
+longint      order_commit_close[int];
+longint      order_stop_close  [int];
+longint      order_checked     [int];
+int          order_quiet_reads;
+int          order_commits;
+bit          order_watch;
+longint      order_rises       [$];
+longint      order_falls       [$];
+int          order_stop_stream [$];
+longint      order_stop_at     [$];
+longint      order_field_at    [$];
+int          order_field       [$];
+
+// Rises and falls of wd_alarm_o and the stop requests, with their times
+task automatic order_monitor();
+  bit raised = 1'b0;
+  while (order_watch) begin
+    @(posedge clk);
+    if (alarm && !raised) order_rises.push_back(now >>> 16);
+    if (!alarm && raised) order_falls.push_back(now >>> 16);
+    raised = alarm;
+    if (inj_valid && inj_ready) begin
+      order_stop_stream.push_back(int'(inj.stream));
+      order_stop_at.push_back(now >>> 16);
+    end
+  end
+endtask
+
+function automatic void order_break(int stream, longint at, longint close, bit clear);
+  order_break_at[stream].push_back(at);
+  order_break_close[stream].push_back(close);
+  order_break_clear[stream].push_back(clear);
+endfunction
+
+// End of a window from its frames' outcomes. The first good outcome
+// satisfies it. It is missing once every frame has failed, or at the bound
+// while one is still pending. A re-arming step restarts the bound.
+function automatic void order_end(order_window w);
+  longint first_good = -1;
+  longint last_fail = -1;
+  bit     lost = 1'b0;
+  int     pending = 0;
+  longint bound = w.close + PendBound;
+
+  foreach (w.frames[i]) begin
+    wd_frame f = w.frames[i];
+    if (f.judged && f.got != VerdictOnTime) continue;
+    pending++;
+    if (f.outcome == OcNone || f.oc_ns < 0) begin
+      lost = 1'b1;
+    end else if (f.outcome == OcGood) begin
+      if (first_good < 0 || f.oc_ns < first_good) first_good = f.oc_ns;
+    end else if (f.oc_ns > last_fail) begin
+      last_fail = f.oc_ns;
+    end
+  end
+  foreach (order_break_at[w.stream][b]) begin
+    if (!order_break_clear[w.stream][b] && order_break_close[w.stream][b] > w.close &&
+        order_break_close[w.stream][b] < bound) begin
+      bound = order_break_at[w.stream][b] + PendBound;
+    end
+  end
+  w.missing = 1'b0;
+  w.end_ns  = w.close;
+  if (w.fill == FillGood) return;
+  if (pending == 0) begin
+    w.missing = 1'b1;
+  end else if (first_good >= 0) begin
+    if (first_good > w.close) w.end_ns = first_good;
+  end else if (lost) begin
+    w.missing = 1'b1;
+    w.end_ns  = bound;
+  end else begin
+    w.missing = 1'b1;
+    if (last_fail > w.close) w.end_ns = last_fail;
+  end
+endfunction
+
+// The count of a stream replayed in window order up to a time. Each end is
+// applied once every earlier end is known. The alarm of a run is due once
+// the window at which the count reaches the threshold, and every window
+// back to the last satisfied one or the commit, has ended, although an
+// earlier window may still wait. It is lost when that moment comes after
+// the next commit. A step keeps every window in its place. It lands in a
+// gap, so no window is open across it.
+function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
+                                     ref longint alarm_at[$], ref longint alarm_index[$]);
+  int     count = 0;
+  longint chain = 0;
+  longint known = 0;
+  longint epoch = -1;
+  int     next = 0;
+
+  at.delete();
+  value.delete();
+  alarm_at.delete();
+  alarm_index.delete();
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    longint      applied;
+    if (w.close > upto) break;
+    order_end(w);
+    applied = (w.end_ns > chain) ? w.end_ns : chain;
+
+    // Commits before this end
+    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= applied &&
+           order_break_at[stream][next] <= upto) begin
+      if (order_break_clear[stream][next]) begin
+        count = 0;
+        at.push_back(order_break_at[stream][next]);
+        value.push_back(0);
+        epoch   = order_break_close[stream][next];
+        chain   = 0;
+        applied = w.end_ns;
+      end
+      next++;
+    end
+    w.applied = applied;
+    w.counts  = (w.close >= epoch);
+    if (!w.counts) continue;
+    if (!w.missing) count = 0;
+    else if (count < 255) count++;
+    at.push_back(applied);
+    value.push_back(count);
+    chain = applied;
+  end
+  while (next < order_break_at[stream].size() && order_break_at[stream][next] <= upto) begin
+    if (order_break_clear[stream][next]) begin
+      at.push_back(order_break_at[stream][next]);
+      value.push_back(0);
+    end
+    next++;
+  end
+
+  // Alarms, each when its run's count is known
+  count = 0;
+  next  = 0;
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    longint      cut = 64'h7FFF_FFFF_FFFF_FFFF;
+    if (w.close > upto) break;
+    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= w.close) begin
+      if (order_break_clear[stream][next]) begin
+        count = 0;
+        known = 0;
+      end
+      next++;
+    end
+    for (int b = next; b < order_break_at[stream].size(); b++) begin
+      if (order_break_clear[stream][b]) begin
+        cut = order_break_at[stream][b];
+        break;
+      end
+    end
+    if (!w.missing) begin
+      count = 0;
+      known = w.end_ns;
+      continue;
+    end
+    if (w.end_ns > known) known = w.end_ns;
+    if (count < 255) count++;
+    if (order_critical[stream] && order_thresh[stream] != 0 && count == order_thresh[stream] &&
+        known < cut) begin
+      alarm_at.push_back(known);
+      alarm_index.push_back(w.index);
+    end
+  end
+endfunction
+
+function automatic int order_count_at(int stream, longint time_ns);
+  longint at         [$];
+  int     value      [$];
+  longint alarm_at   [$];
+  longint alarm_index[$];
+  int     count = 0;
+  order_replay(stream, time_ns, at, value, alarm_at, alarm_index);
+  foreach (at[i]) if (at[i] <= time_ns) count = value[i];
+  return count;
+endfunction
+
+// A stream is quiet when its last close and every end before it lie 300 ns
+// back, with every outcome in, its next close lies 200 ns ahead, and it has
+// been armed again after its last commit or step
+function automatic bit order_quiet(int stream, longint time_ns, output longint last_close);
+  longint latest = -1;
+  longint next_close = -1;
+  last_close = -1;
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if (w.close > time_ns) begin
+      next_close = w.close;
+      break;
+    end
+    last_close = w.close;
+    if (w.planned_end > latest) latest = w.planned_end;
+    foreach (w.frames[j]) begin
+      wd_frame f = w.frames[j];
+      if (f.outcome != OcNone && f.oc_ns < 0) return 1'b0;
+      if (f.oc_ns > latest) latest = f.oc_ns;
+    end
+  end
+  if (last_close < 0 || latest + 300 > time_ns) return 1'b0;
+  if (next_close >= 0 && next_close < time_ns + 200) return 1'b0;
+  if (order_break_at[stream].size() > 0 && order_break_at[stream][$] + 600 > time_ns) return 1'b0;
+  return 1'b1;
+endfunction
+
+// No planned end of the stream lies near a time, so that a commit or step
+// there falls clearly before or after every end
+function automatic bit order_clear(int stream, longint time_ns);
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if (w.planned_end >= time_ns - 150 && w.planned_end <= time_ns + 100) return 1'b0;
+    if (w.close >= time_ns - 200 && w.close <= time_ns + 200) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Windows k_from to k_to of the streams, filled in close order. A window is
+// left good or missing while the store already holds as many waiting
+// windows as the limit, so that no re-arm waits for a record. The window
+// after which a stream is committed waits past the commit. With a step
+// time, the last two windows of each stream wait past it and every earlier
+// one ends 400 ns before it.
+function automatic void order_plan(int streams[$], longint k_from[$], longint k_to[$],
+                                   longint commit_at[$], longint step_at);
+  order_window all      [$];
+  longint      wait_from[$];
+  longint      wait_to  [$];
+  int          limit = int'(sl_wd_pkg::KeptEntries) - 9 - 4;
+
+  foreach (streams[i]) begin
+    for (longint k = k_from[i]; k <= k_to[i]; k++) begin
+      order_window w = new();
+      w.stream = streams[i];
+      w.index  = k;
+      w.close  = sched[streams[i]].close_of(k);
+      order_windows[streams[i]].push_back(w);
+      for (int j = 0; j <= all.size(); j++) begin
+        if (j == all.size() || all[j].close > w.close) begin
+          all.insert(j, w);
+          break;
+        end
+      end
+    end
+  end
+
+  foreach (all[n]) begin
+    order_window w = all[n];
+    int          s = w.stream;
+    int          busy = 0;
+    int          pick = $urandom_range(99);
+    bit          forced = 1'b0;
+    bit          slow = 1'b0;
+    longint      finish = w.close;
+    // Latest outcome, from the close
+    longint      room = 1790;
+    longint      after_step = step_at + 200 + $urandom_range(600);
+    foreach (streams[i]) begin
+      if (streams[i] == s && commit_at[i] == w.index) forced = 1'b1;
+      if (streams[i] == s && step_at > 0 && w.index > k_to[i] - 2) slow = 1'b1;
+    end
+    if (step_at > 0 && !slow && step_at - 400 - w.close < room) room = step_at - 400 - w.close;
+    foreach (wait_from[i]) if (wait_from[i] <= w.close && wait_to[i] > w.close) busy++;
+    if (forced) w.fill = FillPending;
+    else if (busy >= limit || room < 150) w.fill = (pick < 55) ? FillGood : FillNone;
+    else if (pick < 30) w.fill = FillGood;
+    else if (pick < 55) w.fill = FillNone;
+    else if (pick < 80) w.fill = FillPending;
+    else if (pick < 92) w.fill = FillPair;
+    else w.fill = FillLost;
+    if (w.fill == FillLost && step_at > 0 && w.close + PendBound > step_at - 400) begin
+      w.fill = FillPending;
+    end
+    if (slow) begin
+      if (after_step - w.close <= 1840) w.fill = (pick < 50) ? FillPending : FillPair;
+      else if (w.close + PendBound >= step_at + 200) w.fill = FillLost;
+      else w.fill = FillNone;
+    end
+
+    unique case (w.fill)
+      FillGood: open_frames(s, w.index, w.index);
+      FillNone: ;
+      FillPending: begin
+        longint   lead = 10 + $urandom_range(50);
+        longint   done = w.close + 90 + $urandom_range(room - 90);
+        oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
+        if (forced) done = w.close + 950 + $urandom_range(800);
+        if (slow) done = after_step;
+        w.frames.push_back(close_frame(s, w.index, lead, $urandom_range(NumPorts - 1), kind,
+                                       done - w.close + lead));
+        finish = done;
+      end
+      FillPair: begin
+        int     port_a = $urandom_range(NumPorts - 1);
+        int     port_b = (port_a + 1 + $urandom_range(NumPorts - 2)) % NumPorts;
+        longint first_good = -1;
+        longint last_fail = -1;
+        for (int j = 0; j < 2; j++) begin
+          longint   lead = 10 + $urandom_range(50);
+          longint   done = w.close + 90 + $urandom_range(room - 90);
+          oc_kind_e kind = $urandom_range(1) ? OcGood : OcFail;
+          if (slow && j == 0) kind = OcFail;
+          if (slow && j == 0) begin
+            if (step_at - 400 - w.close >= 150) begin
+              done = w.close + 90 + $urandom_range(step_at - 490 - w.close);
+            end else begin
+              done = after_step + 100;
+            end
+          end
+          if (slow && j == 1) done = after_step;
+          w.frames.push_back(close_frame(s, w.index, lead, (j == 0) ? port_a : port_b, kind,
+                                         done - w.close + lead));
+          if (kind == OcGood && (first_good < 0 || done < first_good)) first_good = done;
+          if (kind == OcFail && done > last_fail) last_fail = done;
+        end
+        finish = (first_good >= 0) ? first_good : last_fail;
+      end
+      FillLost: begin
+        w.frames.push_back(close_frame(s, w.index, 10 + $urandom_range(50), $urandom_range(
+                                       NumPorts - 1), OcNone, -1));
+        if ($urandom_range(1) && !slow) begin
+          longint lead = 10 + $urandom_range(50);
+          longint done = w.close + 90 + $urandom_range(room - 90);
+          w.frames.push_back(close_frame(s, w.index, lead, $urandom_range(NumPorts - 1), OcFail,
+                                         done - w.close + lead));
+        end
+        finish = w.close + PendBound;
+      end
+    endcase
+    w.planned_end = (finish > w.close) ? finish : w.close;
+    if (w.planned_end > w.close) begin
+      wait_from.push_back(w.close);
+      wait_to.push_back(w.planned_end + 100);
+    end
+  end
+endfunction
+
+// Whether a window of the stream closed in a span with its frames pending
+// while an earlier window still waited
+function automatic bit order_together(int stream, longint from_ns, longint to_ns);
+  foreach (order_windows[stream][a]) begin
+    order_window w = order_windows[stream][a];
+    for (int b = a + 1; b < order_windows[stream].size(); b++) begin
+      order_window v = order_windows[stream][b];
+      if (v.close >= w.end_ns) break;
+      if (v.close >= from_ns && v.close <= to_ns && v.end_ns > v.close) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Whether a later window closed in a span while an earlier window waited
+// after one of its frames had failed
+function automatic bit order_part_failed(int stream, longint from_ns, longint to_ns);
+  foreach (order_windows[stream][a]) begin
+    order_window w = order_windows[stream][a];
+    foreach (w.frames[j]) begin
+      wd_frame f = w.frames[j];
+      if (f.outcome != OcFail || f.oc_ns < 0 || f.oc_ns >= w.end_ns) continue;
+      for (int b = a + 1; b < order_windows[stream].size(); b++) begin
+        order_window v = order_windows[stream][b];
+        if (v.close >= w.end_ns) break;
+        if (v.close >= from_ns && v.close <= to_ns && v.close > f.oc_ns) return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic void order_show(int stream, longint from_ns, longint to_ns);
+  $display("  stream %0d: two windows waited together from %0d to %0d ns: %s", stream, from_ns,
+           to_ns, order_together(stream, from_ns, to_ns) ? "yes" : "no");
+  $display("  stream %0d: a window closed after a frame of a waiting one failed: %s", stream,
+           order_part_failed(stream, from_ns, to_ns) ? "yes" : "no");
+  foreach (order_windows[stream][i]) begin
+    order_window w = order_windows[stream][i];
+    if ((w.close < from_ns || w.close > to_ns) && (w.end_ns < from_ns || w.end_ns > to_ns)) begin
+      continue;
+    end
+    $display("  stream %0d window %0d: close %0d, %s, %s at %0d, applied %0d%s", stream, w.index,
+             w.close, w.fill.name(), w.missing ? "missing" : "good", w.end_ns, w.applied,
+             w.counts ? "" : ", counts nothing");
+    foreach (w.frames[j]) begin
+      $display("    frame on port %0d, %s outcome at %0d", w.frames[j].port,
+               w.frames[j].outcome.name(), w.frames[j].oc_ns);
+    end
+  end
+  foreach (order_break_at[stream][i]) begin
+    $display("  stream %0d %s at %0d, for windows closed before %0d", stream,
+             order_break_clear[stream][i] ? "committed" : "stepped", order_break_at[stream][i],
+             order_break_close[stream][i]);
+  end
+endfunction
+
+function automatic bit order_alarm_high(longint from_ns, longint to_ns);
+  foreach (order_rises[i]) begin
+    longint fall = (i < order_falls.size()) ? order_falls[i] : 64'h7FFF_FFFF_FFFF_FFFF;
+    if (order_rises[i] <= to_ns && fall > from_ns) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Clears each alarm after reading the stream that raised it, reads
+// WD_STATUS at quiet points, commits streams again and stops each after its
+// last window, until a time
+task automatic order_run(int streams[$], longint end_at);
+  logic [31:0] word;
+
+  while (engine < end_at) begin
+    bit acted = 1'b0;
+
+    // Alarm raised
+    if (alarm) begin
+      reg_read(AddrAlarm, word);
+      order_field_at.push_back(engine);
+      order_field.push_back(word[0] ? int'(word[31:16]) : -1);
+      reg_write(AddrAlarm, 32'h1);
+      continue;
+    end
+
+    foreach (streams[i]) begin
+      int     s = streams[i];
+      longint last_close;
+      if (acted || !stream_on[s]) continue;
+
+      // Commit while a window waits
+      if (order_commit_close[s] >= 0) begin
+        longint close = order_commit_close[s];
+        longint next_open = close + sched[s].period - sched[s].width;
+        if (engine >= close + 200 && engine < next_open - 300 && order_clear(s, engine)) begin
+          configure(s, sched[s].start, sched[s].period, sched[s].width, 1, order_critical[s],
+                    order_thresh[s]);
+          order_break(s, engine, engine, 1'b1);
+          order_commit_close[s] = -1;
+          order_commits++;
+          acted = 1'b1;
+          continue;
+        end else if (engine >= next_open - 300) begin
+          $display("stream %0d: no room for the commit after the close at %0d", s, close);
+          order_commit_close[s] = -1;
+        end
+      end
+
+      // Stop after the last window, before the next one opens
+      if (order_stop_close[s] >= 0) begin
+        longint close = order_stop_close[s];
+        longint next_open = close + sched[s].period - sched[s].width;
+        if (engine >= close + 200 && (order_clear(s, engine) || engine >= next_open - 200)) begin
+          stop_stream(s);
+          order_break(s, engine, engine, 1'b1);
+          order_stop_close[s] = -1;
+          acted = 1'b1;
+          continue;
+        end
+      end
+
+      // Count at a quiet point
+      if (order_quiet(s, engine, last_close) && last_close != order_checked[s]) begin
+        int want = order_count_at(s, engine);
+        reg_read(stream_reg(s, OffStatus), word);
+        if (int'(word[15:8]) != want || !word[0]) begin
+          fail($sformatf("stream %0d at %0d ns: WD_STATUS 0x%08h, want %0d consecutive misses",
+                         s, engine, word, want));
+          order_show(s, engine - 6000, engine);
+        end
+        order_checked[s] = last_close;
+        order_quiet_reads++;
+        acted = 1'b1;
+      end
+    end
+    if (!acted) run_cycles(1);
+  end
+endtask
+
+// Whether a time lies in the gap of every stream, given times after a close
+// and before the next open
+function automatic bit order_in_gaps(int streams[$], longint time_ns, longint after,
+                                     longint ahead);
+  foreach (streams[i]) begin
+    wd_sched sc = sched[streams[i]];
+    longint  k = floor_div(time_ns - sc.start, sc.period);
+    if (time_ns < sc.close_of(k) + after || time_ns > sc.open_of(k + 1) - ahead) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Alarms, stop requests, WD_ALARM reads and missing flags against the model
+function automatic void order_check(int list[OrderStreams]);
+  int     due_stream[$];
+  longint due_at    [$];
+  longint due_index [$];
+  bit     stop_used [$];
+  longint worst = -1;
+  longint flag_worst = -1;
+  int     together = 0;
+  int     overtaken = 0;
+  int     part_failed = 0;
+  int     shared = 0;
+  int     fills     [5];
+
+  foreach (order_stop_at[j]) stop_used.push_back(1'b0);
+  foreach (list[i]) begin
+    int          s = list[i];
+    longint      at         [$];
+    int          value      [$];
+    longint      alarm_at   [$];
+    longint      alarm_index[$];
+    order_window missed     [$];
+    bit          used       [$];
+
+    order_replay(s, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
+    foreach (alarm_at[j]) begin
+      int place = 0;
+      while (place < due_at.size() && due_at[place] <= alarm_at[j]) place++;
+      due_stream.insert(place, s);
+      due_at.insert(place, alarm_at[j]);
+      due_index.insert(place, alarm_index[j]);
+    end
+
+    // Windows that waited together, and later ones that ended first
+    foreach (order_windows[s][a]) begin
+      order_window w = order_windows[s][a];
+      fills[w.fill]++;
+      for (int b = a + 1; b < order_windows[s].size(); b++) begin
+        order_window v = order_windows[s][b];
+        if (v.close >= w.end_ns) break;
+        if (v.end_ns > v.close) begin
+          together++;
+          if (v.end_ns < w.end_ns) overtaken++;
+        end
+      end
+      foreach (w.frames[j]) begin
+        wd_frame f = w.frames[j];
+        if (f.outcome != OcFail || f.oc_ns < 0 || f.oc_ns >= w.end_ns) continue;
+        for (int b = a + 1; b < order_windows[s].size(); b++) begin
+          if (order_windows[s][b].close >= w.end_ns) break;
+          if (order_windows[s][b].close > f.oc_ns) part_failed++;
+        end
+      end
+    end
+
+    // One flag per missing window within the tolerance of its end
+    foreach (order_windows[s][a]) begin
+      order_window w = order_windows[s][a];
+      if (!w.missing) continue;
+      for (int j = 0; j <= missed.size(); j++) begin
+        if (j == missed.size() || missed[j].end_ns > w.end_ns) begin
+          missed.insert(j, w);
+          break;
+        end
+      end
+    end
+    foreach (missing_at[s][j]) used.push_back(1'b0);
+    foreach (missed[m]) begin
+      bit found = 1'b0;
+      foreach (missing_at[s][j]) begin
+        if (!used[j] && missing_at[s][j] >= missed[m].end_ns - 3 &&
+            missing_at[s][j] <= missed[m].end_ns + OrderFlagTolerance) begin
+          used[j] = 1'b1;
+          found   = 1'b1;
+          if (missing_at[s][j] - missed[m].end_ns > flag_worst) begin
+            flag_worst = missing_at[s][j] - missed[m].end_ns;
+          end
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("stream %0d window %0d (close %0d, %s): no missing flag from %0d to %0d ns",
+                       s, missed[m].index, missed[m].close, missed[m].fill.name(),
+                       missed[m].end_ns, missed[m].end_ns + OrderFlagTolerance));
+        show_missing(s);
+      end
+    end
+    foreach (used[j]) begin
+      if (!used[j]) fail($sformatf("stream %0d: missing flag at %0d ns of no missing window", s,
+                                   missing_at[s][j]));
+    end
+  end
+
+  // Every alarm due gives its stop request and a raised wd_alarm_o, in the
+  // order of their moments. An alarm of a stream whose earlier request has
+  // not left yet adds no request, so it may share that one.
+  foreach (due_at[d]) begin
+    bit found = 1'b0;
+    foreach (order_stop_at[j]) begin
+      if (!stop_used[j] && order_stop_stream[j] == due_stream[d] &&
+          order_stop_at[j] >= due_at[d] - 3 && order_stop_at[j] <= due_at[d] + OrderAlarmTolerance)
+          begin
+        stop_used[j] = 1'b1;
+        found        = 1'b1;
+        if (order_stop_at[j] - due_at[d] > worst) worst = order_stop_at[j] - due_at[d];
+        break;
+      end
+    end
+    foreach (order_stop_at[j]) begin
+      if (!found && stop_used[j] && order_stop_stream[j] == due_stream[d] &&
+          order_stop_at[j] >= due_at[d] - 3 && order_stop_at[j] <= due_at[d] + OrderAlarmTolerance)
+          begin
+        found = 1'b1;
+        shared++;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("stream %0d window %0d: alarm due at %0d ns, no stop request by %0d ns",
+                     due_stream[d], due_index[d], due_at[d], due_at[d] + OrderAlarmTolerance));
+      order_show(due_stream[d], due_at[d] - 6000, due_at[d] + 1000);
+    end
+    if (!order_alarm_high(due_at[d] - 3, due_at[d] + OrderAlarmTolerance)) begin
+      fail($sformatf("stream %0d window %0d: alarm due at %0d ns, wd_alarm_o low", due_stream[d],
+                     due_index[d], due_at[d]));
+    end
+  end
+  foreach (order_stop_at[j]) begin
+    if (!stop_used[j]) begin
+      fail($sformatf("stream %0d: alarm and stop request at %0d ns, none due",
+                     order_stop_stream[j], order_stop_at[j]));
+      if (order_windows.exists(order_stop_stream[j])) begin
+        order_show(order_stop_stream[j], order_stop_at[j] - 6000, order_stop_at[j] + 1000);
+      end
+    end
+  end
+  foreach (order_rises[r]) begin
+    bit found = 1'b0;
+    foreach (due_at[d]) begin
+      if (order_rises[r] >= due_at[d] - 3 && order_rises[r] <= due_at[d] + OrderAlarmTolerance)
+        found = 1'b1;
+    end
+    if (!found) fail($sformatf("wd_alarm_o rose at %0d ns, no alarm due", order_rises[r]));
+  end
+  foreach (order_field_at[r]) begin
+    bit found = 1'b0;
+    foreach (due_at[d]) begin
+      if (due_stream[d] == order_field[r] && due_at[d] - 3 <= order_field_at[r] &&
+          due_at[d] + OrderAlarmTolerance + 300 >= order_field_at[r]) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("WD_ALARM read at %0d ns names stream %0d, which had no alarm due",
+                     order_field_at[r], order_field[r]));
+    end
+  end
+
+  $display("windows: %0d good, %0d missing, %0d pending, %0d with two frames, %0d lost",
+           fills[FillGood], fills[FillNone], fills[FillPending], fills[FillPair], fills[FillLost]);
+  $display("windows closed while an earlier one waited: %0d, of which %0d ended first", together,
+           overtaken);
+  $display("windows closed after a frame of a waiting one failed: %0d", part_failed);
+  $display("alarms due %0d, stop requests %0d, wd_alarm_o rises %0d, worst latency %0d ns",
+           due_at.size(), order_stop_at.size(), order_rises.size(), worst);
+  $display("alarms sharing the stop request of an earlier one: %0d", shared);
+  $display("missing flags: worst latency %0d ns from the window's end", flag_worst);
+  if (overtaken == 0) fail("no window ended ahead of an earlier one of its stream");
+endfunction
+
+// Six streams of periods 1,024 to 1,200 ns, each window good at once, empty,
+// pending for up to 1.8 us, pending on two ports or never resolved. Three
+// streams are committed again while a window waits. Then two of the streams
+// start again, and a re-arming step comes while their windows wait.
+task automatic test_miss_order_random();
+  int     list     [OrderStreams];
+  bit     crit     [OrderStreams] = '{1, 1, 1, 1, 0, 1};
+  int     limit    [OrderStreams] = '{1, 2, 3, 4, 2, 0};
+  int     windows = 48;
+  int     streams  [$];
+  longint k_from   [$];
+  longint k_to     [$];
+  longint commit_at[$];
+  longint base = engine + 5000;
+  longint end_at = 0;
+  longint stepped_from;
+  longint stepped;
+  longint target;
+
+  $display("phase: six streams, three committed again while windows wait");
+  foreach (list[i]) begin
+    bit taken;
+    do begin
+      list[i] = $urandom_range(NumStreams - 1);
+      taken   = 1'b0;
+      for (int j = 0; j < i; j++) if (list[j] == list[i]) taken = 1'b1;
+    end while (taken);
+  end
+  foreach (list[i]) begin
+    longint period = 1024 + $urandom_range(176);
+    longint width = 200 + $urandom_range(200);
+    int     s = list[i];
+    configure(s, base + $urandom_range(1000), period, width, 1, crit[i], limit[i]);
+    order_critical[s] = crit[i];
+    order_thresh[s]   = limit[i];
+    order_checked[s]  = -1;
+    order_break(s, engine, engine, 1'b1);
+    streams.push_back(s);
+    k_from.push_back(0);
+    k_to.push_back(windows - 1);
+    commit_at.push_back((i % 2 == 0) ? $urandom_range(windows - 6, windows / 2) : -1);
+    $display("stream %0d: period %0d, window %0d, critical %0d, threshold %0d", s, period, width,
+             crit[i], limit[i]);
+  end
+  run_cycles(150);
+  order_plan(streams, k_from, k_to, commit_at, 0);
+  foreach (streams[i]) begin
+    int s = streams[i];
+    order_commit_close[s] = (commit_at[i] >= 0) ? sched[s].close_of(commit_at[i]) : -1;
+    order_stop_close[s]   = sched[s].close_of(windows - 1);
+    if (order_stop_close[s] > end_at) end_at = order_stop_close[s];
+  end
+
+  order_watch = 1'b1;
+  fork
+    order_monitor();
+  join_none
+  order_run(streams, end_at + PendBound + 600);
+
+  $display("phase: a re-arming step while windows wait");
+  // Two streams start again, and the step comes in a gap of both
+  streams = '{list[0], list[1]};
+  base    = engine + 3000;
+  foreach (streams[i]) begin
+    int s = streams[i];
+    configure(s, base + $urandom_range(1000), 1024 + $urandom_range(176), 200 + $urandom_range(200
+              ), 1, order_critical[s], order_thresh[s]);
+    order_break(s, engine, engine, 1'b1);
+    order_checked[s] = -1;
+    $display("stream %0d: period %0d, window %0d", s, sched[s].period, sched[s].width);
+  end
+  run_cycles(150);
+  target = base + 12_000;
+  while (!order_in_gaps(streams, target, 300, 100)) target++;
+  k_from    = '{0, 0};
+  k_to      = '{0, 0};
+  commit_at = '{-1, -1};
+  foreach (streams[i]) begin
+    k_to[i] = floor_div(target - sched[streams[i]].start, sched[streams[i]].period);
+  end
+  order_plan(streams, k_from, k_to, commit_at, target);
+  order_run(streams, target - 100);
+  run_until(target);
+  if (!(order_in_gaps(streams, engine, 300, 100) && order_clear(streams[0], engine) &&
+        order_clear(streams[1], engine))) begin
+    fail($sformatf("step: missed its instant at %0d ns", target));
+  end
+
+  // The new time lies in a gap of both streams, 450 ns before the next open
+  // so that both are armed again by then
+  target = engine + 1_000_000;
+  while (!order_in_gaps(streams, target, 50, 450) && target < engine + 3_000_000) target++;
+  stepped_from = engine;
+  time_step(target - (now >>> 16), 1'b1);
+  stepped = engine;
+  $display("step from %0d to %0d ns", stepped_from, stepped);
+  foreach (streams[i]) begin
+    int      s = streams[i];
+    wd_sched sc = sched[s];
+    if (sc.quiet >= 0 || sc.open_of(sc.first) < stepped + 400) fail("step landed in a window");
+    // Waiting windows move to the new time base
+    foreach (order_windows[s][j]) begin
+      order_window w = order_windows[s][j];
+      if (w.planned_end + 150 < stepped_from) continue;
+      if (w.fill == FillLost) w.planned_end = stepped + PendBound;
+      else w.planned_end += stepped - stepped_from;
+    end
+    order_break(s, stepped, stepped_from, 1'b0);
+    k_from[i] = sc.first;
+    k_to[i]   = sc.first + 11;
+  end
+  order_plan(streams, k_from, k_to, commit_at, 0);
+  end_at = 0;
+  foreach (streams[i]) begin
+    int s = streams[i];
+    order_stop_close[s] = sched[s].close_of(k_to[i]);
+    if (order_stop_close[s] > end_at) end_at = order_stop_close[s];
+  end
+  order_run(streams, end_at + PendBound + 600);
+  order_watch = 1'b0;
+  run_cycles(2);
+  begin
+    int across = 0;
+    foreach (streams[i]) begin
+      foreach (order_windows[streams[i]][j]) begin
+        order_window w = order_windows[streams[i]][j];
+        order_end(w);
+        if (w.close < stepped_from && w.end_ns >= stepped) across++;
+      end
+    end
+    $display("windows waiting across the step: %0d", across);
+    if (across == 0) fail("step: no window waited across it");
+  end
+
+  $display("quiet reads of WD_STATUS: %0d, commits while windows waited: %0d", order_quiet_reads,
+           order_commits);
+  if (order_quiet_reads < windows) begin
+    fail($sformatf("only %0d quiet reads of WD_STATUS", order_quiet_reads));
+  end
+  order_check(list);
+  finish_test(3000);
+endtask
+
+// ====================================================================// Dispatch
+// ====================================================================
 task automatic run_test(string name);
   case (name)
     "regs":           test_regs();
@@ -1808,6 +2584,7 @@ task automatic run_test(string name);
     // Window order across a step, and the alarm of a held run
     "miss_order_step":  test_miss_order_step();
     "miss_order_alarm": test_miss_order_alarm();
+    "miss_order_random": test_miss_order_random();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
