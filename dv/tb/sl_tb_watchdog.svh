@@ -47,6 +47,9 @@ class sl_tb_wd_window;
   bit      late_possible;
   bit      pulse_seen;
   bit      event_seen;
+  bit      discarded;
+  bit      counted;
+  bit      alarm_run;
   realtime pulse_sim;
   realtime close_sim = -1.0;
   realtime deadline_ns = 80.0;
@@ -87,6 +90,10 @@ class sl_tb_watchdog;
   localparam real MissingBound = 80.0;
   // The 2 us bound after the close, and the 80 ns in which a flag leaves
   localparam real LateMissingBound = 2080.0;
+  // The alarm follows the flag that brings the count to the threshold once
+  // the service engine has applied it, taken here as up to 16 core cycles
+  localparam real AlarmBound = 40.0;
+  localparam real EndTakenNs = 10.0;
   localparam real SlewSlack = 300.0;
   // A header is judged after its record is counted, 50.6 ns or more after
   // the delimiter, and early enough for a close flag 124 ns after it. The
@@ -140,6 +147,10 @@ class sl_tb_watchdog;
 
   // Alarm
   int                   consecutive[NumStreams];
+  bit                   run_alarmed[NumStreams];
+  realtime              alarms_due[$];
+  int                   alarms_raised;
+  int                   alarms_absorbed;
   bit                   alarm_expected;
   int                   alarm_stream = -1;
   realtime              alarm_due_sim;
@@ -170,6 +181,7 @@ class sl_tb_watchdog;
       no_verdict[s]    = '{0, 0};
       drop_watchdog[s] = '{0, 0};
       consecutive[s]   = 0;
+      run_alarmed[s]   = 1'b0;
     end
     events.delete();
   endfunction
@@ -191,6 +203,7 @@ class sl_tb_watchdog;
     inject_enable  = 1'b0;
     alarm_expected = 1'b0;
     alarm_stream   = -1;
+    alarms_due.delete();
     reset_counters();
   endfunction
 
@@ -220,6 +233,7 @@ class sl_tb_watchdog;
         commit_hi[s] = clock_model.now();
         commit_hi_sim[s] = $realtime;
         consecutive[s] = 0;
+        run_alarmed[s] = 1'b0;
         touched[s] = 1'b1;
         if (next.enable) begin
           first_k[s] = first_after(s, commit_lo[s]);
@@ -237,11 +251,13 @@ class sl_tb_watchdog;
   endfunction
 
   // Windows of the old settings are kept for flags still on their way, and
-  // may or may not be declared
+  // may or may not be declared. Those whose end has not been counted yet
+  // change no count.
   function void settle_before_change(int s);
     foreach (windows[s][i]) begin
       windows[s][i].stale = 1'b1;
       if (!windows[s][i].settled) windows[s][i].maybe = 1'b1;
+      if (!windows[s][i].counted) windows[s][i].discarded = 1'b1;
     end
   endfunction
 
@@ -598,8 +614,16 @@ class sl_tb_watchdog;
   // Every enabled stream starts again from the new time. Windows open across
   // the step, and those the step passes over, may or may not be declared.
   function void rearm(real prior, real after);
+    real passed = after > prior ? after : prior;
     foreach (enabled[i]) begin
       int s = enabled[i];
+
+      // Ends known by now count, and the step discards every later end of a
+      // window that closed before it or that it passed over
+      advance(s, $realtime);
+      foreach (windows[s][j])
+        if (!windows[s][j].counted && windows[s][j].close <= passed) windows[s][j].discarded = 1'b1;
+
       foreach (windows[s][j]) begin
         sl_tb_wd_window w = windows[s][j];
         if (w.settled) continue;
@@ -765,21 +789,114 @@ class sl_tb_watchdog;
     best.pulse_seen = 1'b1;
     best.pulse_sim  = at;
     if (best.withdrawn_sim >= 0.0) late_pulses++;
-    missed(best);
+    advance(s, at);
   endfunction
 
-  // Consecutive misses of a critical stream raise the alarm
-  function void missed(sl_tb_wd_window w);
-    int s = w.stream;
-    if (!cfg[s].critical) return;
-    consecutive[s]++;
-    if (consecutive[s] == cfg[s].threshold && !alarm_expected) begin
-      alarm_expected = 1'b1;
-      alarm_stream   = s;
-      alarm_due_sim  = w.pulse_sim;
-      if (estop != null && model_down != null)
-        estop.injected_stop(s, model_down.down_mask(), model_down.unsure_mask());
+  // ===========================================================================
+  // Consecutive misses in window order
+  // ===========================================================================
+
+  localparam int EndUnknown   = 0;
+  localparam int EndMissing   = 1;
+  localparam int EndSatisfied = 2;
+  localparam int EndNeutral   = 3;
+
+  // A frame that may still satisfy its window has not ended yet. A frame end
+  // reaches the model at a core edge after its Terminate, so the failure of
+  // a frame that has just ended may not be known yet.
+  function bit outcome_pending(sl_tb_wd_window w);
+    foreach (judged[w.stream][i]) begin
+      sl_tb_wd_judgement j = judged[w.stream][i];
+      if (j.window != w || j.failed) continue;
+      if (j.frame.ended && $realtime - j.frame.t_end > EndTakenNs) continue;
+      if (!(j.allowed & VerdictBitOnTime)) continue;
+      if (j.matched && j.given != VerdictOnTime) continue;
+      return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  // A window is missing at its flag. One that got no flag by its deadline was
+  // satisfied, unless a commit or step may have dropped it, which leaves the
+  // count as it was, as does a window the model knows was dropped.
+  function int end_of(sl_tb_wd_window w);
+    if (w.discarded) return EndNeutral;
+    if (w.pulse_seen) return EndMissing;
+    if (!w.settled || outcome_pending(w)) return EndUnknown;
+    if (w.good == 0 && w.unsure == 0 && !w.maybe && !w.late_possible) return EndMissing;
+    if (w.maybe) return EndNeutral;
+    return EndSatisfied;
+  endfunction
+
+  function bit alarms(int s);
+    return cfg[s].critical && cfg[s].threshold != 0;
+  endfunction
+
+  // Applies the known ends in window order up to the first window still
+  // waiting, then looks for a run beyond it that reaches the threshold alone
+  function void advance(int s, realtime at);
+    int i;
+    for (i = 0; i < windows[s].size(); i++) begin
+      sl_tb_wd_window w = windows[s][i];
+      int             outcome;
+      if (w.counted) continue;
+      outcome = end_of(w);
+      if (outcome == EndUnknown) break;
+      w.counted = 1'b1;
+      if (outcome == EndSatisfied) begin
+        consecutive[s] = 0;
+        run_alarmed[s] = 1'b0;
+      end else if (outcome == EndMissing) begin
+        if (consecutive[s] < 255) consecutive[s]++;
+        if (run_alarmed_ahead(s, i)) run_alarmed[s] = 1'b1;
+        if (alarms(s) && consecutive[s] >= cfg[s].threshold && !run_alarmed[s]) begin
+          run_alarmed[s] = 1'b1;
+          w.alarm_run    = 1'b1;
+          raise_alarm(s, at);
+        end
+      end
+    end
+    if (alarms(s)) held_runs(s, i + 1, at);
+  endfunction
+
+  // The run that a window starts already alarmed while it was held
+  function bit run_alarmed_ahead(int s, int from);
+    for (int i = from; i < windows[s].size(); i++) begin
+      sl_tb_wd_window w = windows[s][i];
+      if (w.discarded) continue;
+      if (!w.pulse_seen) break;
+      if (w.alarm_run) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Runs of flagged windows held behind a waiting one
+  function void held_runs(int s, int from, realtime at);
+    int first = -1;
+    for (int i = from; i <= windows[s].size(); i++) begin
+      bit flagged = i < windows[s].size() && windows[s][i].pulse_seen && !windows[s][i].discarded;
+      if (flagged && first < 0) first = i;
+      if (flagged || first < 0) continue;
+      if (i - first >= cfg[s].threshold) begin
+        bit done = 1'b0;
+        for (int j = first; j < i; j++) done |= windows[s][j].alarm_run;
+        if (!done) raise_alarm(s, at);
+        for (int j = first; j < i; j++) windows[s][j].alarm_run = 1'b1;
+      end
+      first = -1;
+    end
+  endfunction
+
+  // wd_alarm_o rises unless it is still raised from an earlier alarm
+  function void raise_alarm(int s, realtime at);
+    alarm_expected = 1'b1;
+    alarm_stream   = s;
+    alarm_due_sim  = at;
+    alarms_raised++;
+    if (alarm_level) alarms_absorbed++;
+    else alarms_due.push_back(at);
+    if (estop != null && model_down != null)
+      estop.injected_stop(s, model_down.down_mask(), model_down.unsure_mask());
   endfunction
 
   // ===========================================================================
@@ -813,7 +930,8 @@ class sl_tb_watchdog;
       if (now <= due + 5.0) continue;
       judge_window(w);
     end
-    while (windows[s].size() > 64 && windows[s][0].settled &&
+    advance(s, now);
+    while (windows[s].size() > 64 && windows[s][0].settled && windows[s][0].counted &&
            windows[s][0].pulse_seen == windows[s][0].event_seen) void'(windows[s].pop_front());
   endfunction
 
@@ -843,7 +961,6 @@ class sl_tb_watchdog;
                        w.describe(),
                        w.withdrawn_sim >= 0.0 || w.had_unsure ? LateMissingBound : MissingBound,
                        w.close_sim));
-      if (!may && cfg[w.stream].critical) consecutive[w.stream] = 0;
     end
   endfunction
 
@@ -894,8 +1011,13 @@ class sl_tb_watchdog;
     if (vif.wd_alarm && !alarm_level) begin
       alarm_seen     = 1'b1;
       alarm_rise_sim = at;
-      if (!alarm_expected)
-        fail("wd_alarm_o rose with no critical stream at its miss threshold");
+      if (alarms_due.size() > 0) void'(alarms_due.pop_front());
+      else fail("wd_alarm_o rose with no critical stream newly at its miss threshold");
+    end
+    if (alarms_due.size() > 0 && at > alarms_due[0] + AlarmBound) begin
+      fail($sformatf("a critical stream reached its miss threshold at %0.1f ns but wd_alarm_o stayed low for %0.0f ns",
+                     alarms_due[0], AlarmBound));
+      void'(alarms_due.pop_front());
     end
     alarm_level = vif.wd_alarm;
   endfunction
@@ -919,7 +1041,7 @@ class sl_tb_watchdog;
                          j.frame.t_sfd));
       end
     end
-    if (alarm_expected && !alarm_seen)
+    if (alarms_due.size() > 0)
       fail($sformatf("stream %0d reached its miss threshold but wd_alarm_o stayed low",
                      alarm_stream));
   endfunction
@@ -932,5 +1054,8 @@ class sl_tb_watchdog;
     $display("MEASURED %s: missing flags %0d, worst close to flag %0.1f ns (bound %0.0f), late missing flags %0d, worst %0.1f ns (bound %0.0f)",
              test_name, pulses, worst_missing_ns, MissingBound, late_pulses,
              worst_late_missing_ns, LateMissingBound);
+    if (alarms_raised > 0)
+      $display("MEASURED %s: alarms expected %0d, of which %0d while wd_alarm_o was still raised",
+               test_name, alarms_raised, alarms_absorbed);
   endfunction
 endclass
