@@ -560,6 +560,23 @@ reference model.
      - The same with a bad FCS on the ten long frames. Each of their windows
        must be flagged missing once, after the Terminate of its frame and
        within 2,080 ns of its close, with one missing event.
+   * - ``top_wd_order_two``
+     - A critical stream with a threshold of 2, a period of 1,024 to 1,060 ns
+       and a window of 400 ns gets frames from ports 1 and 2, with
+       ``MAX_FRAME_LEN`` at 2,040 and injected stops enabled. In the first
+       sequence a 2,000-byte frame with a bad FCS fails window k+1 after a
+       64-byte frame has satisfied window k+2, and window k+3 is empty. In
+       the second a good 2,000-byte frame satisfies window k+7 after a
+       64-byte frame with a bad FCS has failed window k+8, and window k+9 is
+       empty. These four frames have their delimiter 30 ns before the close,
+       and every other window holds a good 64-byte frame 100 ns after its
+       open. Every frame must be judged on time, and only windows k+1, k+3,
+       k+8 and k+9 may be flagged, each once with one missing event. The
+       first sequence must raise no alarm and inject no stop. In the second,
+       ``wd_alarm_o`` must rise from the flag of window k+9 to 100 ns after
+       its close, ``WD_ALARM`` must name the stream, and one stop must be
+       injected. ``WD_STATUS`` is read 300 ns after every close at which no
+       window of the stream waits, and must show the model's count.
    * - ``top_gate_long_open``
      - A list of ten 110 ns entries in which express queue 5 is shut in the
        last entry only. A frame of 600 stored bytes, followed by three of 64

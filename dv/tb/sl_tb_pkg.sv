@@ -30,6 +30,7 @@ package sl_tb_pkg;
   `include "sl_tb_tests_spec.svh"
   `include "sl_tb_tests_rx.svh"
   `include "sl_tb_tests_mend.svh"
+  `include "sl_tb_tests_order.svh"
   `include "sl_tb_tests_class.svh"
 endpackage
 /* verilator lint_on SYMRSVDWORD */

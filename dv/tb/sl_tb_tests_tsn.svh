@@ -1726,6 +1726,7 @@ function automatic sl_tb_test sl_tb_make_test(string name, sl_tb_env env);
   if (test == null) test = sl_tb_make_balance_test(name, env);
   if (test == null) test = sl_tb_make_spec_test(name, env);
   if (test == null) test = sl_tb_make_mend_test(name, env);
+  if (test == null) test = sl_tb_make_order_test(name, env);
   if (test == null) test = sl_tb_make_class_test(name, env);
   if (test != null) return test;
   case (name)
