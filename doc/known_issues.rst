@@ -191,3 +191,13 @@ in this release.
   for setup and 44 ps for hold over both clocks, against a bound of 2.5 ns
   of which the port's worst pointer path takes 227 ps. The whole switch is not
   laid out, so its bounds have not been timed after layout.
+* The top-level reference model learns the end of a window from the design's
+  flag, or from no flag by the window's deadline. A window that a commit or
+  a re-arming step may have dropped, and that got no flag, leaves the
+  model's count unchanged, and a re-arming step discards every end the
+  model has not applied yet, although the design may have applied a
+  satisfied end up to about 90 ns before the step. Near such a step the
+  model's count of a critical stream can therefore differ from the
+  design's. A run of misses that alarmed while it was held behind a waiting
+  window is expected to raise no second alarm when the waiting window's
+  miss joins it. No test combines a critical stream with a re-arming step.
