@@ -191,13 +191,18 @@ in this release.
   for setup and 44 ps for hold over both clocks, against a bound of 2.5 ns
   of which the port's worst pointer path takes 227 ps. The whole switch is not
   laid out, so its bounds have not been timed after layout.
-* The top-level reference model learns the end of a window from the design's
-  flag, or from no flag by the window's deadline. A window that a commit or
-  a re-arming step may have dropped, and that got no flag, leaves the
-  model's count unchanged, and a re-arming step discards every end the
-  model has not applied yet, although the design may have applied a
-  satisfied end up to about 90 ns before the step. Near such a step the
-  model's count of a critical stream can therefore differ from the
-  design's. A run of misses that alarmed while it was held behind a waiting
-  window is expected to raise no second alarm when the waiting window's
-  miss joins it. No test combines a critical stream with a re-arming step.
+* The top-level reference model takes the end of a window from the design's
+  missing flag, from the end of one of its on-time frames with a good FCS,
+  or from no flag by the window's deadline. Where it cannot know an end
+  exactly it accepts either result. A window whose close lies between the
+  request and the response of a commit of its stream, and that got no flag,
+  counts neither way, which leaves the count at 0 as after the commit. A
+  window that a re-arming step passes over or finds open counts neither
+  way, and a flag for it is accepted and changes no count. An alarm decided
+  between the request and the response of a commit of its stream may or may
+  not rise, and its injected stop may or may not be sent. Because the model
+  takes a good outcome at the end of its frame, an alarm that such an
+  outcome decides is allowed up to 174 ns after that end, and any other
+  alarm up to 40 ns after the flag that decides it. No test has a backward
+  re-arming step while a stream is enabled, so the model's handling of the
+  windows that closed before such a step is not exercised.

@@ -47,9 +47,10 @@ class sl_tb_wd_window;
   bit      late_possible;
   bit      pulse_seen;
   bit      event_seen;
+  bit      quiet;
   bit      discarded;
   bit      counted;
-  bit      alarm_run;
+  bit      alarm_decided;
   realtime pulse_sim;
   realtime close_sim = -1.0;
   realtime deadline_ns = 80.0;
@@ -59,6 +60,15 @@ class sl_tb_wd_window;
   function string describe();
     return $sformatf("stream %0d window %0d [%0.3f, %0.3f)", stream, k, open, close);
   endfunction
+endclass
+
+// An alarm the model expects, or allows when may is set
+class sl_tb_wd_alarm;
+  int        stream;
+  realtime   at;
+  realtime   by;
+  bit        may;
+  sl_tb_stop stop;
 endclass
 
 // One frame judged by the model
@@ -91,8 +101,11 @@ class sl_tb_watchdog;
   // The 2 us bound after the close, and the 80 ns in which a flag leaves
   localparam real LateMissingBound = 2080.0;
   // The alarm follows the flag that brings the count to the threshold once
-  // the service engine has applied it, taken here as up to 16 core cycles
+  // the service engine has applied it, taken here as up to 16 core cycles.
+  // A count decided by a good outcome waits for that outcome, which the
+  // store provides for up to 134 ns after the frame's end.
   localparam real AlarmBound = 40.0;
+  localparam real OutcomeBound = 134.0;
   localparam real EndTakenNs = 10.0;
   localparam real SlewSlack = 300.0;
   // A header is judged after its record is counted, 50.6 ns or more after
@@ -147,8 +160,7 @@ class sl_tb_watchdog;
 
   // Alarm
   int                   consecutive[NumStreams];
-  bit                   run_alarmed[NumStreams];
-  realtime              alarms_due[$];
+  sl_tb_wd_alarm        alarms_due[$];
   int                   alarms_raised;
   int                   alarms_absorbed;
   bit                   alarm_expected;
@@ -181,7 +193,6 @@ class sl_tb_watchdog;
       no_verdict[s]    = '{0, 0};
       drop_watchdog[s] = '{0, 0};
       consecutive[s]   = 0;
-      run_alarmed[s]   = 1'b0;
     end
     events.delete();
   endfunction
@@ -233,8 +244,8 @@ class sl_tb_watchdog;
         commit_hi[s] = clock_model.now();
         commit_hi_sim[s] = $realtime;
         consecutive[s] = 0;
-        run_alarmed[s] = 1'b0;
         touched[s] = 1'b1;
+        commit_alarms(s, issued);
         if (next.enable) begin
           first_k[s] = first_after(s, commit_lo[s]);
           next_k[s]  = first_k[s];
@@ -248,6 +259,17 @@ class sl_tb_watchdog;
       end
       default: ;
     endcase
+  endfunction
+
+  // An alarm decided after the write was issued may have been decided after
+  // the commit, which clears the count first
+  function void commit_alarms(int s, realtime issued);
+    foreach (alarms_due[i]) begin
+      sl_tb_wd_alarm alarm = alarms_due[i];
+      if (alarm.stream != s || alarm.at < issued || alarm.may) continue;
+      alarm.may = 1'b1;
+      if (estop != null && alarm.stop != null) estop.make_optional(alarm.stop);
+    end
   endfunction
 
   // Windows of the old settings are kept for flags still on their way, and
@@ -612,34 +634,41 @@ class sl_tb_watchdog;
   endfunction
 
   // Every enabled stream starts again from the new time. Windows open across
-  // the step, and those the step passes over, may or may not be declared.
+  // the step, and those the step passes over, are quiet: they may or may not
+  // be declared and count neither way. Windows that closed before the step
+  // keep their place in the count.
   function void rearm(real prior, real after);
-    real passed = after > prior ? after : prior;
     foreach (enabled[i]) begin
       int s = enabled[i];
-
-      // Ends known by now count, and the step discards every later end of a
-      // window that closed before it or that it passed over
-      advance(s, $realtime);
-      foreach (windows[s][j])
-        if (!windows[s][j].counted && windows[s][j].close <= passed) windows[s][j].discarded = 1'b1;
-
       foreach (windows[s][j]) begin
         sl_tb_wd_window w = windows[s][j];
-        if (w.settled) continue;
-        if (w.close > prior && w.open < after) w.maybe = 1'b1;
+        if (w.close > prior && w.open < prior) begin
+          w.maybe = 1'b1;
+          w.quiet = 1'b1;
+        end
       end
       first_k[s] = first_after(s, after);
+
+      // Back in time, windows not yet open are made again in the new time
+      // base, and closed ones are kept apart from their new namesakes
       if (after < prior) begin
-        for (int j = windows[s].size() - 1; j >= 0; j--)
-          if (windows[s][j].k >= first_k[s] && windows[s][j].settled) windows[s].delete(j);
+        for (int j = windows[s].size() - 1; j >= 0; j--) begin
+          sl_tb_wd_window w = windows[s][j];
+          if (w.open >= prior) windows[s].delete(j);
+          else w.stale = 1'b1;
+        end
         next_k[s] = first_k[s];
-        for (int j = 0; j < windows[s].size(); j++)
-          if (windows[s][j].k >= next_k[s]) next_k[s] = windows[s][j].k + 1;
       end
       extend(s, first_k[s]);
-      foreach (windows[s][j])
-        if (windows[s][j].open < after && windows[s][j].close > after) windows[s][j].maybe = 1'b1;
+      foreach (windows[s][j]) begin
+        sl_tb_wd_window w = windows[s][j];
+        if (w.stale || w.settled || w.open >= after) continue;
+        if (w.close > after || w.close > prior) begin
+          w.maybe = 1'b1;
+          w.quiet = 1'b1;
+        end
+      end
+      advance(s, $realtime);
     end
   endfunction
 
@@ -686,17 +715,23 @@ class sl_tb_watchdog;
     else verdict_event(ev, s, stamp);
   endfunction
 
+  // Windows of both sides of a backward step can share a close, so one
+  // without its event is taken first
   function void missing_event(int s, real close);
+    sl_tb_wd_window found;
     foreach (windows[s][i]) begin
       sl_tb_wd_window w = windows[s][i];
       if (w.close - close < StampTolerance && close - w.close < StampTolerance) begin
-        if (w.event_seen) fail($sformatf("%s: second missing event", w.describe()));
-        w.event_seen = 1'b1;
-        return;
+        if (found == null || (found.event_seen && !w.event_seen)) found = w;
       end
     end
-    fail($sformatf("missing event of stream %0d closing at %0.3f names no window of the stream",
-                   s, close));
+    if (found == null) begin
+      fail($sformatf("missing event of stream %0d closing at %0.3f names no window of the stream",
+                     s, close));
+      return;
+    end
+    if (found.event_seen) fail($sformatf("%s: second missing event", found.describe()));
+    found.event_seen = 1'b1;
   endfunction
 
   function void verdict_event(sl_wd_event_t ev, int s, real stamp);
@@ -816,12 +851,28 @@ class sl_tb_watchdog;
     return 1'b0;
   endfunction
 
-  // A window is missing at its flag. One that got no flag by its deadline was
-  // satisfied, unless a commit or step may have dropped it, which leaves the
-  // count as it was, as does a window the model knows was dropped.
+  // An on-time frame of the window that ended good
+  function bit good_ended(sl_tb_wd_window w);
+    foreach (judged[w.stream][i]) begin
+      sl_tb_wd_judgement j = judged[w.stream][i];
+      if (j.window != w || j.failed || !j.frame.ended) continue;
+      if ($realtime - j.frame.t_end <= EndTakenNs) continue;
+      if (j.allowed == VerdictBitOnTime || (j.matched && j.given == VerdictOnTime)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A window is missing at its flag, and satisfied once it has closed and one
+  // of its on-time frames has ended good, or once it got no flag by its
+  // deadline. A quiet window, one that a commit made stale before its end
+  // was counted, and one that a commit may have dropped and that got no flag
+  // count neither way.
   function int end_of(sl_tb_wd_window w);
     if (w.discarded) return EndNeutral;
     if (w.pulse_seen) return EndMissing;
+    if (w.quiet) return EndNeutral;
+    if (w.close_sim < 0.0) return EndUnknown;
+    if (!w.maybe && good_ended(w)) return EndSatisfied;
     if (!w.settled || outcome_pending(w)) return EndUnknown;
     if (w.good == 0 && w.unsure == 0 && !w.maybe && !w.late_possible) return EndMissing;
     if (w.maybe) return EndNeutral;
@@ -833,70 +884,65 @@ class sl_tb_watchdog;
   endfunction
 
   // Applies the known ends in window order up to the first window still
-  // waiting, then looks for a run beyond it that reaches the threshold alone
+  // waiting. Past it, a run of misses that follows a satisfied window is
+  // known as well, so its alarm is decided there. The alarm of a run that
+  // joins a waiting window waits for that window's end, and comes only if
+  // the count crosses the threshold in the run.
   function void advance(int s, realtime at);
-    int i;
-    for (i = 0; i < windows[s].size(); i++) begin
+    bit applying = 1'b1;
+    bit known = 1'b1;
+    int count = consecutive[s];
+    for (int i = 0; i < windows[s].size(); i++) begin
       sl_tb_wd_window w = windows[s][i];
       int             outcome;
       if (w.counted) continue;
       outcome = end_of(w);
-      if (outcome == EndUnknown) break;
-      w.counted = 1'b1;
+      if (outcome == EndUnknown) begin
+        if (!alarms(s)) break;
+        applying = 1'b0;
+        known    = 1'b0;
+        continue;
+      end
+      if (applying) w.counted = 1'b1;
       if (outcome == EndSatisfied) begin
-        consecutive[s] = 0;
-        run_alarmed[s] = 1'b0;
+        count = 0;
+        known = 1'b1;
       end else if (outcome == EndMissing) begin
-        if (consecutive[s] < 255) consecutive[s]++;
-        if (run_alarmed_ahead(s, i)) run_alarmed[s] = 1'b1;
-        if (alarms(s) && consecutive[s] >= cfg[s].threshold && !run_alarmed[s]) begin
-          run_alarmed[s] = 1'b1;
-          w.alarm_run    = 1'b1;
-          raise_alarm(s, at);
+        int next = count < 255 ? count + 1 : 255;
+        if (known && !w.alarm_decided) begin
+          w.alarm_decided = 1'b1;
+          if (alarms(s) && count < cfg[s].threshold && next >= cfg[s].threshold)
+            raise_alarm(s, at, at > w.pulse_sim + 1.0 ? OutcomeBound + AlarmBound : AlarmBound);
         end
+        count = next;
       end
-    end
-    if (alarms(s)) held_runs(s, i + 1, at);
-  endfunction
-
-  // The run that a window starts already alarmed while it was held
-  function bit run_alarmed_ahead(int s, int from);
-    for (int i = from; i < windows[s].size(); i++) begin
-      sl_tb_wd_window w = windows[s][i];
-      if (w.discarded) continue;
-      if (!w.pulse_seen) break;
-      if (w.alarm_run) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Runs of flagged windows held behind a waiting one
-  function void held_runs(int s, int from, realtime at);
-    int first = -1;
-    for (int i = from; i <= windows[s].size(); i++) begin
-      bit flagged = i < windows[s].size() && windows[s][i].pulse_seen && !windows[s][i].discarded;
-      if (flagged && first < 0) first = i;
-      if (flagged || first < 0) continue;
-      if (i - first >= cfg[s].threshold) begin
-        bit done = 1'b0;
-        for (int j = first; j < i; j++) done |= windows[s][j].alarm_run;
-        if (!done) raise_alarm(s, at);
-        for (int j = first; j < i; j++) windows[s][j].alarm_run = 1'b1;
-      end
-      first = -1;
+      if (applying) consecutive[s] = count;
     end
   endfunction
 
   // wd_alarm_o rises unless it is still raised from an earlier alarm
-  function void raise_alarm(int s, realtime at);
+  function void raise_alarm(int s, realtime at, real bound);
+    sl_tb_wd_alarm alarm = new();
     alarm_expected = 1'b1;
     alarm_stream   = s;
     alarm_due_sim  = at;
     alarms_raised++;
-    if (alarm_level) alarms_absorbed++;
-    else alarms_due.push_back(at);
+    alarm.stream = s;
+    alarm.at     = at;
+    alarm.by     = at + bound;
     if (estop != null && model_down != null)
-      estop.injected_stop(s, model_down.down_mask(), model_down.unsure_mask());
+      alarm.stop = estop.injected_stop(s, model_down.down_mask(), model_down.unsure_mask());
+    if (alarm_level) alarms_absorbed++;
+    else alarms_due.push_back(alarm);
+  endfunction
+
+  // Every critical stream's ends known by now
+  function void refresh_alarms(realtime at);
+    for (int s = 0; s < NumStreams; s++)
+      if (alarms(s) && windows[s].size() > 0) begin
+        mark_closes(s);
+        advance(s, at);
+      end
   endfunction
 
   // ===========================================================================
@@ -1011,13 +1057,15 @@ class sl_tb_watchdog;
     if (vif.wd_alarm && !alarm_level) begin
       alarm_seen     = 1'b1;
       alarm_rise_sim = at;
+      if (alarms_due.size() == 0) refresh_alarms(at);
       if (alarms_due.size() > 0) void'(alarms_due.pop_front());
       else fail("wd_alarm_o rose with no critical stream newly at its miss threshold");
     end
-    if (alarms_due.size() > 0 && at > alarms_due[0] + AlarmBound) begin
-      fail($sformatf("a critical stream reached its miss threshold at %0.1f ns but wd_alarm_o stayed low for %0.0f ns",
-                     alarms_due[0], AlarmBound));
-      void'(alarms_due.pop_front());
+    while (alarms_due.size() > 0 && at > alarms_due[0].by) begin
+      sl_tb_wd_alarm alarm = alarms_due.pop_front();
+      if (!alarm.may)
+        fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low for %0.0f ns",
+                       alarm.stream, alarm.at, alarm.by - alarm.at));
     end
     alarm_level = vif.wd_alarm;
   endfunction
@@ -1041,9 +1089,10 @@ class sl_tb_watchdog;
                          j.frame.t_sfd));
       end
     end
-    if (alarms_due.size() > 0)
-      fail($sformatf("stream %0d reached its miss threshold but wd_alarm_o stayed low",
-                     alarm_stream));
+    foreach (alarms_due[i])
+      if (!alarms_due[i].may)
+        fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low",
+                       alarms_due[i].stream, alarms_due[i].at));
   endfunction
 
   function void report(string test_name);
