@@ -577,6 +577,25 @@ reference model.
        its close, ``WD_ALARM`` must name the stream, and one stop must be
        injected. ``WD_STATUS`` is read 300 ns after every close at which no
        window of the stream waits, and must show the model's count.
+   * - ``top_wd_order_step``
+     - A critical stream with a threshold of 2, a period of 2,500 to 2,600 ns
+       and a window of 400 ns, with ``MAX_FRAME_LEN`` at 2,040 and injected
+       stops enabled. In the first phase window k+1 is empty, and a good
+       2,000-byte frame with its delimiter 30 ns before the close of window
+       k+2 is still being received when a step of two periods less 100 ns
+       comes 200 ns after that close. The step passes over windows k+3 and
+       k+4, window k+5 is empty and windows k+6 and k+7 are good. Window k+2
+       must be satisfied in its place, so the count reads 1, 0 and 1 and no
+       alarm is raised and no stop injected. The second phase has the same
+       steps with an empty window k+8 and a 2,000-byte frame with a bad FCS
+       in window k+9, which fails after the step, and an empty window k+12.
+       The count must read 1, 2 and 3, and ``wd_alarm_o`` must rise once,
+       within 40 ns of the flag of window k+9, with ``WD_ALARM`` naming the
+       stream and one stop injected. Every frame must be judged on time, and
+       only windows k+1, k+5, k+8, k+9 and k+12 may be flagged, each once
+       with one missing event. ``WD_STATUS`` is read 300 ns after the
+       closes and 1,900 ns after each step, once the long frame has its
+       outcome, and must show both the sequence's and the model's count.
    * - ``top_gate_long_open``
      - A list of ten 110 ns entries in which express queue 5 is shut in the
        last entry only. A frame of 600 stored bytes, followed by three of 64
