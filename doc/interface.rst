@@ -1199,11 +1199,12 @@ window order. The count in ``WD_STATUS`` stands at the window before the
 oldest waiting one.
 
 A re-arming step neither clears the count nor changes the order. Every window
-that closed before the step keeps its place and counts when it ends. This
-holds for a window that waits for outcomes, for the ends held behind it, and
-for a window whose re-arm was still waiting to be served at the step. Only
-the windows still open at the step are dropped (section 9.2). They count
-neither as satisfied nor as missing, and the same holds for a window that
+whose close was declared before the step (section 9.3) keeps its place and
+counts when it ends. This holds for a window that waits for outcomes, for the
+ends held behind it, and for a window whose re-arm was still waiting to be
+served at the step. The windows still open at the step are dropped (section
+9.2), and so is a window whose close time has passed but whose close is not
+yet declared. They count neither as satisfied nor as missing, and the same holds for a window that
 lies open across the step in the new time (section 9.1). A waiting window
 that ends as failed at its sixteenth step counts as a miss in its place.
 

@@ -101,6 +101,13 @@ in this release.
   section 9.6), although in window order it came before the clear. It still
   gives its missing flag and event. Only an alarm is lost, not a false one
   raised.
+* A re-arming step drops a window whose close time has passed but whose
+  close is not yet declared, which is the case for at least 32 ns after the
+  close (interface section 9.3), as it drops the windows still open. Its end
+  is then lost to the miss count, so misses on both sides of it join into
+  one run when it had a good on-time frame. The windows declared closed
+  before the step keep their place. No test checks the count of a window
+  in that interval.
 * A re-arm that waits longer than 2P - W for a record in the watchdog's
   store leaves frames of the window after the next one without verdicts,
   and that window is then reported missing although it had a good on-time
