@@ -143,7 +143,6 @@ sl_watchdog        fakeregfile_128x64  event log             8
 sl_watchdog        fakeregfile_128x64  schedule, close       6
                                        wheel
 sl_watchdog        fakeram7_256x32     register stage        4
-sl_watchdog        fakeregfile_128x64  held miss runs        2
 =================  ==================  ====================  ======
 
 The macros are simulated by models of their pins in ``syn/models``. A
@@ -219,16 +218,17 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,613   11,292.6       0     672     638      884       580  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        267,770   52,680.6      54    48.0       -      355         7  ``make synth-sl_watchdog``
+sl_watchdog        282,207   54,559.4      52    37.9       -      535        25  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,331,848  342,184.8     251   -68.2     454      496      30.1  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,342,875  343,615.5     249  -115.6     418      500         3  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-68.2 ps at 70 endpoints, all in the gate window of one port's gate engine.
+115.6 ps at 86 endpoints. Four are in the time core and 82 in the gate
+windows of two ports' gate engines.
 The rows of the receive MAC, the replica, the scheduler, the port, the
 watchdog and the whole switch were measured on the RTL of this release with
 the crossing bounds of section 1. Those of the register block, the transmit
@@ -243,7 +243,7 @@ constraints stands for the register block outside it.
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in
 the whole switch, and paths near the clock move between runs with no change
-of their RTL. The whole switch was run seven times while the paths it showed
+of their RTL. The whole switch was run eight times while the paths it showed
 were fixed. Its results are listed in the following table.
 
 ===  ===================================================  ========  =========
@@ -260,8 +260,10 @@ Run  RTL                                                  Core      Endpoints
 6    fit against the real gate close, step hold, class    -62.1     19
      wait, watchdog store of closed windows, receive
      decoder, crossing bounds
-7    watchdog miss counts in window order and tag bound   -68.2     70
-     (this release)
+7    watchdog miss counts in window order for one         -68.2     70
+     waiting window, and tag bound
+8    watchdog miss counts in window order for any number  -115.6    86
+     of waiting windows and across steps (this release)
 ===  ===================================================  ========  =========
 
 The paths that failed in the last three runs are listed in the following
@@ -269,28 +271,29 @@ table, with the worst slack in ps of each group of endpoints. "Met" marks a
 path that does not fail in that run.
 
 ===========  ==========================================================  =======  =======  =======
-Unit         Path (start to end)                                         Run 5    Run 6    Run 7
+Unit         Path (start to end)                                         Run 6    Run 7    Run 8
 ===========  ==========================================================  =======  =======  =======
-scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      met      -62.1    -68.2
-time core    ``off_q`` to ``copy_cy_q``                                  -94.7    met      met
-time core    ``off_q`` to ``copy_part_q``                                -34.7    met      met
-time core    ``rate_q`` to ``slope_q``                                   met      -38.3    met
-stop path    ``u_entries.wait_q`` to ``u_egress.rp_q``                   met      -4.2     met
-watchdog     ``u_time.started_q`` to ``u_arm.step_arm_q``                met      -3.4     met
+scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      -62.1    -68.2    -82.8
+time core    ``rate_q`` to ``copy_cy_q``                                 met      met      -115.6
+time core    ``rate_q`` to ``copy_part_q``                               met      met      -54.1
+time core    ``rate_q`` to ``slope_q``                                   -38.3    met      met
+stop path    ``u_entries.wait_q`` to ``u_egress.rp_q``                   -4.2     met      met
+watchdog     ``u_time.started_q`` to ``u_arm.step_arm_q``                -3.4     met      met
 ===========  ==========================================================  =======  =======  =======
 
 The scheduler's path runs from the slots in use in a gate window, through
 the search for the slot that a list change cuts and the advance, to the
 select of every slot and its arithmetic. The scheduler alone meets the clock
-with 142 ps to spare, and the path has failed in the whole switch in three of
-the last five runs.
+with 142 ps to spare, and the path has failed in the whole switch in four of
+the last six runs.
 
 The time core keeps its copy of ptp time in three parts of 32 bits, and the
 carry out of each part is added to the part above at the next edge. Each
 part sums the copy, the rate and the gated offset in carry-save form ahead
-of a 32-bit carry chain, which missed the clock in run 5 of the whole switch
-and met it in runs 6 and 7. The time core alone meets the clock on this path
-with 144.7 ps to spare.
+of a 32-bit carry chain, which missed the clock in runs 5 and 8 of the whole
+switch, from the offset in run 5 and from the rate in run 8, and met it in
+runs 6 and 7. The RTL of the time core is the same in runs 6 to 8, and the
+time core alone meets the clock on this path with 144.7 ps to spare.
 
 The fixes of this release follow three rules, because synthesis builds
 every adder and comparison as a ripple chain, folds a carry select formed
