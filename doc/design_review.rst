@@ -325,7 +325,9 @@ Findings that the design met already were answered in the specification.
      - ``wd_miss_order_large``, ``wd_miss_order_small``,
        ``wd_miss_order_two_large``, ``wd_miss_order_two_small``,
        ``wd_miss_order_step_large``, ``wd_miss_order_step_small``,
-       ``wd_miss_order_alarm_large``, ``wd_miss_order_alarm_small``
+       ``wd_miss_order_alarm_large``, ``wd_miss_order_alarm_small``,
+       ``wd_miss_order_random_*``, ``top_wd_order_two_*``,
+       ``top_wd_order_step_*``
    * - D4
      - A stream that waits for a free record gives no verdict to a frame of
        the window after next, which can then be declared missing.
@@ -451,3 +453,81 @@ Findings that the design met already were answered in the specification.
      - low
      - Section 9.1 reworded.
      - None
+
+6 Review of the miss count across commits and steps
+===================================================
+
+The count of consecutive misses was read again, in the RTL of the service
+engine, the store of closed windows and the stream state, for every path by
+which a window's end reaches the count, ``WD_STATUS`` or the alarm out of
+window order, twice or not at all. The read covered commits, re-arming
+steps, requests in flight at either, a window waiting before its move into
+the store, and a record at its sixteenth move. Some cases were also run as
+probes in the unit testbench, outside the test list. The findings are listed below, with the fix in the RTL that
+replaced the one held sequence per stream.
+
+.. list-table:: Review of the miss count
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - E1
+     - A re-arming step dropped the ends of the windows that closed before
+       it: those waiting for outcomes, the ends held behind them, and those
+       whose re-arm was queued. A good window pending across the step was
+       skipped, so misses on both sides of it alarmed.
+     - high
+     - A step keeps the lists and the count. Only a commit makes a window
+       stale for counting, and a re-arm served across a step still applies
+       its end (section 9.6).
+     - ``wd_miss_order_step_*``, ``wd_miss_order_random_*``,
+       ``top_wd_order_step_*``
+   * - E2
+     - A run completed by a window that closed before a commit of its
+       stream and ends after it raises no alarm.
+     - low
+     - None. The commit clears the count, and the specification states
+       that such a window changes no count and raises no alarm. Listed in
+       ``doc/known_issues.rst``.
+     - None
+   * - E3
+     - A run of held ends alarmed as soon as it reached the threshold by
+       itself. With a threshold of 1 one run alarmed twice, and a run that
+       had alarmed and been cleared alarmed again.
+     - high
+     - A crossing is checked only where the count is known, once per run
+       (section 9.6).
+     - ``wd_miss_order_alarm_*``, ``wd_miss_order_random_*``
+   * - E4
+     - A good outcome reached the count as one flag per stream, without
+       its window. A good before the re-arm was picked, during the re-arm
+       or in the cycle of the move, and two goods of one stream, were taken
+       as the end of the oldest waiting window.
+     - high
+     - Every window closed with pending frames takes a record, and each
+       record is applied once with its index.
+     - ``wd_miss_order_two_*``, ``wd_miss_order_random_*``
+   * - E5
+     - A record ended by its sixteenth move never counted, as a step had
+       made it stale.
+     - low
+     - It counts as a miss in its place, as a step no longer makes a record
+       stale.
+     - None for steps. ``wd_pending_moves_*`` covers the sixteenth
+       commit.
+   * - E6
+     - A window open across a step.
+     - none
+     - No fault. It counts neither way and stays out of the held ends.
+     - None
+   * - E7
+     - A commit with requests of the stream in the pick, the pipeline or the
+       move.
+     - none
+     - No fault. The clear wins over an action or a move in its cycle.
+     - ``wd_miss_order_random_*`` commits while windows wait. No test aims
+       a commit at a request in the pipeline.
