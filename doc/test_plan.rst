@@ -698,7 +698,8 @@ The results on the large build are given in the table below. The netlist
 was written by ``make synth-sl_tsn_switch`` from the RTL of this release
 and passed to the target with ``GATESIM_NETLIST``. The times are
 wall-clock times of ``make gatesim`` with three simulator threads on a
-shared machine. In a separate run on the previous release's netlist of
+shared machine, where this release's ``idle``, ``resets`` and ``errors``
+runs started together. In a separate run on an earlier release's netlist of
 1,278,181 cells, the simulator's elaboration of the testbench and the
 netlist alone took 34 s and 3.1 GB.
 
@@ -711,15 +712,15 @@ netlist alone took 34 s and 3.1 GB.
      - Cycles checked known
      - Result
    * - ``idle``
-     - 244 s
+     - 433 s
      - 12,515 core, at least 4,887 of each port
      - Passed, 328 output bits unknown before reset
    * - ``smoke``
-     - 173 s
+     - 127 s
      - 8,826 core, at least 3,446 of each port
      - Passed, 34 frames started, 0 errors
 
-The small build's netlist of the previous release, 737,359 cells, was
+The small build's netlist of an earlier release, 737,359 cells, was
 synthesized by the same flow
 with ``make synth-sl_tsn_switch SYNTH_DEFINES='SL_RAM_MACROS SL_BUILD_SMALL'
 SYNTH_DIR=build/synth_small`` in 418 s, and simulated with
@@ -746,11 +747,8 @@ in the table below.
 Four more tests were run on the large build's netlist, each by itself with
 ``make gatesim-test GATESIM_TEST=NAME`` and seed 1. ``resets`` and
 ``errors`` ran on the netlist of this release, and ``line_rate`` and
-``multicast`` on that of the previous release. They are listed in the table
-below, and each passed with no unknown output. The frame counts of
-``resets`` come from the run on the previous netlist, as its log on this
-release's netlist was not kept, and that run checked the same number of
-cycles.
+``multicast`` on that of an earlier release. They are listed in the table
+below, and each passed with no unknown output.
 
 .. list-table:: Further tests on the netlist, large build
    :header-rows: 1
@@ -769,11 +767,11 @@ cycles.
      - 51,943 core, at least 20,288 of each port
      - 320 started, 1,049 left
    * - ``resets``
-     - 539 s
+     - 973 s
      - 53,153 core, at least 20,760 of each port
      - 624 started, 593 left
    * - ``errors``
-     - 387 s
+     - 602 s
      - 33,539 core, at least 13,099 of each port
      - 384 started, 121 left
 
