@@ -110,8 +110,9 @@ in this release.
   takes the leading misses of the summary before it for the trailing ones,
   are caught by no test. Both matter only when three records of one stream
   wait together or a summary holds a good window with misses on both sides,
-  which needs a record decided well after its 2 us bound, as after
-  re-arming steps, and no test builds that. A newer record left linked to a
+  which needs a record that waits longer than 2 us after its close, as when
+  re-arming steps restart its bound or the service engine applies it late
+  under load, and no test builds that. A newer record left linked to a
   freed older one, when the older is decided first, is caught only by the
   random tests (``wd_miss_order_random_*``), not by a directed test.
 * A re-arming step drops a window whose close time has passed but whose
