@@ -212,7 +212,8 @@ def run_one(root, row, work, timeout):
             # The bracket makes the runner's pattern match the name exactly
             ["make", "--no-print-directory", "-C", copy, "test",
              f"TESTS=[{row['test'][0]}]{row['test'][1:]}",
-             "JOBS=1"], capture_output=True, text=True, timeout=timeout)
+             # Each copy compiles once, so a kept image would only fill the disk
+             "JOBS=1", "SIM_CACHE="], capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (not a kill)", log_path
     output = result.stdout + result.stderr
