@@ -20,6 +20,8 @@ PYTHON       ?= python3
 JOBS         ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 TESTS        ?=
+# Tests of the whole switch take the longest and are started first
+TEST_FIRST   ?= top_* regs_top*
 LINT_WAIVERS ?= lint/waivers.vlt
 
 # A single build can be picked with BUILD=large or BUILD=small
@@ -108,7 +110,7 @@ test: | $(BUILD_DIR)/test
 	$(call require,$(SIM))
 	SIM='$(SIM)' SIM_SMALL_DEFINE='$(SIM_SMALL_DEFINE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
+	  --log-dir $(BUILD_DIR)/test --first '$(TEST_FIRST)' $(if $(TESTS),--filter '$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Mutants

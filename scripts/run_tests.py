@@ -233,6 +233,8 @@ def main():
     parser.add_argument("--filter", default="", help="names or glob patterns, comma or space separated")
     parser.add_argument("--log-dir", default=os.path.join("build", "test"))
     parser.add_argument("--known", default=os.path.join("doc", "known_issues.rst"))
+    parser.add_argument("--first", default="",
+                        help="names or glob patterns of tests started ahead of the rest")
     parser.add_argument("--list", action="store_true", help="only list the selected tests")
     args = parser.parse_args()
 
@@ -243,6 +245,13 @@ def main():
     tests, problems = parse_test_lists(root)
     patterns = [word for word in re.split(r"[,\s]+", args.filter) if word]
     tests = select(tests, patterns)
+
+    # The longest tests start first, so that none of them is left running
+    # alone at the end
+    first = select(tests, [word for word in re.split(r"[,\s]+", args.first) if word])
+    if first:
+        chosen = set(id(test) for test in first)
+        tests = first + [test for test in tests if id(test) not in chosen]
 
     if args.list:
         for test in tests:
