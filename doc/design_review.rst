@@ -327,7 +327,8 @@ Findings that the design met already were answered in the specification.
        ``wd_miss_order_step_large``, ``wd_miss_order_step_small``,
        ``wd_miss_order_alarm_large``, ``wd_miss_order_alarm_small``,
        ``wd_miss_order_random_*``, ``top_wd_order_two_*``,
-       ``top_wd_order_step_*``
+       ``top_wd_order_step_*``, ``top_wd_order_three_*``,
+       ``top_wd_order_summary_*``
    * - D4
      - A stream that waits for a free record gives no verdict to a frame of
        the window after next, which can then be declared missing.
@@ -485,7 +486,8 @@ replaced the one held sequence per stream.
        stale for counting, and a re-arm served across a step still applies
        its end (section 9.6).
      - ``wd_miss_order_step_*``, ``wd_miss_order_random_*``,
-       ``top_wd_order_step_*``
+       ``top_wd_order_step_*``, ``top_wd_order_three_*``,
+       ``top_wd_order_summary_*``
    * - E2
      - A run completed by a window that closed before a commit of its
        stream and ends after it raises no alarm.

@@ -105,16 +105,26 @@ in this release.
   gives its missing flag and event. Only an alarm is lost, not a false one
   raised.
 * Three faults planted by hand in copies of the watchdog's service engine
-  showed gaps in the tests of the miss count's lists. A middle record whose
-  older neighbour keeps its old link when it is decided, and a join that
-  takes the leading misses of the summary before it for the trailing ones,
-  are caught by no test. Both matter only when three records of one stream
-  wait together or a summary holds a good window with misses on both sides,
-  which needs a record that waits longer than 2 us after its close, as when
-  re-arming steps restart its bound or the service engine applies it late
-  under load, and no test builds that. A newer record left linked to a
-  freed older one, when the older is decided first, is caught only by the
-  random tests (``wd_miss_order_random_*``), not by a directed test.
+  showed gaps in the tests of the miss count's lists: a middle record whose
+  older neighbour keeps its old link when it is decided, a join that takes
+  the leading misses of the summary before it for the trailing ones, and a
+  newer record left linked to a freed older one when the older is decided
+  first. The first two matter only when three records of one stream wait
+  together or a summary holds a good window with misses on both sides.
+  Re-arming steps bring the next closes of a stream within the outcome of a
+  long frame, so ``top_wd_order_three`` makes three records wait together
+  and decides the middle one first and the oldest last, and
+  ``top_wd_order_summary`` ends a waiting window behind the held ends of a
+  miss, a good window and a miss, and joins a failed newer record to held
+  ends of a miss and a good window. No window in these tests waits longer
+  than 2 us after its close. The held misses on either side of a good
+  window are single windows there, so a join of the wrong side gives a run
+  of the same length and shows only in the count that follows, which the
+  later misses take to the threshold. The middle record of
+  ``top_wd_order_three`` is also an older record decided while a newer one
+  waits. These tests have not been run on copies with the faults, so
+  whether they catch them is not known. The random tests
+  (``wd_miss_order_random_*``) catch the third.
 * A re-arming step drops a window whose close time has passed but whose
   close is not yet declared, which is the case for at least 32 ns after the
   close (interface section 9.3), as it drops the windows still open. Its end
@@ -223,4 +233,11 @@ in this release.
   outcome decides is allowed up to 174 ns after that end, and any other
   alarm up to 40 ns after the flag that decides it. No test has a backward
   re-arming step while a stream is enabled, so the model's handling of the
-  windows that closed before such a step is not exercised.
+  windows that closed before such a step is not exercised. The model runs
+  the 2 us bound of a waiting window from its close and does not restart
+  it at a re-arming step. A frame that fails later than 2 us after the
+  close of its window, after a step, would therefore be reported as a flag
+  overdue. No test has such a frame. The windows that wait together across
+  forward steps in ``top_wd_order_three`` and ``top_wd_order_summary`` fall
+  in none of the permissive cases above, and the model takes their ends
+  exactly.

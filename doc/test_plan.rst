@@ -596,6 +596,55 @@ reference model.
        with one missing event. ``WD_STATUS`` is read 300 ns after the
        closes and 1,900 ns after each step, once the long frame has its
        outcome, and must show both the sequence's and the model's count.
+   * - ``top_wd_order_three``
+     - A critical stream with a threshold of 2, a period of 1,400 to 1,460 ns
+       and a window of 200 ns gets frames from ports 1, 2 and 3, with
+       ``MAX_FRAME_LEN`` at 2,040 and injected stops enabled. Windows B and
+       C are each reached by a re-arming step 150 ns after the close before
+       them, which passes over one window and lands 130 ns before their
+       open. Windows A, B and C get long frames with their delimiters 30 ns
+       before the close, sized so that the frame of B ends 100 ns after the
+       close of C, that of C 300 ns and that of A 500 ns after it. The three
+       windows therefore wait together, and B is decided first and A last.
+       In the first phase window k+1 is empty, A and C fail, B is good and
+       the window D after C is empty. ``wd_alarm_o`` must rise within 40 ns
+       of the flag of A and again within 40 ns of the flag of D, and the
+       count must read 1 while A waits, 1 once it has ended and 2 after D.
+       In the second phase A' is good and B' and C' fail. The count must
+       stay at 0 while A' waits and read 2 once it has ended, and
+       ``wd_alarm_o`` must rise within 174 ns of the end of the frame of
+       A'. The other windows hold a good 64-byte frame 100 ns after their
+       open. ``WD_STATUS`` is read after the close of C, 100 ns after each
+       decision of B and C, 300 ns after the end of A and 300 ns after
+       every other close, and must show both the rule's and the model's
+       count. ``WD_ALARM`` must read 0 before each oldest window ends and
+       name the stream after each alarm, and one stop must be injected for
+       each alarm. Every frame must be judged on time. Each failed or empty
+       window must be flagged once with one missing event that names its
+       close, an empty window within 80 ns of its close and a failed one
+       within 214 ns of the end of its frame, and no window that a step
+       passed over may be named.
+   * - ``top_wd_order_summary``
+     - The stream of ``top_wd_order_three`` with a threshold of 4. Window Y
+       gets a long frame with a bad FCS, and re-arming steps reach the
+       empty window M1, the window G with a good 64-byte frame and the
+       empty window M2. Their ends are known when the frame of Y fails,
+       110 ns after the close of M2. In the first phase window k+1 is
+       empty, so the miss of Y joins it and M1 in a run of 3, below the
+       threshold. The count must read 1 while Y waits, and 1, 2, 3 and 0
+       after Y and the windows N1 and N2 (empty) and N3 (good), with no
+       alarm and no stop. In the second phase two empty windows come
+       before Y', so the run reaches 4 at M1'. ``wd_alarm_o`` must rise
+       within 40 ns of the flag of Y', one stop must be injected and the
+       count must then read 1. In the third phase window X, after one empty
+       window, gets a good long frame, and steps reach the empty window M3,
+       the window G3, whose 64-byte frame ends after its close, and the
+       window Z, whose frame fails 30 ns after its close. The frame of X
+       ends 150 ns after that of Z, so Z joins the held ends of M3 and G3
+       while X waits. The count must stay at 1 while X waits and read 1, 2,
+       3 and 0 after X and the windows N4, N5 (empty) and N6 (good), with no
+       alarm. The reads and the checks of verdicts, flags, events and stops
+       are those of ``top_wd_order_three``.
    * - ``top_gate_long_open``
      - A list of ten 110 ns entries in which express queue 5 is shut in the
        last entry only. A frame of 600 stored bytes, followed by three of 64

@@ -546,12 +546,540 @@ class sl_tb_test_wd_order_step extends sl_tb_test_wd_order;
 endclass
 
 // =============================================================================
+// Windows in slots, some reached by re-arming steps
+// =============================================================================
+
+virtual class sl_tb_test_wd_slots extends sl_tb_test_wd_order;
+  localparam longint SlotWindow = 200;
+  localparam int     PathC = 3;
+  // A window whose frame starts 30 ns before its close is declared once the
+  // frame's record is judged, up to 124 ns after its delimiter, so the step
+  // after it waits 150 ns. An empty window is declared within 46 ns.
+  localparam real    StepAfterFrame = 150.0;
+  localparam real    StepAfterEmpty = 110.0;
+  // Arming after a step takes about 200 ns and the model allows 300 ns, so
+  // the window after a step closes 300 ns or more after it, and its frames
+  // start 280 ns or more after it
+  localparam real    LeadEmpty = 100.0;
+  localparam real    LeadLong = 130.0;
+  localparam real    LeadShort = 260.0;
+  localparam real    ShortAfterOpen = 20.0;
+  localparam real    ReadAfterEnd = 100.0;
+  localparam real    ReadAfterClose = 50.0;
+  localparam real    LateFlagBound = sl_tb_watchdog::OutcomeBound + FlagBound;
+
+  // Causes of an alarm
+  localparam int     AlarmAtFlag = 0;
+  localparam int     AlarmAtGood = 1;
+
+  longint            period;
+  longint            start;
+  longint            first;
+  int                threshold;
+  int                injected;
+  string             slot_name[$];
+  longint            slot_k[$];
+  real               slot_close[$];
+  realtime           slot_close_sim[$];
+  bit                slot_missing[$];
+  sl_tb_frame        slot_frame[$];
+  real               passed_closes[$];
+  int                alarm_slot[$];
+  int                alarm_cause[$];
+
+  function new(sl_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function real close_of(longint k);
+    return real'(start + k * period + SlotWindow);
+  endfunction
+
+  // Close of a window reached by a step after the close at from
+  function realtime stepped_close(realtime from, real step_after, real lead);
+    return from + step_after + lead + real'(SlotWindow);
+  endfunction
+
+  // ===========================================================================
+  // Stream and slots
+  // ===========================================================================
+
+  // The schedule starts in the past, and window k closes at least 4 us ahead
+  task setup(int alarm_threshold);
+    int                used[$];
+    real               now;
+    realtime           issued;
+    bit [NumPorts-1:0] stop_mask = NumPorts'(1) << StopPort;
+
+    threshold = alarm_threshold;
+    wait_locked();
+    env.write(RegMaxFrameLen, 32'(MaxFrame));
+    enable_stops(stop_mask);
+    set_template();
+    stream = pick_stream(used);
+    tag_stream(stream, NumPorts'(1) << Dest, 0, '0, 3'b000);
+
+    period = $urandom_range(1460, 1400);
+    now    = env.clock_model.now();
+    start  = longint'($floor(now)) - 40 * period - longint'($urandom_range(period - 1, 0));
+    first  = longint'($ceil((now + 4000.0 - real'(start) - real'(SlotWindow)) / real'(period)));
+    env.write(reg_stream(stream, StreamWdStartLo), start[31:0]);
+    env.write(reg_stream(stream, StreamWdStartHi), start[63:32]);
+    env.write(reg_stream(stream, StreamWdPeriod), 32'(period));
+    env.write(reg_stream(stream, StreamWdWindow), 32'(SlotWindow));
+    fork
+      watch_outputs();
+    join_none
+    measured($sformatf("stream %0d, period %0d ns, window %0d ns, threshold %0d", stream, period,
+                       SlotWindow, threshold));
+
+    // The commit falls in the gap before window k, so k is the first window
+    wait_until(sim_at(close_of(first) - SlotWindow - 400.0));
+    issued = $realtime;
+    env.write(reg_stream(stream, StreamWdCtrl), {16'h0, 8'(threshold), 8'h03});
+    if (env.clock_model.at(issued) <= close_of(first) - period ||
+        env.clock_model.now() >= close_of(first) - SlotWindow - 250.0)
+      sl_tb_log::error("the commit of the stream left the gap before window k");
+  endtask
+
+  // The next window, or the one after it reached by a step larger than
+  // REARM_THRESH that lands lead ns before its open
+  task next_slot(string name, bit stepped, real step_after, real lead, output int j);
+    longint k = slot_k.size() == 0 ? first : slot_k[$] + (stepped ? 2 : 1);
+    if (stepped) begin
+      real delta;
+      wait_until(slot_close_sim[$] + step_after);
+      delta = $floor(close_of(k) - real'(SlotWindow) - lead - env.clock_model.now());
+      if (delta <= real'(RearmThreshReset))
+        sl_tb_log::error($sformatf("the step to window %s of %0.0f ns is not above REARM_THRESH",
+                                   name, delta));
+      passed_closes.push_back(close_of(k - 1));
+      env.clock_model.step(delta);
+      do env.axi.cycles(1); while (env.clock_model.step_pending);
+      measured($sformatf("time step of %0.0f ns %0.1f ns after the close of window %s, %0.1f ns before the open of window %s",
+                         delta, $realtime - slot_close_sim[$], slot_name[$],
+                         close_of(k) - real'(SlotWindow) - env.clock_model.now(), name));
+      if (env.clock_model.now() >= close_of(k) - real'(SlotWindow))
+        sl_tb_log::error($sformatf("the step to window %s landed in it", name));
+    end
+    j = slot_name.size();
+    slot_name.push_back(name);
+    slot_k.push_back(k);
+    slot_close.push_back(close_of(k));
+    slot_close_sim.push_back(sim_at(close_of(k)));
+    slot_missing.push_back(1'b0);
+    slot_frame.push_back(null);
+  endtask
+
+  function void empty_slot(int j);
+    slot_missing[j] = 1'b1;
+  endfunction
+
+  // A good 64-byte frame that ends well before the close
+  function void short_slot(int j, int port, real after_open);
+    slot_frame[j] = frame_stamped(port, stream, slot_close[j] - real'(SlotWindow) + after_open,
+                                  MinFrameBytes, 4 * $urandom_range(1, 0), j);
+  endfunction
+
+  // A frame with its delimiter 30 ns before the close and its end near end_sim
+  function void long_slot(int j, int port, realtime end_sim, bit bad);
+    real target = slot_close[j] - BeforeClose;
+    int  len = int'((end_sim - sim_at(target)) / 0.8);
+    if (len > MaxFrame) begin
+      sl_tb_log::error($sformatf("the frame of window %s needs %0d bytes, above MAX_FRAME_LEN",
+                                 slot_name[j], len));
+      len = MaxFrame;
+    end
+    slot_frame[j]   = frame_stamped(port, stream, target, len, 4 * $urandom_range(1, 0), j, bad);
+    slot_missing[j] = bad;
+  endfunction
+
+  function void expect_alarm(int j, int cause);
+    alarm_slot.push_back(j);
+    alarm_cause.push_back(cause);
+  endfunction
+
+  // ===========================================================================
+  // Reads
+  // ===========================================================================
+
+  // WD_STATUS against the model and against the count the rule gives
+  task check_count(int expected, string where);
+    bit [31:0] value;
+    int        model_count;
+    env.read_into(reg_stream(stream, StreamWdStatus), value);
+    model_count = env.wd.consecutive[stream];
+    measured($sformatf("WD_STATUS %08h %s, model count %0d", value, where, model_count));
+    if (model_count != expected)
+      sl_tb_log::error($sformatf("the model counts %0d consecutive misses %s, the rule of the miss count %0d",
+                                 model_count, where, expected));
+    if (!value[0] || value[15:8] != expected)
+      sl_tb_log::error($sformatf("WD_STATUS of stream %0d reads %08h %s, expected armed with %0d consecutive misses",
+                                 stream, value, where, expected));
+  endtask
+
+  task settle_slot(int j, int expected);
+    wait_until(slot_close_sim[j] + QuietAfterClose);
+    check_count(expected, $sformatf("after the close of window %s", slot_name[j]));
+  endtask
+
+  // WD_ALARM names the stream and is then cleared, or reads 0
+  task check_alarm(bit raised, string where);
+    bit [31:0] value;
+    env.read_into(RegWdAlarm, value);
+    if (raised) begin
+      if (!value[0] || value[31:16] != stream)
+        sl_tb_log::error($sformatf("WD_ALARM reads %08h %s, expected raised by stream %0d", value,
+                                   where, stream));
+      env.write(RegWdAlarm, 32'h1);
+    end else if (value != 0) begin
+      sl_tb_log::error($sformatf("WD_ALARM reads %08h %s, expected no alarm", value, where));
+    end
+  endtask
+
+  task check_injected(string where);
+    bit [31:0] value;
+    env.read_into(RegEstopInjected, value);
+    measured($sformatf("ESTOP_INJECTED %0d %s, model %0d", value, where, env.model.estop.injected));
+    if (value != injected)
+      sl_tb_log::error($sformatf("ESTOP_INJECTED reads %0d %s, expected %0d", value, where,
+                                 injected));
+  endtask
+
+  // Windows that wait together are decided in the order given, the oldest
+  // last, after the close of window last. The count stays at held, that of
+  // the window before the oldest, until the oldest ends, and is then ended.
+  task wait_decisions(int order[$], int last, int held, int ended, string group);
+    int oldest = order[$];
+    wait_until(slot_close_sim[last] + ReadAfterClose);
+    foreach (order[i])
+      if (slot_frame[order[i]].ended && slot_frame[order[i]].t_end <= slot_close_sim[last])
+        sl_tb_log::error($sformatf("the frame of window %s ended before the close of window %s",
+                                   slot_name[order[i]], slot_name[last]));
+    check_count(held, $sformatf("with %s waiting", group));
+    foreach (order[i]) begin
+      int j = order[i];
+      if (j == oldest) check_alarm(1'b0, $sformatf("before window %s ends", slot_name[oldest]));
+      while (!slot_frame[j].ended) env.axi.cycles(1);
+      if (i > 0 && slot_frame[order[i-1]].t_end >= slot_frame[j].t_end)
+        sl_tb_log::error($sformatf("the frame of window %s ended before that of window %s",
+                                   slot_name[j], slot_name[order[i-1]]));
+      if (j == oldest) break;
+      wait_until(slot_frame[j].t_end + ReadAfterEnd);
+      check_count(held, $sformatf("once window %s is decided and window %s waits", slot_name[j],
+                                    slot_name[oldest]));
+    end
+    wait_until(slot_frame[oldest].t_end + QuietAfterClose);
+    check_count(ended, $sformatf("once window %s has ended", slot_name[oldest]));
+  endtask
+
+  // ===========================================================================
+  // Checks at the end
+  // ===========================================================================
+
+  function int slot_of_close(real close);
+    foreach (slot_close[j]) if (slot_close[j] - close < 0.5 && close - slot_close[j] < 0.5) return j;
+    return -1;
+  endfunction
+
+  function bit passed_over(real close);
+    foreach (passed_closes[i])
+      if (passed_closes[i] - close < 0.5 && close - passed_closes[i] < 0.5) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task finish();
+    bit [31:0] value;
+    realtime   flag_of[];
+    int        events_of[];
+
+    // Later windows would miss, so the stream is disabled first
+    env.write(reg_stream(stream, StreamWdCtrl), 32'h0);
+    if (env.clock_model.now() >= close_of(slot_k[$] + 1) - 100.0)
+      sl_tb_log::error("the stream was disabled too close to the close of the window after the last");
+    wait_ns(LateBound + 500.0);
+    check_injected("at the end");
+    check_alarm(1'b0, "at the end");
+
+    // Verdicts
+    foreach (slot_frame[j]) begin
+      sl_tb_frame frame = slot_frame[j];
+      if (frame == null) continue;
+      if (frame.wd == null || !frame.wd.matched || frame.wd.given != VerdictOnTime)
+        sl_tb_log::error($sformatf("%s in window %s: verdict %s, expected on time", frame.describe(),
+                                   slot_name[j], frame.wd == null || !frame.wd.matched ? "none" :
+                                   sl_tb_verdict_name(frame.wd.given)));
+    end
+
+    // Missing events name their windows by the close, one for each flag in
+    // the same order. A failed frame's window is flagged after its Terminate,
+    // within the outcome's 134 ns and 80 ns more, an empty window within
+    // 80 ns of its close.
+    flag_of   = new[slot_name.size()];
+    events_of = new[slot_name.size()];
+    foreach (flag_of[j]) flag_of[j] = -1.0;
+    if (flags.size() != missing_closes.size())
+      sl_tb_log::error($sformatf("%0d flags on wd_missing_o[%0d] and %0d missing events", flags.size(),
+                                 stream, missing_closes.size()));
+    foreach (missing_closes[i]) begin
+      int      j = slot_of_close(missing_closes[i]);
+      realtime lo;
+      realtime hi;
+      if (j < 0) begin
+        sl_tb_log::error($sformatf("missing event of stream %0d with close %0.3f names %s",
+                                   stream, missing_closes[i], passed_over(missing_closes[i]) ?
+                                   "a window that a step passed over" : "no window of the test"));
+        continue;
+      end
+      events_of[j]++;
+      if (!slot_missing[j]) begin
+        sl_tb_log::error($sformatf("missing event of stream %0d for window %s, which was satisfied",
+                                   stream, slot_name[j]));
+        continue;
+      end
+      if (i >= flags.size()) continue;
+      flag_of[j] = flags[i];
+      lo = slot_frame[j] != null ? slot_frame[j].t_end : slot_close_sim[j];
+      hi = lo + (slot_frame[j] != null ? LateFlagBound : FlagBound);
+      measured($sformatf("flag of window %s %0.1f ns after %s", slot_name[j], flags[i] - lo,
+                         slot_frame[j] != null ? "the end of its frame" : "its close"));
+      if (flags[i] < lo || flags[i] > hi)
+        sl_tb_log::error($sformatf("flag of window %s at %0.1f ns, %0.1f ns after %s, expected within %0.0f ns",
+                                   slot_name[j], flags[i], flags[i] - lo, slot_frame[j] != null ?
+                                   "the end of its frame" : "its close", hi - lo));
+    end
+    foreach (slot_missing[j])
+      if (slot_missing[j] && events_of[j] != 1)
+        sl_tb_log::error($sformatf("window %s has %0d missing events, expected 1", slot_name[j],
+                                   events_of[j]));
+
+    // Alarms: each from the flag that decides it to 40 ns after, or from the
+    // end of the good frame that decides it to 174 ns after
+    if (rises.size() != alarm_slot.size())
+      sl_tb_log::error($sformatf("wd_alarm_o rose %0d times, expected %0d", rises.size(),
+                                 alarm_slot.size()));
+    foreach (rises[i]) begin
+      int      j;
+      realtime lo;
+      realtime hi;
+      if (i >= alarm_slot.size()) begin
+        sl_tb_log::error($sformatf("wd_alarm_o rose at %0.1f ns with no alarm left to raise",
+                                   rises[i]));
+        continue;
+      end
+      j = alarm_slot[i];
+      if (alarm_cause[i] == AlarmAtFlag) begin
+        lo = flag_of[j];
+        hi = lo + sl_tb_watchdog::AlarmBound;
+      end else begin
+        lo = slot_frame[j].t_end;
+        hi = lo + sl_tb_watchdog::OutcomeBound + sl_tb_watchdog::AlarmBound;
+      end
+      measured($sformatf("wd_alarm_o rose %0.1f ns after %s window %s", rises[i] - lo,
+                         alarm_cause[i] == AlarmAtFlag ? "the flag of" : "the good frame end of",
+                         slot_name[j]));
+      if (lo < 0.0 || rises[i] < lo || rises[i] > hi)
+        sl_tb_log::error($sformatf("wd_alarm_o rose at %0.1f ns, expected from %0.1f to %0.1f ns, at the end of window %s",
+                                   rises[i], lo, hi, slot_name[j]));
+    end
+    env.write(RegWdAlarm, 32'h1);
+  endtask
+endclass
+
+// =============================================================================
+// top_wd_order_three: three closed windows of a stream wait together
+// =============================================================================
+
+class sl_tb_test_wd_order_three extends sl_tb_test_wd_slots;
+  function new(sl_tb_env env);
+    super.new(env, "top_wd_order_three");
+  endfunction
+
+  // Windows A, B and C wait together, B and C reached by steps. B's frame
+  // ends 100 ns after the close of C, C's 300 ns and A's 500 ns after it.
+  task three_waiting(string suffix, bit [2:0] bad, output int a, output int b, output int c);
+    realtime close_c;
+    next_slot({"A", suffix}, 1'b0, 0.0, 0.0, a);
+    close_c = stepped_close(stepped_close(slot_close_sim[a], StepAfterFrame, LeadLong),
+                            StepAfterFrame, LeadLong);
+    long_slot(a, PathA, close_c + 500.0, bad[0]);
+    next_slot({"B", suffix}, 1'b1, StepAfterFrame, LeadLong, b);
+    long_slot(b, PathB, close_c + 100.0, bad[1]);
+    next_slot({"C", suffix}, 1'b1, StepAfterFrame, LeadLong, c);
+    long_slot(c, PathC, close_c + 300.0, bad[2]);
+  endtask
+
+  virtual task body();
+    int j;
+    int a;
+    int b;
+    int c;
+
+    setup(2);
+
+    // Phase 1: A and C fail and B is good. A's miss follows that of window
+    // k+1 and alarms when A ends. C's miss starts a run after B, which
+    // window D completes.
+    next_slot("k", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    next_slot("k+1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 1);
+    three_waiting("", 3'b101, a, b, c);
+    expect_alarm(a, AlarmAtFlag);
+    injected++;
+    wait_decisions('{b, c, a}, c, 1, 1, "windows A, B and C");
+    check_alarm(1'b1, "once window A has ended");
+    next_slot("D", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    expect_alarm(j, AlarmAtFlag);
+    injected++;
+    settle_slot(j, 2);
+    check_alarm(1'b1, "after the close of window D");
+    next_slot("E", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    check_injected("after phase 1");
+
+    // Phase 2: A' is good and B' and C' fail. Their misses wait for A' and
+    // then reach the threshold together.
+    three_waiting("'", 3'b110, a, b, c);
+    expect_alarm(a, AlarmAtGood);
+    injected++;
+    wait_decisions('{b, c, a}, c, 0, 2, "windows A', B' and C'");
+    check_alarm(1'b1, "once window A' has ended");
+    next_slot("D'", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    check_injected("after phase 2");
+    finish();
+  endtask
+endclass
+
+// =============================================================================
+// top_wd_order_summary: ends of miss, good and miss behind a waiting window
+// =============================================================================
+
+class sl_tb_test_wd_order_summary extends sl_tb_test_wd_slots;
+  function new(sl_tb_env env);
+    super.new(env, "top_wd_order_summary");
+  endfunction
+
+  // Window Y fails once M1, G and M2, reached by steps, have ended. Y's
+  // frame ends 110 ns after the close of M2.
+  task summary_behind(string suffix, output int y, output int j);
+    realtime close_m2;
+    next_slot({"Y", suffix}, 1'b0, 0.0, 0.0, y);
+    close_m2 = stepped_close(stepped_close(stepped_close(slot_close_sim[y], StepAfterFrame, LeadEmpty),
+                                           StepAfterEmpty, LeadShort), StepAfterEmpty, LeadEmpty);
+    long_slot(y, PathA, close_m2 + 110.0, 1'b1);
+    next_slot({"M1", suffix}, 1'b1, StepAfterFrame, LeadEmpty, j);
+    empty_slot(j);
+    next_slot({"G", suffix}, 1'b1, StepAfterEmpty, LeadShort, j);
+    short_slot(j, PathB, ShortAfterOpen);
+    next_slot({"M2", suffix}, 1'b1, StepAfterEmpty, LeadEmpty, j);
+    empty_slot(j);
+  endtask
+
+  // Window X is good once M3 and G3 have ended and Z has failed. Z's frame
+  // ends 30 ns after its close and X's 150 ns after that.
+  task joined_behind(output int x, output int z);
+    realtime close_z;
+    int      j;
+    next_slot("X", 1'b0, 0.0, 0.0, x);
+    close_z = stepped_close(stepped_close(stepped_close(slot_close_sim[x], StepAfterFrame, LeadEmpty),
+                                          StepAfterEmpty, LeadLong), StepAfterFrame, LeadLong);
+    long_slot(x, PathA, close_z + 180.0, 1'b0);
+    next_slot("M3", 1'b1, StepAfterFrame, LeadEmpty, j);
+    empty_slot(j);
+    next_slot("G3", 1'b1, StepAfterEmpty, LeadLong, j);
+    slot_frame[j] = frame_stamped(PathB, stream, slot_close[j] - BeforeClose, MinFrameBytes,
+                                  4 * $urandom_range(1, 0), j);
+    next_slot("Z", 1'b1, StepAfterFrame, LeadLong, z);
+    long_slot(z, PathC, close_z + 30.0, 1'b1);
+  endtask
+
+  virtual task body();
+    int j;
+    int y;
+
+    setup(4);
+
+    // Phase 1: Y's miss joins window k+1 and M1 for a run of 3, below the
+    // threshold of 4. The count is then M2's 1, so N1 and N2 take it to 3.
+    next_slot("k", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    next_slot("k+1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 1);
+    summary_behind("", y, j);
+    wait_decisions('{y}, j, 1, 1, "window Y behind ends of M1, G and M2");
+    next_slot("N1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 2);
+    next_slot("N2", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 3);
+    next_slot("N3", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    check_alarm(1'b0, "after phase 1");
+    check_injected("after phase 1");
+
+    // Phase 2: two misses before Y', so Y' and M1' reach the threshold when
+    // Y' ends, and the count is then M2''s 1
+    next_slot("P1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 1);
+    next_slot("P2", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 2);
+    summary_behind("'", y, j);
+    expect_alarm(y, AlarmAtFlag);
+    injected++;
+    wait_decisions('{y}, j, 2, 1, "window Y' behind ends of M1', G' and M2'");
+    check_alarm(1'b1, "once window Y' has ended");
+    next_slot("Q1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 2);
+    next_slot("Q2", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    check_injected("after phase 2");
+
+    // Phase 3: X waits behind the ends of M3 and G3 when Z fails and joins
+    // them after G3, whose frame ends after its close. X is good, so the
+    // count is then the 1 of Z, and N4 and N5 take it to 3, below the
+    // threshold.
+    next_slot("R1", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 1);
+    joined_behind(y, j);
+    wait_decisions('{j, y}, j, 1, 1, "window X behind ends of M3 and G3 and window Z");
+    next_slot("N4", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 2);
+    next_slot("N5", 1'b0, 0.0, 0.0, j);
+    empty_slot(j);
+    settle_slot(j, 3);
+    next_slot("N6", 1'b0, 0.0, 0.0, j);
+    short_slot(j, PathB, AfterOpen);
+    settle_slot(j, 0);
+    finish();
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
 function automatic sl_tb_test sl_tb_make_order_test(string name, sl_tb_env env);
   sl_tb_test_wd_order      wd_order;
   sl_tb_test_wd_order_step wd_order_step;
+  sl_tb_test_wd_order_three wd_order_three;
+  sl_tb_test_wd_order_summary wd_order_summary;
   case (name)
     "top_wd_order_two": begin
       wd_order = new(env);
@@ -560,6 +1088,14 @@ function automatic sl_tb_test sl_tb_make_order_test(string name, sl_tb_env env);
     "top_wd_order_step": begin
       wd_order_step = new(env);
       return wd_order_step;
+    end
+    "top_wd_order_three": begin
+      wd_order_three = new(env);
+      return wd_order_three;
+    end
+    "top_wd_order_summary": begin
+      wd_order_summary = new(env);
+      return wd_order_summary;
     end
     default: return null;
   endcase
