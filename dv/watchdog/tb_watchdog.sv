@@ -180,7 +180,7 @@ module tb_watchdog;
     f.window    = 0;
     if (!f.counted) return;
     if (!f.locked) return;
-    age = int'((epochs.epoch - f.epoch) & 4'hF);
+    age = int'(EpochW'(epochs.epoch - f.epoch));
     if (age != 0) begin
       if (age > EpochHist || !epochs.hist_valid[age-1]) return;
       f.corrected = f.stamp + longint'($signed(epochs.corr[age-1]));

@@ -180,34 +180,34 @@ package tb_wd_pkg;
 
 
   class wd_frame;
-    int                stream;
-    int                port;
-    longint            stamp;
-    logic        [3:0] epoch;
-    bit                locked;
-    bit                is_stream;
-    bit                void_rec;
-    oc_kind_e          outcome;
-    int                oc_delay;
-    longint            oc_cycle;
-    longint            oc_ns;
-    bit                drop_flag;
+    int                       stream;
+    int                       port;
+    longint                   stamp;
+    logic        [EpochW-1:0] epoch;
+    bit                       locked;
+    bit                       is_stream;
+    bit                       void_rec;
+    oc_kind_e                 outcome;
+    int                       oc_delay;
+    longint                   oc_cycle;
+    longint                   oc_ns;
+    bit                       drop_flag;
     // Filled on the way
-    longint            count_cycle;
-    longint            judge_at;
-    int                session;
-    longint            judge_cycle;
-    int                lane;
-    sl_verdict_e       want;
-    bit                either;
-    sl_verdict_e       grid;
-    longint            window;
-    longint            corrected;
-    bit                counted;
-    bit                judged;
-    sl_verdict_e       got;
-    wd_window          win;
-    int                sched_id;
+    longint                   count_cycle;
+    longint                   judge_at;
+    int                       session;
+    longint                   judge_cycle;
+    int                       lane;
+    sl_verdict_e              want;
+    bit                       either;
+    sl_verdict_e              grid;
+    longint                   window;
+    longint                   corrected;
+    bit                       counted;
+    bit                       judged;
+    sl_verdict_e              got;
+    wd_window                 win;
+    int                       sched_id;
   endclass
 
   // ===========================================================================
