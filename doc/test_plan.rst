@@ -824,3 +824,46 @@ random windows are listed in the table below.
        count keeps its value across the step, the windows closed before it
        count in their places when they end, and the bound of a window still
        pending ends 2 us after the step.
+
+The directed tests in the table below make several closed windows of one
+stream wait for their outcomes at once. Each phase runs one critical stream
+with a period of 1,024 ns and windows of 200 ns. A waiting window holds an
+on-time frame stamped 10 ns before its close, and the other windows are
+either good before their close or empty. Re-arming steps of about 1 ms come
+about 200 ns after a close and restart the bound of every waiting window, so
+a window can wait behind several later closes. Each outcome is then given
+300 ns after a step of its own, in a gap with no close near it. After every
+step and every outcome ``WD_STATUS`` must equal the count of the ends known
+so far applied in window order, and ``WD_ALARM`` must name the stream
+exactly when an alarm is due, and is then cleared. Every alarm must rise,
+and its stop request come, within 120 ns of the moment that the count of its
+run becomes known (interface section 9.6), and no other may come.
+
+.. list-table:: Directed tests of the miss count's lists
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``wd_miss_order_three_large``,
+       ``wd_miss_order_three_small``
+     - Three windows of a stream wait together, with ends known at their
+       close between them and behind the newest. Their outcomes come middle,
+       newest, oldest (threshold 2), newest, middle, oldest (threshold 4)
+       and middle, oldest, newest (threshold 3), with good and failed
+       outcomes mixed, so that an end joined to the wrong window or lost
+       changes the count or an alarm. Alarms come both while the oldest
+       window still waits and at its outcome. A fourth phase decides the
+       older of two waiting windows first and then the newer, which
+       completes a run of four.
+   * - ``wd_miss_order_summary_large``,
+       ``wd_miss_order_summary_small``
+     - A waiting window has misses on both sides of a good window held
+       behind it: one on each side, two on each side, one before and two
+       after, and two before and one after. It then ends missing or
+       satisfied. In two more phases such uneven ends are held behind an
+       older waiting window, and a newer waiting window is decided first, so
+       that its end joins the misses after the good window while the older
+       one still waits. Wherever the two sides differ, the threshold (2 to
+       4) is chosen so that the misses of one side taken for those of the
+       other would raise a false alarm, lose one, or change the count.

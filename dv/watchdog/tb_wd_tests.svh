@@ -2552,6 +2552,271 @@ task automatic test_miss_order_random();
   finish_test(3000);
 endtask
 
+// ====================================================================
+// Three waiting windows and the ends held between them
+// ====================================================================
+// A phase runs one critical stream through a row of marks, one per window
+// from window 0 on: G for a frame known good before the close, M for no
+// frame, and 0, 1 or 2 for a window whose on-time frame waits for an outcome
+// given at the end. A bar is a re-arming step about 200 ns after the last
+// close, which restarts the bound of every waiting window. After the last
+// window comes a step, and each outcome is then given in the quiet gap after
+// a step of its own, so that no close falls between the outcomes and the
+// reads.
+localparam longint GapPeriod = 1024;
+localparam longint GapWidth = 200;
+localparam longint GapNever = 64'h7FFF_FFFF_FFFF_FFFF;
+
+// Windows of the phase in window order, with their ends
+bit          gap_miss  [$];
+longint      gap_end   [$];
+wd_frame     gap_goods [$];
+longint      gap_checked;
+
+// A good frame of window k, known good before the close
+function automatic wd_frame gap_good(int stream, longint k);
+  wd_frame f = make_frame(stream, 4 % NumPorts, ns(sched[stream].open_of(k)) + ns(10));
+  f.oc_delay = 20;
+  send(f);
+  return f;
+endfunction
+
+// Count of consecutive misses with the ends known by a time applied in
+// window order
+function automatic int gap_count(longint time_ns);
+  int count = 0;
+  foreach (gap_miss[i]) begin
+    if (gap_end[i] < 0 || gap_end[i] > time_ns) break;
+    count = gap_miss[i] ? count + 1 : 0;
+  end
+  return count;
+endfunction
+
+// Moments at which a run reaches the threshold and its count is known: the
+// latest end of the window that reaches it and of every window back to the
+// last satisfied one
+function automatic void gap_alarms(int thresh, ref longint due[$]);
+  int     count = 0;
+  longint known = 0;
+  due.delete();
+  foreach (gap_miss[i]) begin
+    longint at = (gap_end[i] < 0) ? GapNever : gap_end[i];
+    if (!gap_miss[i]) begin
+      count = 0;
+      known = at;
+      continue;
+    end
+    if (at > known) known = at;
+    count++;
+    if (count == thresh) due.push_back(known);
+  end
+endfunction
+
+// WD_STATUS against the model, and WD_ALARM against the alarms due since
+// the last check, which it then clears
+task automatic gap_check(string name, int stream, int thresh);
+  longint      due     [$];
+  longint      at = engine;
+  int          want = 0;
+  logic [31:0] word;
+
+  gap_alarms(thresh, due);
+  foreach (due[i]) if (due[i] > gap_checked && due[i] <= at) want++;
+  reg_read(stream_reg(stream, OffStatus), word);
+  if (int'(word[15:8]) != gap_count(at)) begin
+    fail($sformatf("%s at %0d ns: %0d consecutive misses, want %0d", name, at, word[15:8],
+                   gap_count(at)));
+  end
+  reg_read(AddrAlarm, word);
+  if (want > 0 && word != {16'(stream), 15'h0, 1'b1}) begin
+    fail($sformatf("%s at %0d ns: WD_ALARM 0x%08h, want an alarm of stream %0d", name, at, word,
+                   stream));
+  end
+  if (want == 0 && word != 32'h0) begin
+    fail($sformatf("%s at %0d ns: WD_ALARM 0x%08h, no alarm due", name, at, word));
+  end
+  if (word[0]) reg_write(AddrAlarm, 32'h1);
+  gap_checked = at;
+endtask
+
+// Sends the outcome of a waiting frame in the next cycle and returns its time
+task automatic gap_decide(string name, wd_frame f, oc_kind_e kind, output longint at);
+  bit found = 1'b0;
+  int guard = 0;
+  foreach (oc_queue[i]) begin
+    if (oc_queue[i] == f) begin
+      f.outcome = kind;
+      oc_at[i]  = cyc;
+      found     = 1'b1;
+    end
+  end
+  if (!found) fail($sformatf("%s: a waiting frame has no outcome queued", name));
+  while (found && f.oc_ns < 0 && guard++ < 100) run_cycles(1);
+  at = f.oc_ns;
+endtask
+
+task automatic gap_phase(string name, int stream, int thresh, string marks, string order,
+                         string kinds);
+  wd_frame held       [3];
+  int      place      [3];
+  longint  bound      [3] = '{-1, -1, -1};
+  longint  k = 0;
+  longint  last_close = -1;
+  longint  stepped;
+  longint  due        [$];
+  int      rises_from = order_rises.size();
+  int      stops_from = order_stop_at.size();
+  int      rises = 0;
+  int      stops = 0;
+
+  $display("phase %s: stream %0d, windows %s, threshold %0d, outcomes %s decided in order %s",
+           name, stream, marks, thresh, kinds, order);
+  gap_miss.delete();
+  gap_end.delete();
+  gap_goods.delete();
+  gap_checked = 0;
+  configure(stream, engine + 5000, GapPeriod, GapWidth, 1, 1, thresh);
+  run_cycles(150);
+
+  // Windows and steps
+  for (int i = 0; i < marks.len(); i++) begin
+    byte    mark = marks[i];
+    longint close;
+    int     record;
+    if (mark == " ") continue;
+    if (mark == "|") begin
+      run_until(last_close + 150);
+      gap_check(name, stream, thresh);
+      step_after_close(stream, GapPeriod - GapWidth - 300, stepped);
+      if (sched[stream].quiet >= 0 || sched[stream].open_of(sched[stream].first) < stepped + 250)
+        fail($sformatf("%s: step landed in a window", name));
+      foreach (bound[r]) if (bound[r] >= 0) bound[r] = stepped + PendBound;
+      k = sched[stream].first;
+      continue;
+    end
+    close = sched[stream].close_of(k);
+    foreach (bound[r]) begin
+      if (bound[r] >= 0 && close + 300 > bound[r]) begin
+        fail($sformatf("%s: window %0d closes at %0d ns, too near the bound of record %0d", name,
+                       k, close, r));
+      end
+    end
+    gap_end.push_back(close);
+    unique case (mark)
+      "G": begin
+        gap_goods.push_back(gap_good(stream, k));
+        gap_miss.push_back(1'b0);
+      end
+      "M": gap_miss.push_back(1'b1);
+      default: begin
+        record        = mark - "0";
+        held[record]  = close_frame(stream, k, 10, record % NumPorts, OcFail, 50_000_000);
+        place[record] = gap_miss.size();
+        bound[record] = close + PendBound;
+        gap_miss.push_back(kinds[record] == "f");
+        gap_end[$] = -1;
+      end
+    endcase
+    last_close = close;
+    k++;
+  end
+  run_until(last_close + 150);
+  gap_check(name, stream, thresh);
+  foreach (gap_goods[i]) begin
+    if (!gap_goods[i].judged || gap_goods[i].got != VerdictOnTime) begin
+      fail($sformatf("%s: good frame at %0d ns not on time", name, gap_goods[i].stamp >>> 16));
+    end
+  end
+  for (int r = 0; r < order.len(); r++) begin
+    if (!held[r].judged || held[r].got != VerdictOnTime) begin
+      fail($sformatf("%s: frame of record %0d not on time", name, r));
+    end
+  end
+
+  // Outcomes, each after a step of its own
+  for (int i = 0; i < order.len(); i++) begin
+    int     r = order[i] - "0";
+    longint at;
+    step_after_close(stream, 50, stepped);
+    run_until(stepped + 300);
+    gap_check(name, stream, thresh);
+    gap_decide(name, held[r], (kinds[r] == "f") ? OcFail : OcGood, at);
+    gap_end[place[r]] = at;
+    $display("record %0d %s at %0d ns: %0d consecutive misses", r,
+             (kinds[r] == "f") ? "failed" : "good", at, gap_count(at));
+    run_until(at + 130);
+    gap_check(name, stream, thresh);
+  end
+  if (engine + 40 > sched[stream].open_of(sched[stream].first)) begin
+    fail($sformatf("%s: no room to stop the stream before its next window", name));
+  end
+  stop_stream(stream);
+
+  // Each alarm due rises once and requests one stop, and no other comes
+  gap_alarms(thresh, due);
+  for (int j = rises_from; j < order_rises.size(); j++) begin
+    bit found = 1'b0;
+    foreach (due[d]) begin
+      if (order_rises[j] >= due[d] - 3 && order_rises[j] <= due[d] + OrderAlarmTolerance) begin
+        found = 1'b1;
+        $display("alarm %0d ns after the end that made its count known", order_rises[j] - due[d]);
+      end
+    end
+    if (!found) fail($sformatf("%s: wd_alarm_o rose at %0d ns, no alarm due", name,
+                               order_rises[j]));
+    rises++;
+  end
+  for (int j = stops_from; j < order_stop_at.size(); j++) begin
+    if (order_stop_stream[j] == stream) stops++;
+  end
+  foreach (due[d]) $display("alarm due at %0d ns", due[d]);
+  if (rises != due.size() || stops != due.size()) begin
+    fail($sformatf("%s: %0d alarms due, wd_alarm_o rose %0d times, %0d stops requested", name,
+                   due.size(), rises, stops));
+  end
+  run_cycles(200);
+endtask
+
+// Three windows of a stream wait together, and their outcomes come middle
+// first, newest first, and middle then oldest. Then the older of two waiting
+// windows is decided first.
+task automatic test_miss_order_three();
+  order_watch = 1'b1;
+  fork
+    order_monitor();
+  join_none
+  gap_phase("middle, newest, oldest", 30, 2, "G M 0 M | 1 G | 2 M", "120", "gff");
+  gap_phase("newest, middle, oldest", 31, 4, "G M M 0 G | 1 M | G M | M 2 | M", "210", "fgf");
+  gap_phase("middle, oldest, newest", 32, 3, "G 0 M | 1 M | 2 M", "102", "fgf");
+  gap_phase("older, newer", 33, 4, "G M 0 M | 1 M", "01", "ff");
+  order_watch = 1'b0;
+  run_cycles(2);
+  finish_test(3000);
+endtask
+
+// A waiting window with misses on both sides of a good window held behind
+// it, and a newer waiting window decided ahead of it
+task automatic test_miss_order_summary();
+  order_watch = 1'b1;
+  fork
+    order_monitor();
+  join_none
+  gap_phase("miss, good, miss behind a failed window", 40, 3, "G M 0 M | G M", "0", "f");
+  gap_phase("two misses each side of a good, behind a good window", 41, 2, "G M 0 M | M G | M M",
+            "0", "g");
+  gap_phase("miss, good, two misses behind a failed window", 42, 4, "G M 0 M | G M | M", "0",
+            "f");
+  gap_phase("two misses, good, miss behind a failed window", 43, 3, "G M 0 M | M G | M", "0",
+            "f");
+  gap_phase("newer decided ahead of miss, good, two misses", 44, 4, "G 0 M | G M | M 1 | M", "10",
+            "gf");
+  gap_phase("newer decided ahead of two misses, good, miss", 45, 2, "G 0 M | M G | M 1 | M", "10",
+            "ff");
+  order_watch = 1'b0;
+  run_cycles(2);
+  finish_test(3000);
+endtask
+
 // ====================================================================// Dispatch
 // ====================================================================
 task automatic run_test(string name);
@@ -2585,6 +2850,8 @@ task automatic run_test(string name);
     "miss_order_step":  test_miss_order_step();
     "miss_order_alarm": test_miss_order_alarm();
     "miss_order_random": test_miss_order_random();
+    "miss_order_three": test_miss_order_three();
+    "miss_order_summary": test_miss_order_summary();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
