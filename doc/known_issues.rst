@@ -104,17 +104,6 @@ in this release.
   section 9.6), although in window order it came before the clear. It still
   gives its missing flag and event. Only an alarm is lost, not a false one
   raised.
-* Three faults planted by hand in copies of the watchdog's service engine
-  showed gaps in the tests of the miss count's lists. A middle record whose
-  older neighbour keeps its old link when it is decided, and a join that
-  takes the leading misses of the summary before it for the trailing ones,
-  are caught by no test. Both matter only when three records of one stream
-  wait together or a summary holds a good window with misses on both sides,
-  which needs a record that waits longer than 2 us after its close, as when
-  re-arming steps restart its bound or the service engine applies it late
-  under load, and no test builds that. A newer record left linked to a
-  freed older one, when the older is decided first, is caught only by the
-  random tests (``wd_miss_order_random_*``), not by a directed test.
 * A re-arming step drops a window whose close time has passed but whose
   close is not yet declared, which is the case for at least 32 ns after the
   close (interface section 9.3), as it drops the windows still open. Its end
