@@ -104,27 +104,6 @@ in this release.
   section 9.6), although in window order it came before the clear. It still
   gives its missing flag and event. Only an alarm is lost, not a false one
   raised.
-* Three faults planted by hand in copies of the watchdog's service engine
-  showed gaps in the tests of the miss count's lists: a middle record whose
-  older neighbour keeps its old link when it is decided, a join that takes
-  the leading misses of the summary before it for the trailing ones, and a
-  newer record left linked to a freed older one when the older is decided
-  first. The first two matter only when three records of one stream wait
-  together or a summary holds a good window with misses on both sides.
-  Re-arming steps bring the next closes of a stream within the outcome of a
-  long frame, so ``top_wd_order_three`` makes three records wait together
-  and decides the middle one first and the oldest last, and
-  ``top_wd_order_summary`` ends a waiting window behind the held ends of a
-  miss, a good window and a miss, and joins a failed newer record to held
-  ends of a miss and a good window. No window in these tests waits longer
-  than 2 us after its close. The held misses on either side of a good
-  window are single windows there, so a join of the wrong side gives a run
-  of the same length and shows only in the count that follows, which the
-  later misses take to the threshold. The middle record of
-  ``top_wd_order_three`` is also an older record decided while a newer one
-  waits. These tests have not been run on copies with the faults, so
-  whether they catch them is not known. The random tests
-  (``wd_miss_order_random_*``) catch the third.
 * A re-arming step drops a window whose close time has passed but whose
   close is not yet declared, which is the case for at least 32 ns after the
   close (interface section 9.3), as it drops the windows still open. Its end
