@@ -389,48 +389,50 @@ module sl_wd_service
     logic [KeptIdxW-1:0] index;
   } link_t;
 
-  ends_t                  after_q        [KeptEntries];
-  link_t                  older_q        [KeptEntries];
-  link_t                  newer_q        [KeptEntries];
-  logic  [NumStreams-1:0] newest_valid_q;
-  logic  [  KeptIdxW-1:0] newest_index_q [ NumStreams];
+  typedef struct packed {
+    ends_t after;
+    link_t older;
+    link_t newer;
+  } record_t;
+
+  record_t                  record_q       [KeptEntries];
+  logic    [NumStreams-1:0] newest_valid_q;
+  logic    [  KeptIdxW-1:0] newest_index_q [ NumStreams];
 
   // The acting stream's list is read two stages ahead and the ends a stage
   // ahead. No other action of the stream can change them meanwhile, a record
   // moved in is linked within a cycle of its re-arm, and a clear drops the
   // action.
-  link_t                  target_q;
-  link_t                  target_act_q;
-  link_t                  newer_read_q;
-  link_t                  newer_act_q;
-  logic                   target_good_q;
-  logic  [     MissW-1:0] target_head_q;
-  ends_t                  own_ends_q;
-  logic  [     MissW-1:0] tail_in_q;
+  link_t                    target_q;
+  link_t                    target_act_q;
+  link_t                    newer_read_q;
+  link_t                    newer_act_q;
+  logic                     target_good_q;
+  logic    [     MissW-1:0] target_head_q;
+  ends_t                    own_ends_q;
+  logic    [     MissW-1:0] tail_in_q;
 
-  // Record fields by index, by AND and OR, because an index of KeptIdxW
-  // bits can pass the last record
-  function automatic link_t link_at(logic [KeptIdxW-1:0] index, link_t links[KeptEntries]);
-    link_t value;
+  // Record by index, by AND and OR, because an index of KeptIdxW bits can
+  // pass the last record
+  function automatic record_t record_at(logic [KeptIdxW-1:0] index, record_t records[KeptEntries]);
+    record_t value;
     value = '0;
     for (int unsigned e = 0; e < KeptEntries; e++) begin
-      if (index == KeptIdxW'(e)) value |= links[e];
+      if (index == KeptIdxW'(e)) value |= records[e];
     end
     return value;
   endfunction
 
-  function automatic ends_t ends_at(logic [KeptIdxW-1:0] index, ends_t ends[KeptEntries]);
-    ends_t value;
-    value = '0;
-    for (int unsigned e = 0; e < KeptEntries; e++) begin
-      if (index == KeptIdxW'(e)) value |= ends[e];
-    end
-    return value;
-  endfunction
+  // Each read uses either the links or the ends
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_t links_read;
+  record_t target_read;
+  record_t own_read;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  ends_t target_read;
-
-  assign target_read = ends_at(target_q.index, after_q);
+  assign links_read  = record_at(index_q[Stages-3], record_q);
+  assign target_read = record_at(target_q.index, record_q);
+  assign own_read    = record_at(index_q[Stages-2], record_q);
 
   always_ff @(posedge clk_i) begin
     if (!stall) begin
@@ -439,17 +441,17 @@ module sl_wd_service
         target_q.valid <= newest_valid_q[stage_stream[Stages-3]];
         target_q.index <= newest_index_q[stage_stream[Stages-3]];
       end else begin
-        target_q <= link_at(index_q[Stages-3], older_q);
+        target_q <= links_read.older;
       end
-      newer_read_q <= link_at(index_q[Stages-3], newer_q);
+      newer_read_q <= links_read.newer;
 
       // Stage 3: the ends to join and the count
       target_act_q <= target_q;
       newer_act_q <= newer_read_q;
-      target_good_q <= target_q.valid && target_read.good;
-      target_head_q <= target_read.head;
-      own_ends_q <= (op_q[Stages-2] == OpRearm) ? '0 : ends_at(index_q[Stages-2], after_q);
-      tail_in_q <= target_q.valid ? target_read.tail : miss_q[stage_stream[Stages-2]];
+      target_good_q <= target_q.valid && target_read.after.good;
+      target_head_q <= target_read.after.head;
+      own_ends_q <= (op_q[Stages-2] == OpRearm) ? '0 : own_read.after;
+      tail_in_q <= target_q.valid ? target_read.after.tail : miss_q[stage_stream[Stages-2]];
     end
   end
 
@@ -519,15 +521,13 @@ module sl_wd_service
         newest_index_q[s] <= '0;
       end
       for (int unsigned e = 0; e < KeptEntries; e++) begin
-        after_q[e] <= '0;
-        older_q[e] <= '0;
-        newer_q[e] <= '0;
+        record_q[e] <= '0;
       end
     end else begin
       // Window ends
       if (apply) begin
         if (target_act_q.valid) begin
-          after_q[target_act_q.index] <= joined;
+          record_q[target_act_q.index].after <= joined;
         end else begin
           miss_q[act_stream] <= joined.tail;
         end
@@ -536,10 +536,10 @@ module sl_wd_service
       // A decided record leaves its list
       if (apply && decided) begin
         if (target_act_q.valid) begin
-          newer_q[target_act_q.index] <= newer_act_q;
+          record_q[target_act_q.index].newer <= newer_act_q;
         end
         if (newer_act_q.valid) begin
-          older_q[newer_act_q.index] <= target_act_q;
+          record_q[newer_act_q.index].older <= target_act_q;
         end else begin
           newest_valid_q[act_stream] <= target_act_q.valid;
           newest_index_q[act_stream] <= target_act_q.index;
@@ -548,11 +548,9 @@ module sl_wd_service
 
       // A record joins its stream's list as the newest
       if (alloc_link) begin
-        after_q[alloc_index_i] <= '0;
-        older_q[alloc_index_i] <= handoff_older_q;
-        newer_q[alloc_index_i] <= '0;
+        record_q[alloc_index_i] <= '{after: '0, older: handoff_older_q, newer: '0};
         if (handoff_older_q.valid) begin
-          newer_q[handoff_older_q.index] <= '{valid: 1'b1, index: alloc_index_i};
+          record_q[handoff_older_q.index].newer <= '{valid: 1'b1, index: alloc_index_i};
         end
         newest_valid_q[alloc_stream_i] <= 1'b1;
         newest_index_q[alloc_stream_i] <= alloc_index_i;
