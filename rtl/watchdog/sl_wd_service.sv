@@ -208,7 +208,8 @@ module sl_wd_service
   // halves of the sums, stage 3 the full sums and stage 4 acts. A re-arm of a
   // stream that is committed or stepped meanwhile re-arms nothing, but still
   // gives its missing event and moves its window into the store. Its end
-  // still counts after a step, and is void after a commit.
+  // still counts after a step, and is void after a commit. The drop bit
+  // gates only a re-arm, and a decided window carries it unread.
   logic [Stages-1:0] kill;
   logic [Stages-1:0] void_kill;
   logic [Stages-1:0] drop_q;
@@ -279,8 +280,7 @@ module sl_wd_service
       void_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
-      drop_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
-          (svc_drop_i || pick_clear);
+      drop_q[0] <= svc_drop_i || pick_clear;
       void_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
           (svc_stale_i || pick_clear);
       for (int unsigned i = 1; i < Stages; i++) begin
