@@ -55,16 +55,16 @@ module sl_wd_kept
   localparam logic [PendW-1:0] PendMax = '1;
   localparam logic [MoveW-1:0] MoveMax = '1;
 
-  // Lowest and highest set bit of an entry vector, alone, by prefix trees
+  // Lowest set bit by the stream vector's tree, zero-extended
+  if (E > NumStreams) begin : g_entry_check
+    $error("sl_wd_kept needs no more records than streams");
+  end
+
   function automatic logic [E-1:0] lowest_entry(logic [E-1:0] bits);
-    logic [E-1:0] below;
-    below = bits << 1;
-    for (int unsigned span = 1; span < E; span = span * 2) begin
-      below = below | (below << span);
-    end
-    return bits & ~below;
+    return E'(lowest_one(NumStreams'(bits)));
   endfunction
 
+  // Highest set bit of an entry vector, alone, by a prefix tree
   function automatic logic [E-1:0] highest_entry(logic [E-1:0] bits);
     logic [E-1:0] above;
     above = bits >> 1;
