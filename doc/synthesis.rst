@@ -218,7 +218,7 @@ sl_regs              3,007      445.7       0     567       -    1,224       692
 sl_port             74,613   11,292.6       0     672     638      884       580  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        282,207   54,559.4      52    37.9       -      535        25  ``make synth-sl_watchdog``
+sl_watchdog        281,205   54,494.0      52    92.4       -    330.2       4.5  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
 sl_tsn_switch    1,342,875  343,615.5     249  -115.6     418      500         3  ``make synth-sl_tsn_switch``
