@@ -227,7 +227,11 @@ table below with the seeds given in ``dv/tb/tests.list``.
        random. Each burst fits the descriptor rings and three quarters of the
        buffer, so nothing may be dropped. Strict priority is checked at the
        port (section 1.3), and the test fails when no start had a waiting
-       frame of a lower queue.
+       frame of a lower queue. ``+BURSTS=`` takes a list of the bursts,
+       numbered 0 to 3 in this order, and every burst runs without it.
+       ``top_priority_large_s1002`` runs bursts 0 and 1,
+       ``top_priority_large_s1003`` bursts 2 and 3, and the other rows all
+       four.
 
 3 Cover points
 ==============
@@ -365,6 +369,12 @@ bounds. They are listed in the table below.
 Traffic is kept short so that the whole suite runs in about 5 minutes on 8
 cores. The frame counts per test can be raised with ``+FRAMES=``.
 
+A long test made of independent rounds or phases takes a plusarg with a list
+of their numbers, and its rounds are split over several rows of
+``tests.list``. A list that does not parse fails the test, and every round
+runs when the plusarg is left out. The splits are given with each test
+below.
+
 6 Tests of the timing, stop, preemption and sequence features
 =============================================================
 
@@ -439,7 +449,8 @@ lines that begin with ``MEASURED`` and the test name.
        minimum frames on every other port while port 0's queues of long
        frames are flushed under a reset, with the exact balance of every
        port, refusals read from the shortfall of ``RX_BYTES``, and no frame
-       queued before the reset leaving port 0
+       queued before the reset leaving port 0. The rounds are split over
+       four rows per build (table below).
    * - ``top_short_reset_flush``
      - Resets of port 0 for 1, 8 and 64 port cycles while its queues hold
        long frames from every other port, then frames sent to it once
@@ -453,7 +464,10 @@ lines that begin with ``MEASURED`` and the test name.
    * - ``regs_top_*``
      - Every register of the map through the AXI port: reset values, access
        types, refusals, back-to-back and simultaneous accesses, counters read
-       as they count (``dv/regs_top``)
+       as they count (``dv/regs_top``). In the large build
+       ``regs_top_large_s1`` runs the register phases (``+TEST=map``) and
+       ``regs_top_units_large_s5`` the phases with traffic
+       (``+TEST=units``). The other rows run every phase.
 
 The balance tests read the counters of every port before and after each
 reset or burst, once traffic has drained. Per ingress port, ``RX_FRAMES``
@@ -468,6 +482,43 @@ compared where no frame fell in that window. In the flush round of
 ``top_rx_overflow`` every long frame is counted before the minimum frames
 start, so the drops of each phase are known per egress port and the balance
 of port 0 stays exact.
+
+The rounds of ``top_rx_overflow`` are numbered as in the table below.
+``+ROUNDS=`` takes a list of them, and every round runs without it.
+
+.. list-table:: Rounds of top_rx_overflow
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Round
+     - Traffic
+     - Rows
+   * - 0
+     - Minimum frames from every port to every port
+     - ``top_rx_overflow_large_s2302``, ``top_rx_overflow_small_s2402``
+   * - 1
+     - Every port into port 0 with long frames in every queue
+     - ``top_rx_overflow_large_s2304``, ``top_rx_overflow_small_s2404``
+   * - 2
+     - A burst of minimum frames on port 0 toward an idle port while the
+       other ports fill the buffer toward port 1
+     - ``top_rx_overflow_large_s2305``, ``top_rx_overflow_small_s2405``
+   * - 3
+     - Preemptable frames back to back on port 0 while the other ports fill
+       the buffer toward port 1
+     - ``top_rx_overflow_large_s2306``, ``top_rx_overflow_small_s2406``
+   * - 4
+     - Long and minimum frames from every port to every port
+     - ``top_rx_overflow_large_s2302``, ``top_rx_overflow_small_s2402``
+   * - 5
+     - Minimum frames on every other port while the queues of port 0 are
+       flushed under a reset
+     - Every row
+
+Each row must count at least one frame under reason 2 and find ``RX_BYTES``
+short of the frames received, which shows a refusal. Run alone, none of
+rounds 0 to 4 reached a refusal in either build, so every row also runs
+round 5.
 
 7 Tests of specification rules
 ==============================
@@ -521,7 +572,11 @@ reference model.
        A permutation at line rate and a broadcast from every port at 0.9 / 7
        of line rate must leave interrupt bit 6 clear. Then every port
        broadcasts at line rate, and bit 6 must be set exactly when a frame
-       was cut on a transmit line outside a reset.
+       was cut on a transmit line outside a reset. ``+PHASES=`` takes a list
+       of the three phases, numbered 0 to 2 in this order, and every phase
+       runs without it. ``top_spec_underrun_large_s2609`` runs phases 0 and
+       1, ``top_spec_underrun_large_s2617`` phase 2, and the small build all
+       three.
    * - ``top_spec_broadcast``
      - Broadcast frames of 64 to 1,518 bytes one at a time, then from two
        ports at once, so every egress reads the same cells together. Every

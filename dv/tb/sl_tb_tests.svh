@@ -15,6 +15,34 @@ virtual class sl_tb_test;
 
   pure virtual task body();
 
+  // Parts of a test named by +KEY=LIST, numbers from 0 separated by commas.
+  // Without the plusarg every part is chosen, and a list that does not parse
+  // fails the test.
+  function bit pick_parts(string key, int count, output bit chosen[]);
+    string list;
+    int    number = -1;
+    chosen = new[count];
+    if (!$value$plusargs({key, "=%s"}, list)) begin
+      foreach (chosen[i]) chosen[i] = 1'b1;
+      return 1'b1;
+    end
+    for (int i = 0; i <= list.len(); i++) begin
+      byte character = i < list.len() ? list[i] : ",";
+      if (character >= "0" && character <= "9" && number < count)
+        number = (number < 0 ? 0 : number * 10) + (character - "0");
+      else if (character == "," && number >= 0 && number < count) begin
+        chosen[number] = 1'b1;
+        number = -1;
+      end
+      else begin
+        sl_tb_log::error($sformatf("+%s=%s is not a list of parts 0 to %0d separated by commas",
+                                   key, list, count - 1));
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   virtual function void clocks();
     env.random_clocks();
   endfunction
@@ -970,14 +998,17 @@ class sl_tb_test_priority extends sl_tb_test;
   endtask
 
   virtual task body();
+    bit                 chosen[];
     bit [NumQueues-1:0] split;
+    if (!pick_parts("BURSTS", 4, chosen)) return;
+
     configure();
     env.sb.priority_check[target] = 1'b1;
     do split = NumQueues'($urandom()); while (split == '0 || split == '1);
-    burst(split);
-    burst('0);
-    burst('1);
-    burst(NumQueues'($urandom()));
+    if (chosen[0]) burst(split);
+    if (chosen[1]) burst('0);
+    if (chosen[2]) burst('1);
+    if (chosen[3]) burst(NumQueues'($urandom()));
     $display("priority: egress port %0d, %0d starts checked, %0d with a lower queue waiting, %0d with a higher queue inside the margin, %0d preemptable selections bounded before an express wait",
              target, env.sb.priority_starts, env.sb.priority_contested, env.sb.priority_close,
              env.sb.priority_early);

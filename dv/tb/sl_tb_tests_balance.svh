@@ -786,12 +786,15 @@ class sl_tb_test_rx_overflow extends sl_tb_test_balance;
   endtask
 
   virtual task body();
-    round("minimum frames from every port to every port", 0);
-    round("every port into port 0 in every queue", 1);
-    round("a burst of minimum frames on port 0 while the buffer runs out", 2);
-    round("preemptable frames on port 0 while the buffer runs out", 3);
-    round("long and minimum frames from every port to every port", 4);
-    flush_round();
+    bit chosen[];
+    if (!pick_parts("ROUNDS", 6, chosen)) return;
+
+    if (chosen[0]) round("minimum frames from every port to every port", 0);
+    if (chosen[1]) round("every port into port 0 in every queue", 1);
+    if (chosen[2]) round("a burst of minimum frames on port 0 while the buffer runs out", 2);
+    if (chosen[3]) round("preemptable frames on port 0 while the buffer runs out", 3);
+    if (chosen[4]) round("long and minimum frames from every port to every port", 4);
+    if (chosen[5]) flush_round();
     $display("%s: %0d rounds, %0d with a balance error, %0d frames counted under reason 2, RX_BYTES %0d bytes short",
              name, rounds, rounds_failed, overflow_seen, refused_bytes);
     if (overflow_seen == 0)

@@ -552,24 +552,29 @@ class sl_tb_test_spec_underrun extends sl_tb_test_spec;
     int        map    [NumPorts];
     bit [31:0] status;
     int        cut;
+    bit        chosen [      ];
+    if (!pick_parts("PHASES", 3, chosen)) return;
 
-    // Line rate with no egress oversubscribed: never an underrun
     derangement(map);
     unicast_masks(map);
     for (int p = 0; p < NumPorts; p++) preempt_queue0(p);
-    env.sb.line_rate_check = 1'b1;
-    for (int p = 0; p < NumPorts; p++)
+
+    // Line rate with no egress oversubscribed: never an underrun
+    if (chosen[0]) begin
+      env.sb.line_rate_check = 1'b1;
+      for (int p = 0; p < NumPorts; p++)
       for (int i = 0; i < frames_per_port; i++)
-        send(p, $urandom_range(1, 0) ? express_frame(mixed_len()) : make(mixed_len(), unicast_da()
-             ));
-    env.drain();
-    env.sb.line_rate_check = 1'b0;
-    check_irq_clear(IrqUnderrun, "line rate with no egress oversubscribed");
+      send(p, $urandom_range(1, 0) ? express_frame(mixed_len()) : make(mixed_len(), unicast_da()));
+      env.drain();
+      env.sb.line_rate_check = 1'b0;
+      check_irq_clear(IrqUnderrun, "line rate with no egress oversubscribed");
+    end
 
     // Every port broadcasts at a seventh of line rate or less, so every
     // frame is read once per egress and no egress is oversubscribed
-    for (int p = 0; p < NumPorts; p++) env.set_default_mask(p, '1);
-    for (int p = 0; p < NumPorts; p++)
+    if (chosen[1]) begin
+      for (int p = 0; p < NumPorts; p++) env.set_default_mask(p, '1);
+      for (int p = 0; p < NumPorts; p++)
       for (int i = 0; i < frames_per_port / 2; i++) begin
         sl_tb_frame frame = $urandom_range(
             1, 0
@@ -581,12 +586,14 @@ class sl_tb_test_spec_underrun extends sl_tb_test_spec;
         frame.gap = gap_for_load(frame.len, 0.9 / (NumPorts - 1));
         send(p, frame);
       end
-    env.drain();
-    check_irq_clear(IrqUnderrun, "broadcast from every port with no egress oversubscribed");
+      env.drain();
+      check_irq_clear(IrqUnderrun, "broadcast from every port with no egress oversubscribed");
+    end
 
     // Every port broadcasts at line rate, so every egress is oversubscribed
     // seven times and the buffer runs out. An underrun, if any, must set
     // interrupt bit 6, and none may set it otherwise.
+    if (!chosen[2]) return;
     for (int p = 0; p < NumPorts; p++) begin
       env.set_default_mask(p, '1);
       env.model.congested[p] = 1'b1;
@@ -610,9 +617,7 @@ class sl_tb_test_spec_underrun extends sl_tb_test_spec;
                        ));
     if (cut > 0) check_irq(IrqUnderrun, "a transmit underrun");
     measured($sformatf(
-             "%0d frames cut by an underrun with every egress oversubscribed at +100 ppm, none at line rate or under broadcast below line rate",
-             cut
-             ));
+             "%0d frames cut by an underrun with every egress oversubscribed at +100 ppm", cut));
     for (int p = 0; p < NumPorts; p++) env.model.congested[p] = 1'b0;
     env.model.exhausted = 1'b0;
   endtask
