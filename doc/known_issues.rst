@@ -199,9 +199,13 @@ in this release.
   continuation without its start has its bytes stored before it is dropped.
 * The RAM macro models have timing at one corner only, which synthesis also
   uses at the slow corner.
-* ``top_rx_overflow_large_s2302`` takes 300 s alone and took 524 s in CI
-  with eight tests running together, close to the runner's limit of 600 s
-  (``TEST_TIMEOUT``). On a more heavily loaded machine it timed out once.
+* The four large rows of ``top_rx_overflow`` took 172 to 359 s each with
+  four tests running together while other work loaded the machine, against
+  the runner's limit of 600 s (``TEST_TIMEOUT``). The whole test took 563 s
+  beside them, and 671 s beside ``top_rx_overflow_large_s2305``, which took
+  255 s. Only the flush round reaches a refusal alone, so every row
+  runs it with one or two other rounds and no row can be shorter than that.
+  Their times alone have not been measured.
 * The crossing bounds ignore clock latency, so they limit the data path of
   each bit and not the skew of the clock tree between the registers that
   launch the bits of one pointer, or between the first synchronizer stages.
