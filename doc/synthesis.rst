@@ -221,14 +221,14 @@ sl_estop           131,189   18,110.5       0    58.8       -      431        25
 sl_watchdog        281,205   54,494.0      52    92.4       -    330.2       4.5  ``make synth-sl_watchdog``
 sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,342,875  343,615.5     249  -115.6     418      500         3  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,345,368  343,738.8     249  -218.5     434      474        10  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
 Every path of the port clocks and every output meets its clock, and every
 unit alone meets the core clock. The whole switch misses the core clock by
-115.6 ps at 86 endpoints. Four are in the time core and 82 in the gate
-windows of two ports' gate engines.
+218.5 ps at 122 endpoints, every one in the gate window of one port's gate
+engine.
 The rows of the receive MAC, the replica, the scheduler, the port, the
 watchdog and the whole switch were measured on the RTL of this release with
 the crossing bounds of section 1. Those of the register block, the transmit
@@ -243,7 +243,7 @@ constraints stands for the register block outside it.
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in
 the whole switch, and paths near the clock move between runs with no change
-of their RTL. The whole switch was run eight times while the paths it showed
+of their RTL. The whole switch was run nine times while the paths it showed
 were fixed. Its results are listed in the following table.
 
 ===  ===================================================  ========  =========
@@ -263,7 +263,9 @@ Run  RTL                                                  Core      Endpoints
 7    watchdog miss counts in window order for one         -68.2     70
      waiting window, and tag bound
 8    watchdog miss counts in window order for any number  -115.6    86
-     of waiting windows and across steps (this release)
+     of waiting windows and across steps
+9    one record select in the watchdog's service engine    -218.5    122
+     and one lowest-bit tree in its store (this release)
 ===  ===================================================  ========  =========
 
 The paths that failed in the last three runs are listed in the following
@@ -271,28 +273,26 @@ table, with the worst slack in ps of each group of endpoints. "Met" marks a
 path that does not fail in that run.
 
 ===========  ==========================================================  =======  =======  =======
-Unit         Path (start to end)                                         Run 6    Run 7    Run 8
+Unit         Path (start to end)                                         Run 7    Run 8    Run 9
 ===========  ==========================================================  =======  =======  =======
-scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      -62.1    -68.2    -82.8
-time core    ``rate_q`` to ``copy_cy_q``                                 met      met      -115.6
-time core    ``rate_q`` to ``copy_part_q``                               met      met      -54.1
-time core    ``rate_q`` to ``slope_q``                                   -38.3    met      met
-stop path    ``u_entries.wait_q`` to ``u_egress.rp_q``                   -4.2     met      met
-watchdog     ``u_time.started_q`` to ``u_arm.step_arm_q``                -3.4     met      met
+scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      -68.2    -82.8    -218.5
+time core    ``rate_q`` to ``copy_cy_q``                                 met      -115.6   met
+time core    ``rate_q`` to ``copy_part_q``                               met      -54.1    met
 ===========  ==========================================================  =======  =======  =======
 
 The scheduler's path runs from the slots in use in a gate window, through
 the search for the slot that a list change cuts and the advance, to the
 select of every slot and its arithmetic. The scheduler alone meets the clock
-with 142 ps to spare, and the path has failed in the whole switch in four of
-the last six runs.
+with 142 ps to spare, and the path has failed in the whole switch in five of
+the last seven runs. In run 9 it failed only in the engine of port 3, by
+218.5 ps to ``slot_q`` and 167.2 ps to ``pipe_q``.
 
 The time core keeps its copy of ptp time in three parts of 32 bits, and the
 carry out of each part is added to the part above at the next edge. Each
 part sums the copy, the rate and the gated offset in carry-save form ahead
 of a 32-bit carry chain, which missed the clock in runs 5 and 8 of the whole
 switch, from the offset in run 5 and from the rate in run 8, and met it in
-runs 6 and 7. The RTL of the time core is the same in runs 6 to 8, and the
+runs 6, 7 and 9. The RTL of the time core is the same in runs 6 to 9, and the
 time core alone meets the clock on this path with 144.7 ps to spare.
 
 The fixes of this release follow three rules, because synthesis builds
