@@ -802,8 +802,8 @@ The results on the large build are given in the table below. The netlist
 was written by ``make synth-sl_tsn_switch`` from the RTL of this release
 and passed to the target with ``GATESIM_NETLIST``. The times are
 wall-clock times of ``make gatesim`` with three simulator threads on a
-shared machine, where this release's ``idle``, ``resets`` and ``errors``
-runs started together. In a separate run on an earlier release's netlist of
+shared machine, where this release's ``idle``, ``smoke``, ``resets`` and
+``errors`` runs started together. In a separate run on an earlier release's netlist of
 1,278,181 cells, the simulator's elaboration of the testbench and the
 netlist alone took 34 s and 3.1 GB.
 
@@ -816,11 +816,11 @@ netlist alone took 34 s and 3.1 GB.
      - Cycles checked known
      - Result
    * - ``idle``
-     - 433 s
+     - 143 s
      - 12,515 core, at least 4,887 of each port
      - Passed, 328 output bits unknown before reset
    * - ``smoke``
-     - 127 s
+     - 129 s
      - 8,826 core, at least 3,446 of each port
      - Passed, 34 frames started, 0 errors
 
@@ -871,11 +871,11 @@ below, and each passed with no unknown output.
      - 51,943 core, at least 20,288 of each port
      - 320 started, 1,049 left
    * - ``resets``
-     - 973 s
+     - 382 s
      - 53,153 core, at least 20,760 of each port
      - 624 started, 593 left
    * - ``errors``
-     - 602 s
+     - 289 s
      - 33,539 core, at least 13,099 of each port
      - 384 started, 121 left
 
