@@ -28,10 +28,10 @@ REQUIRED_TOOLS   := $(SIM_PROGRAM) $(SYNTH_PROGRAM) $(VERILATOR) $(SLANG) $(SBY)
 
 # The test runner appends -f LIST --top TOP --seed N, the small-build define
 # and the extra arguments of the test. Each test simulates on one thread,
-# because the runner already fills every core with tests and the simulator's
-# own threads then only contend. Compiled images are kept in SIM_CACHE and
-# reused by later tests of the same sources and options; an empty SIM_CACHE
-# compiles every test afresh.
+# which took less processor time than the simulator's own number of threads
+# and about as long once the runner fills every core. Compiled images are
+# kept in SIM_CACHE and reused by later tests of the same sources and
+# options; an empty SIM_CACHE compiles every test afresh.
 SIM_CACHE        ?= $(abspath $(BUILD_DIR))/sim-cache
 SIM              ?= $(SIM_PROGRAM) sim --threads 1 $(if $(SIM_CACHE),--cache $(SIM_CACHE))
 SIM_SMALL_DEFINE ?= +define+SL_BUILD_SMALL
