@@ -124,6 +124,10 @@ def parse_known_issues(path):
     return known
 
 
+def split_patterns(text):
+    return [word for word in re.split(r"[,\s]+", text) if word]
+
+
 def select(tests, patterns):
     if not patterns:
         return tests
@@ -243,12 +247,12 @@ def main():
     small_define = os.environ.get("SIM_SMALL_DEFINE", "+define+SL_BUILD_SMALL")
 
     tests, problems = parse_test_lists(root)
-    patterns = [word for word in re.split(r"[,\s]+", args.filter) if word]
+    patterns = split_patterns(args.filter)
     tests = select(tests, patterns)
 
     # The longest tests start first, so that none of them is left running
     # alone at the end
-    first = select(tests, [word for word in re.split(r"[,\s]+", args.first) if word])
+    first = select(tests, split_patterns(args.first))
     if first:
         chosen = set(id(test) for test in first)
         tests = first + [test for test in tests if id(test) not in chosen]
