@@ -72,6 +72,20 @@ class sl_tb_test_wd_order extends sl_tb_test_wd;
     return -1;
   endfunction
 
+  // WD_STATUS against the model and against the expected count
+  task check_count(int expected, string where);
+    bit [31:0] value;
+    int        model_count = env.wd.consecutive[stream];
+    env.read_into(reg_stream(stream, StreamWdStatus), value);
+    measured($sformatf("WD_STATUS %08h %s, model count %0d", value, where, model_count));
+    if (model_count != expected)
+      sl_tb_log::error($sformatf("the model counts %0d consecutive misses %s, expected %0d",
+                                 model_count, where, expected));
+    if (!value[0] || value[15:8] != expected)
+      sl_tb_log::error($sformatf("WD_STATUS of stream %0d reads %08h %s, expected armed with %0d consecutive misses",
+                                 stream, value, where, expected));
+  endtask
+
   // WD_STATUS against the model and against the count the sequence gives
   task check_status(int j);
     bit [31:0] value;
@@ -301,20 +315,6 @@ class sl_tb_test_wd_order_step extends sl_tb_test_wd_order;
   function void note_closes(real closes[$], int from, int upto);
     for (int j = from; j <= upto; j++) close_sims[j] = sim_at(closes[j]);
   endfunction
-
-  // WD_STATUS against the model and against the count the sequence gives
-  task check_count(int expected, string where);
-    bit [31:0] value;
-    int        model_count = env.wd.consecutive[stream];
-    env.read_into(reg_stream(stream, StreamWdStatus), value);
-    measured($sformatf("WD_STATUS %08h %s, model count %0d", value, where, model_count));
-    if (model_count != expected)
-      sl_tb_log::error($sformatf("the model counts %0d consecutive misses %s, the sequence %0d",
-                                 model_count, where, expected));
-    if (!value[0] || value[15:8] != expected)
-      sl_tb_log::error($sformatf("WD_STATUS of stream %0d reads %08h %s, expected armed with %0d consecutive misses",
-                                 stream, value, where, expected));
-  endtask
 
   // A step larger than REARM_THRESH, applied at the next core edge
   task step_forward(real delta, int j, real close);
@@ -702,21 +702,6 @@ virtual class sl_tb_test_wd_slots extends sl_tb_test_wd_order;
   // ===========================================================================
   // Reads
   // ===========================================================================
-
-  // WD_STATUS against the model and against the count the rule gives
-  task check_count(int expected, string where);
-    bit [31:0] value;
-    int        model_count;
-    env.read_into(reg_stream(stream, StreamWdStatus), value);
-    model_count = env.wd.consecutive[stream];
-    measured($sformatf("WD_STATUS %08h %s, model count %0d", value, where, model_count));
-    if (model_count != expected)
-      sl_tb_log::error($sformatf("the model counts %0d consecutive misses %s, the rule of the miss count %0d",
-                                 model_count, where, expected));
-    if (!value[0] || value[15:8] != expected)
-      sl_tb_log::error($sformatf("WD_STATUS of stream %0d reads %08h %s, expected armed with %0d consecutive misses",
-                                 stream, value, where, expected));
-  endtask
 
   task settle_slot(int j, int expected);
     wait_until(slot_close_sim[j] + QuietAfterClose);
