@@ -2148,6 +2148,14 @@ function automatic void order_show(int stream, longint from_ns, longint to_ns);
   end
 endfunction
 
+// Index of the alarm due whose tolerance holds a rise of wd_alarm_o, or -1
+function automatic int order_due_of_rise(longint rise, longint due_at[$]);
+  foreach (due_at[d]) begin
+    if (rise >= due_at[d] - 3 && rise <= due_at[d] + OrderAlarmTolerance) return d;
+  end
+  return -1;
+endfunction
+
 function automatic bit order_alarm_high(longint from_ns, longint to_ns);
   foreach (order_rises[i]) begin
     longint fall = (i < order_falls.size()) ? order_falls[i] : 64'h7FFF_FFFF_FFFF_FFFF;
@@ -2376,12 +2384,8 @@ function automatic void order_check(int list[OrderStreams]);
     end
   end
   foreach (order_rises[r]) begin
-    bit found = 1'b0;
-    foreach (due_at[d]) begin
-      if (order_rises[r] >= due_at[d] - 3 && order_rises[r] <= due_at[d] + OrderAlarmTolerance)
-        found = 1'b1;
-    end
-    if (!found) fail($sformatf("wd_alarm_o rose at %0d ns, no alarm due", order_rises[r]));
+    if (order_due_of_rise(order_rises[r], due_at) < 0)
+      fail($sformatf("wd_alarm_o rose at %0d ns, no alarm due", order_rises[r]));
   end
   foreach (order_field_at[r]) begin
     bit found = 1'b0;
@@ -2755,15 +2759,9 @@ task automatic gap_phase(string name, int stream, int thresh, string marks, stri
   // Each alarm due rises once and requests one stop, and no other comes
   gap_alarms(thresh, due);
   for (int j = rises_from; j < order_rises.size(); j++) begin
-    bit found = 1'b0;
-    foreach (due[d]) begin
-      if (order_rises[j] >= due[d] - 3 && order_rises[j] <= due[d] + OrderAlarmTolerance) begin
-        found = 1'b1;
-        $display("alarm %0d ns after the end that made its count known", order_rises[j] - due[d]);
-      end
-    end
-    if (!found) fail($sformatf("%s: wd_alarm_o rose at %0d ns, no alarm due", name,
-                               order_rises[j]));
+    int d = order_due_of_rise(order_rises[j], due);
+    if (d < 0) fail($sformatf("%s: wd_alarm_o rose at %0d ns, no alarm due", name, order_rises[j]));
+    else $display("alarm %0d ns after the end that made its count known", order_rises[j] - due[d]);
     rises++;
   end
   for (int j = stops_from; j < order_stop_at.size(); j++) begin
