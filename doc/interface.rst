@@ -1204,20 +1204,36 @@ counts when it ends. This holds for a window that waits for outcomes, for the
 ends held behind it, and for a window whose re-arm was still waiting to be
 served at the step. The windows still open at the step are dropped (section
 9.2), and so is a window whose close time has passed but whose close is not
-yet declared. They count neither as satisfied nor as missing, and the same holds for a window that
-lies open across the step in the new time (section 9.1). A waiting window
-that ends as failed at its sixteenth step counts as a miss in its place.
+yet declared. They count neither as satisfied nor as missing, and the same
+holds for a window that lies open across the step in the new time (section
+9.1). A waiting window that ends as failed at its sixteenth step counts as a
+miss in its place.
 
-A commit of the stream clears its count. A window that closed before the
-commit and is decided or served only after it changes no count and raises no
-alarm, though a missing one still gives its flag and its event.
+A commit of the stream clears its count in window order, as a satisfied
+window does, behind every window whose close was declared before the commit.
+As at a step, each such window keeps its place and counts when it ends,
+whether it waits for outcomes, is held behind one that waits, or had its
+re-arm still waiting to be served at the commit. A run that these windows
+complete alarms once, in the cycle its count becomes known, and the count
+starts from 0 at the first window that the commit arms. The windows still
+open at the commit, and one whose close time has passed but whose close is
+not yet declared, are dropped and count neither way. A run is judged by the
+critical flag and threshold in force when its windows closed, so new values
+committed with ``WD_CTRL_S`` apply from the first window that the commit
+arms. Commits with no declared window between them clear the count once.
+
+When none of the stream's windows waits for outcomes and no re-arm of the
+stream is waiting or under way, the clear takes effect with the commit, and
+``WD_STATUS`` reads 0 after the write's response. Otherwise the service
+engine applies it once the windows ahead of it have been served, and until
+then ``WD_STATUS`` stands at the window before the oldest waiting one.
 
 Only a critical stream with a threshold T other than 0 alarms. A run of
 consecutive missing windows alarms once, for the window at which the count
 reaches T in window order. The alarm is raised in the cycle that this count
 becomes known, which is when that window and every window after the last
-satisfied one before it, or after the commit, have ended. A run that follows
-a satisfied window among the held ends therefore alarms as soon as its T-th
+satisfied window or commit before it have ended. A run that follows a
+satisfied window among the held ends therefore alarms as soon as its T-th
 miss is known. Misses held behind a waiting window alarm only once that
 window has ended. When it is satisfied they are counted from 0, and when it
 is missing they join the run before it, which alarms only if its count was
@@ -1476,8 +1492,18 @@ in the table below.
    * - ``WD_CTRL_S`` committed after a window closed with pending frames
        and before it moves into the store, also while its re-arm waits for
        a record
-     - The window still moves into the store and waits for its outcomes. A
-       missing one gives its flag and event but changes no count.
+     - The window still moves into the store and waits for its outcomes. It
+       counts when it ends, ahead of the commit's clear, and a missing one
+       gives its flag and event.
+   * - ``WD_CTRL_S`` committed while windows of the stream wait for
+       outcomes
+     - The windows and the ends held behind them keep their places ahead of
+       the clear, which is applied once they have ended. A run they complete
+       alarms by the critical flag and threshold in force at their closes.
+   * - ``WD_CTRL_S`` committed again before the clear of an earlier commit
+       has been applied
+     - Each clear keeps its place in window order. A window declared between
+       the two commits counts after the first clear and before the second.
    * - A re-arming step in the cycle a waiting window's bound expires
      - The bound is applied first, so the window ends as missing. It gives
        its flag and event and counts as a miss in its place.

@@ -97,13 +97,6 @@ in this release.
   windows can be flagged late. The watchdog's own testbench fills the store
   (``wd_pending_large``, ``wd_pending_small``). How full the store gets in
   the top-level tests has not been measured.
-* A run of consecutive misses of a critical stream raises no alarm when the
-  window that completes it closed before a commit of the stream and ends
-  after it, as a window whose pending frame fails after the commit. The
-  commit clears the count, and such a window changes no count (interface
-  section 9.6), although in window order it came before the clear. It still
-  gives its missing flag and event. Only an alarm is lost, not a false one
-  raised.
 * A re-arming step drops a window whose close time has passed but whose
   close is not yet declared, which is the case for at least 32 ns after the
   close (interface section 9.3), as it drops the windows still open. Its end
