@@ -85,7 +85,6 @@ module sl_watchdog
   logic         [   StreamW-1:0] svc_stream;
   sl_wd_end_e                    svc_end;
   logic                          svc_drop;
-  logic                          svc_stale;
   logic                          ack_valid;
   logic         [NumStreams-1:0] ack_hot;
   logic                          ack_rearm;
@@ -103,7 +102,6 @@ module sl_watchdog
   logic                          alloc_ended;
   logic                          alloc_good;
   logic         [  KeptIdxW-1:0] alloc_index;
-  logic                          alloc_stale;
   logic                          alloc_stepped;
   logic         [   TimeNsW-1:0] alloc_close;
   logic                          kept_oc_valid;
@@ -118,7 +116,6 @@ module sl_watchdog
   logic         [   StreamW-1:0] late_stream;
   logic         [  KeptIdxW-1:0] late_index;
   logic                          late_good;
-  logic                          late_stale;
   logic                          late_take;
   logic                          late_done;
   logic         [  KeptIdxW-1:0] late_done_index;
@@ -276,7 +273,6 @@ module sl_watchdog
       .svc_stream_i      (svc_stream),
       .svc_end_o         (svc_end),
       .svc_drop_o        (svc_drop),
-      .svc_stale_o       (svc_stale),
       .handoff_valid_i   (handoff_valid),
       .handoff_stream_i  (handoff_stream),
       .handoff_close_i   (handoff_close),
@@ -287,7 +283,6 @@ module sl_watchdog
       .alloc_pend_o      (alloc_pend),
       .alloc_ended_o     (alloc_ended),
       .alloc_good_o      (alloc_good),
-      .alloc_stale_o     (alloc_stale),
       .alloc_stepped_o   (alloc_stepped),
       .alloc_close_o     (alloc_close),
       .oc_valid_o        (kept_oc_valid),
@@ -325,7 +320,6 @@ module sl_watchdog
       .alloc_pend_i   (alloc_pend),
       .alloc_ended_i  (alloc_ended),
       .alloc_good_i   (alloc_good),
-      .alloc_stale_i  (alloc_stale),
       .alloc_stepped_i(alloc_stepped),
       .alloc_close_i  (alloc_close),
       .room_o         (kept_room),
@@ -337,7 +331,6 @@ module sl_watchdog
       .late_stream_o  (late_stream),
       .late_index_o   (late_index),
       .late_good_o    (late_good),
-      .late_stale_o   (late_stale),
       .late_take_i    (late_take),
       .done_valid_i   (late_done),
       .done_index_i   (late_done_index),
@@ -433,7 +426,6 @@ module sl_watchdog
       .svc_stream_o     (svc_stream),
       .svc_end_i        (svc_end),
       .svc_drop_i       (svc_drop),
-      .svc_stale_i      (svc_stale),
       .ack_valid_o      (ack_valid),
       .ack_hot_o        (ack_hot),
       .ack_rearm_o      (ack_rearm),
@@ -441,7 +433,6 @@ module sl_watchdog
       .late_stream_i    (late_stream),
       .late_index_i     (late_index),
       .late_good_i      (late_good),
-      .late_stale_i     (late_stale),
       .late_take_o      (late_take),
       .late_done_o      (late_done),
       .late_done_index_o(late_done_index),
@@ -452,7 +443,6 @@ module sl_watchdog
       .handoff_close_o  (handoff_close),
       .alloc_valid_i    (alloc_valid),
       .alloc_stream_i   (alloc_stream),
-      .alloc_stale_i    (alloc_stale),
       .alloc_index_i    (alloc_index),
       .clear_valid_i    (clear_valid),
       .clear_stream_i   (clear_stream),

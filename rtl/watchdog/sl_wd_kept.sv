@@ -10,8 +10,8 @@ module sl_wd_kept
 (
     input  logic                 clk_i,
     input  logic                 rst_n_i,
-    // Engine time, the steps that restart bounds and the commits that make
-    // records stale
+    // Engine time, the steps that restart bounds, and the steps and commits
+    // that a waiting record counts
     input  logic [DeadlineW-1:0] now_i,
     input  logic                 step_i,
     input  logic                 clear_valid_i,
@@ -29,7 +29,6 @@ module sl_wd_kept
     input  logic [    PendW-1:0] alloc_pend_i,
     input  logic                 alloc_ended_i,
     input  logic                 alloc_good_i,
-    input  logic                 alloc_stale_i,
     input  logic                 alloc_stepped_i,
     input  logic [  TimeNsW-1:0] alloc_close_i,
     output logic                 room_o,
@@ -43,7 +42,6 @@ module sl_wd_kept
     output logic [  StreamW-1:0] late_stream_o,
     output logic [ KeptIdxW-1:0] late_index_o,
     output logic                 late_good_o,
-    output logic                 late_stale_o,
     input  logic                 late_take_i,
     input  logic                 done_valid_i,
     input  logic [ KeptIdxW-1:0] done_index_i,
@@ -112,7 +110,6 @@ module sl_wd_kept
   logic [        E-1:0] good_q;
   logic [        E-1:0] flag_q;
   logic [        E-1:0] taken_q;
-  logic [        E-1:0] stale_q;
   logic [        E-1:0] expired_q;
   logic [        E-1:0] restarted_q;
   logic [  StreamW-1:0] stream_q      [E];
@@ -127,7 +124,6 @@ module sl_wd_kept
   logic [        E-1:0] good_d;
   logic [        E-1:0] flag_d;
   logic [        E-1:0] taken_d;
-  logic [        E-1:0] stale_d;
   logic [        E-1:0] restarted_d;
   logic [    PendW-1:0] pend_d        [E];
 
@@ -161,7 +157,7 @@ module sl_wd_kept
   end
 
   // Within a cycle an outcome goes before the bound, and both before a step
-  // or commit, which restarts the bound of the records still waiting
+  // or commit. A step restarts the bound of the records still waiting.
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
       logic ended;
@@ -170,7 +166,6 @@ module sl_wd_kept
       good_d[e] = good_q[e];
       flag_d[e] = flag_q[e] && !flag_done[e];
       taken_d[e] = taken_q[e] || take_hot[e];
-      stale_d[e] = stale_q[e];
       pend_d[e] = pend_q[e];
       restarted_d[e] = restarted_q[e];
       moves_d[e] = moves_q[e];
@@ -206,9 +201,6 @@ module sl_wd_kept
 
       // Steps and commits. The sixteenth ends a record still waiting as
       // failed, because its stream's window tag has moved on by 32 by then.
-      if (clear_valid_i && stream_q[e] == clear_stream_i) begin
-        stale_d[e] = 1'b1;
-      end
       if (step_i || (clear_valid_i && stream_q[e] == clear_stream_i)) begin
         if (valid_d[e] && wait_d[e] && moves_q[e] == MoveMax) begin
           wait_d[e] = 1'b0;
@@ -227,7 +219,6 @@ module sl_wd_kept
         good_d[e]      = alloc_ended_i && alloc_good_i;
         flag_d[e]      = 1'b0;
         taken_d[e]     = 1'b0;
-        stale_d[e]     = alloc_stale_i;
         pend_d[e]      = alloc_pend_i;
         restarted_d[e] = alloc_stepped_i;
         moves_d[e]     = '0;
@@ -247,7 +238,6 @@ module sl_wd_kept
       good_q    <= '0;
       flag_q    <= '0;
       taken_q   <= '0;
-      stale_q   <= '0;
       expired_q <= '0;
       restarted_q <= '0;
     end else begin
@@ -256,7 +246,6 @@ module sl_wd_kept
       good_q <= good_d;
       flag_q <= flag_d;
       taken_q <= taken_d;
-      stale_q <= stale_d;
       restarted_q <= restarted_d;
       for (int unsigned e = 0; e < E; e++) begin
         logic [DeadlineW-1:0] base;
@@ -399,7 +388,6 @@ module sl_wd_kept
   assign late_stream_o = late_stream_q;
   assign late_index_o  = late_index_q;
   assign late_good_o   = late_good_q;
-  assign late_stale_o  = |(stale_q & entry_hot(late_index_q));
 
   always_comb begin
     logic [E-1:0] hot;

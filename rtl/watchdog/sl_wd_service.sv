@@ -17,7 +17,6 @@ module sl_wd_service
     output logic         [   StreamW-1:0] svc_stream_o,
     input  sl_wd_end_e                    svc_end_i,
     input  logic                          svc_drop_i,
-    input  logic                          svc_stale_i,
     output logic                          ack_valid_o,
     output logic         [NumStreams-1:0] ack_hot_o,
     output logic                          ack_rearm_o,
@@ -26,7 +25,6 @@ module sl_wd_service
     input  logic         [   StreamW-1:0] late_stream_i,
     input  logic         [  KeptIdxW-1:0] late_index_i,
     input  logic                          late_good_i,
-    input  logic                          late_stale_i,
     output logic                          late_take_o,
     output logic                          late_done_o,
     output logic         [  KeptIdxW-1:0] late_done_index_o,
@@ -37,9 +35,8 @@ module sl_wd_service
     output logic         [   TimeNsW-1:0] handoff_close_o,
     input  logic                          alloc_valid_i,
     input  logic         [   StreamW-1:0] alloc_stream_i,
-    input  logic                          alloc_stale_i,
     input  logic         [  KeptIdxW-1:0] alloc_index_i,
-    // Windows dropped by a new configuration or a time step
+    // Commits, which drop open windows and clear the count, and time steps
     input  logic                          clear_valid_i,
     input  logic         [   StreamW-1:0] clear_stream_i,
     input  logic                          clear_all_i,
@@ -73,7 +70,8 @@ module sl_wd_service
   typedef enum logic [1:0] {
     OpLate,
     OpGood,
-    OpRearm
+    OpRearm,
+    OpClear
   } op_e;
 
   localparam int unsigned OffW = 35;
@@ -88,40 +86,49 @@ module sl_wd_service
   // ===========================================================================
 
   // One request a cycle is picked, the decided window offered by the store
-  // first, then the re-arm of the lowest stream, leaving out the streams
-  // already picked or in the pipeline. A re-arm that moves a window into the
-  // store waits while the store has no room for it. The pick is registered
-  // before the window is read. The streams in the pipeline are kept in a
-  // register that follows the stages, which keeps the decode of six stream
-  // numbers off the pick.
+  // first, then the re-arm or owed clear of the lowest stream, leaving out
+  // the streams already picked or in the pipeline. A re-arm that moves a
+  // window into the store waits while the store has no room for it. The pick
+  // is registered before the window is read. The streams in the pipeline are
+  // kept in a register that follows the stages, which keeps the decode of six
+  // stream numbers off the pick.
   logic [    Stages-1:0] stage_valid;
   logic [   StreamW-1:0] stage_stream  [Stages];
   logic [NumStreams-1:0] busy_q;
   logic [NumStreams-1:0] busy_enter;
   logic [NumStreams-1:0] busy_leave;
+  logic [NumStreams-1:0] clear_req_q;
+  logic [NumStreams-1:0] pre_q;
+  logic [NumStreams-1:0] after_q;
+  logic [NumStreams-1:0] rearm_ok;
+  logic [NumStreams-1:0] clear_ok;
   logic [NumStreams-1:0] any_free;
   logic [NumStreams-1:0] late_hot;
   logic [NumStreams-1:0] any_hot;
   logic                  late_free;
   logic [     StreamW:0] any_pick;
+  logic                  any_clear;
   logic                  stall;
   logic                  pick_valid_q;
   logic [   StreamW-1:0] pick_stream_q;
   op_e                   pick_op_q;
   logic [  KeptIdxW-1:0] pick_index_q;
-  logic                  pick_stale_q;
 
+  // A stream that owes a clear re-arms only the window declared before it
   always_comb begin
     late_free = late_valid_i && !busy_q[late_stream_i];
     late_hot  = NumStreams'(1) << late_stream_i;
-    any_free  = svc_rearm_i & ~(svc_pending_i &{NumStreams{!room_i}}) & ~busy_q;
+    rearm_ok  = svc_rearm_i & ~(svc_pending_i &{NumStreams{!room_i}}) & (~clear_req_q | pre_q);
+    clear_ok  = clear_req_q & ~pre_q;
+    any_free  = (rearm_ok | clear_ok) & ~busy_q;
     any_hot   = lowest_one(any_free);
     any_pick  = first_stream(any_free);
+    any_clear = |(any_hot & clear_ok);
   end
 
-  // A new pick enters, the last stage leaves when it acts, and a pick that a
-  // step clears leaves as well. A decided window is not cleared by a step,
-  // because its record in the store waits for it.
+  // A new pick enters, the last stage leaves when it acts, and a re-arm that
+  // a step clears at the pick leaves as well. A decided window and a clear
+  // stay, because a record in the store or an owed clear waits for them.
   always_comb begin
     busy_enter = '0;
     busy_leave = '0;
@@ -156,8 +163,7 @@ module sl_wd_service
     end
   end
 
-  // A decided window whose stream is committed before it is taken still
-  // gives its event, but changes no count. A step leaves it in its place.
+  // A commit in the cycle of the take drops the re-arm's link
   logic pick_clear;
 
   assign pick_clear = clear_valid_i && clear_stream_i == pick_stream_q;
@@ -168,15 +174,11 @@ module sl_wd_service
         pick_stream_q <= late_stream_i;
         pick_op_q     <= late_good_i ? OpGood : OpLate;
         pick_index_q  <= late_index_i;
-        pick_stale_q  <= late_stale_i || (clear_valid_i && clear_stream_i == late_stream_i);
       end else begin
         pick_stream_q <= any_pick[StreamW-1:0];
-        pick_op_q     <= OpRearm;
+        pick_op_q     <= any_clear ? OpClear : OpRearm;
         pick_index_q  <= '0;
-        pick_stale_q  <= 1'b0;
       end
-    end else begin
-      pick_stale_q <= pick_stale_q || pick_clear;
     end
   end
 
@@ -207,18 +209,16 @@ module sl_wd_service
   // Stage 0 has the window from the RAM, stage 1 the offsets, stage 2 the low
   // halves of the sums, stage 3 the full sums and stage 4 acts. A re-arm of a
   // stream that is committed or stepped meanwhile re-arms nothing, but still
-  // gives its missing event and moves its window into the store. Its end
-  // still counts after a step, and is void after a commit. The drop bit
-  // gates only a re-arm, and a decided window carries it unread.
+  // gives its missing event and moves its window into the store, and its end
+  // counts in its place, ahead of a commit's clear. A clear acts as a
+  // satisfied window that gives no event, no link and no acknowledgement. The
+  // drop bit gates only a re-arm, and the other operations carry it unread.
   logic [Stages-1:0] kill;
-  logic [Stages-1:0] void_kill;
   logic [Stages-1:0] drop_q;
-  logic [Stages-1:0] void_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Stages; i++) begin
-      void_kill[i] = clear_valid_i && clear_stream_i == stage_stream[i];
-      kill[i]      = clear_all_i || void_kill[i];
+      kill[i] = clear_all_i || (clear_valid_i && clear_stream_i == stage_stream[i]);
     end
   end
 
@@ -277,20 +277,15 @@ module sl_wd_service
     if (!rst_n_i) begin
       stage_valid <= '0;
       drop_q      <= '0;
-      void_q      <= '0;
     end else if (!stall) begin
       stage_valid[0] <= take;
-      drop_q[0] <= svc_drop_i || pick_clear;
-      void_q[0]      <= (pick_op_q != OpRearm) ? (pick_stale_q || pick_clear) :
-          (svc_stale_i || pick_clear);
+      drop_q[0]      <= svc_drop_i || pick_clear;
       for (int unsigned i = 1; i < Stages; i++) begin
         stage_valid[i] <= stage_valid[i-1];
         drop_q[i]      <= drop_q[i-1] || kill[i-1];
-        void_q[i]      <= void_q[i-1] || void_kill[i-1];
       end
     end else begin
       drop_q <= drop_q | kill;
-      void_q <= void_q | void_kill;
     end
   end
 
@@ -336,7 +331,6 @@ module sl_wd_service
 
   logic                     act;
   logic                     dropped;
-  logic                     voided;
   logic       [StreamW-1:0] act_stream;
   op_e                      act_op;
   sl_wd_end_e               act_end;
@@ -350,7 +344,6 @@ module sl_wd_service
 
   assign act = stage_valid[Stages-1];
   assign dropped = drop_q[Stages-1] || kill[Stages-1];
-  assign voided = void_q[Stages-1] || void_kill[Stages-1];
   assign act_stream = stage_stream[Stages-1];
   assign act_op = op_q[Stages-1];
   assign act_end = end_q[Stages-1];
@@ -376,8 +369,10 @@ module sl_wd_service
   // count when none waits. A decided record joins its own end and its ends
   // to the record before it, or to the count when it is the oldest. The ends
   // join associatively, so the count follows the window order whatever the
-  // order of the decisions. A step leaves the lists as they are, because
-  // every window that closed before it still ends in its place.
+  // order of the decisions. A commit's clear joins as a satisfied window,
+  // behind every window declared before the commit. Steps and commits leave
+  // the lists as they are, because every window that closed before them
+  // still ends in its place.
   typedef struct packed {
     logic             good;
     logic [MissW-1:0] head;
@@ -389,10 +384,14 @@ module sl_wd_service
     logic [KeptIdxW-1:0] index;
   } link_t;
 
+  // A record keeps the alarm settings of its window, because the window state
+  // holds those of a later commit once the stream has been armed again
   typedef struct packed {
-    ends_t after;
-    link_t older;
-    link_t newer;
+    ends_t              after;
+    link_t              older;
+    link_t              newer;
+    logic               critical;
+    logic [ThreshW-1:0] thresh;
   } record_t;
 
   record_t                  record_q       [KeptEntries];
@@ -400,9 +399,8 @@ module sl_wd_service
   logic    [  KeptIdxW-1:0] newest_index_q [ NumStreams];
 
   // The acting stream's list is read two stages ahead and the ends a stage
-  // ahead. No other action of the stream can change them meanwhile, a record
-  // moved in is linked within a cycle of its re-arm, and a clear drops the
-  // action.
+  // ahead. No other action of the stream can change them meanwhile, and a
+  // record moved in is linked within a cycle of its re-arm.
   link_t                    target_q;
   link_t                    target_act_q;
   link_t                    newer_read_q;
@@ -411,6 +409,8 @@ module sl_wd_service
   logic    [     MissW-1:0] target_head_q;
   ends_t                    own_ends_q;
   logic    [     MissW-1:0] tail_in_q;
+  logic                     own_critical_q;
+  logic    [   ThreshW-1:0] own_thresh_q;
 
   // Record by index, by AND and OR, because an index of KeptIdxW bits can
   // pass the last record
@@ -437,7 +437,7 @@ module sl_wd_service
   always_ff @(posedge clk_i) begin
     if (!stall) begin
       // Stage 2: a record's neighbours, or the stream's newest record
-      if (op_q[Stages-3] == OpRearm) begin
+      if (op_q[Stages-3] == OpRearm || op_q[Stages-3] == OpClear) begin
         target_q.valid <= newest_valid_q[stage_stream[Stages-3]];
         target_q.index <= newest_index_q[stage_stream[Stages-3]];
       end else begin
@@ -445,13 +445,15 @@ module sl_wd_service
       end
       newer_read_q <= links_read.newer;
 
-      // Stage 3: the ends to join and the count
+      // Stage 3: the ends to join, the count and the settings
       target_act_q <= target_q;
       newer_act_q <= newer_read_q;
       target_good_q <= target_q.valid && target_read.after.good;
       target_head_q <= target_read.after.head;
-      own_ends_q <= (op_q[Stages-2] == OpRearm) ? '0 : own_read.after;
+      own_ends_q <= (op_q[Stages-2] == OpRearm || op_q[Stages-2] == OpClear) ? '0 : own_read.after;
       tail_in_q <= target_q.valid ? target_read.after.tail : miss_q[stage_stream[Stages-2]];
+      own_critical_q <= own_read.critical;
+      own_thresh_q <= own_read.thresh;
     end
   end
 
@@ -469,6 +471,7 @@ module sl_wd_service
   logic              reach_join;
   logic              reach_lead;
   logic              reach;
+  logic              critical;
   logic  [MissW-1:0] thresh;
   logic  [MissW-1:0] run;
   ends_t             joined;
@@ -477,41 +480,114 @@ module sl_wd_service
   // decided, join the target's ends.
   //
   // A run alarms once, when the count reaches the threshold in window order,
-  // and so only once every window back to the last satisfied one has ended.
-  // The misses of a summary that follow a good window in it have a known
-  // count, and are checked as they join. Its leading misses do not, until
-  // the window ahead of them ends. A miss that joins the count, or a
+  // and so only once every window back to the last satisfied one or clear
+  // has ended. The misses of a summary that follow a good window in it have
+  // a known count, and are checked as they join. Its leading misses do not,
+  // until the window ahead of them ends. A miss that joins the count, or a
   // summary that holds a good window, is checked against the run it joins.
   // A decided good record makes the leading misses of its own ends known,
   // and they are checked from zero.
+  //
+  // A decided record is judged by its own settings. A clear lies between any
+  // two windows of different settings, so a run that it completes, and its
+  // own leading misses, lie within them.
   always_comb begin
-    thresh      = MissW'(act_win.thresh);
-    own_good    = act_op == OpGood || (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
-    known       = own_good || missing;
-    decided     = act_op != OpRearm;
-    apply       = do_step && !voided && known;
-    run         = miss_run(tail_in_q, own_ends_q.head);
+    decided = act_op == OpLate || act_op == OpGood;
+    critical = decided ? own_critical_q : act_win.critical;
+    thresh = MissW'(decided ? own_thresh_q : act_win.thresh);
+    own_good    = act_op == OpGood || act_op == OpClear ||
+        (act_op == OpRearm && act_end == EndGood && !act_win.quiet);
+    known = own_good || missing;
+    apply = do_step && known;
+    run = miss_run(tail_in_q, own_ends_q.head);
     joined.good = target_good_q || own_good || own_ends_q.good;
     joined.head = (target_good_q || own_good) ? target_head_q : run;
     joined.tail = (own_good || own_ends_q.good) ? own_ends_q.tail : run;
-    left_known  = !target_act_q.valid || target_good_q;
-    reach_join  = missing && left_known && tail_in_q < thresh && run >= thresh;
-    reach_lead  = own_good && own_ends_q.head >= thresh;
-    reach       = reach_join || reach_lead;
+    left_known = !target_act_q.valid || target_good_q;
+    reach_join = missing && left_known && tail_in_q < thresh && run >= thresh;
+    reach_lead = own_good && own_ends_q.head >= thresh;
+    reach = reach_join || reach_lead;
   end
 
-  // Links of a window moved into the store, a cycle after its re-arm acted.
-  // A window whose stream was cleared after its close joins no list.
-  link_t handoff_older_q;
-  logic  alloc_link;
+  // Links and settings of a window moved into the store, a cycle after its
+  // re-arm acted
+  link_t               handoff_older_q;
+  logic                handoff_critical_q;
+  logic  [ThreshW-1:0] handoff_thresh_q;
 
   always_ff @(posedge clk_i) begin
     if (do_step) begin
-      handoff_older_q <= target_act_q;
+      handoff_older_q    <= target_act_q;
+      handoff_critical_q <= act_win.critical;
+      handoff_thresh_q   <= act_win.thresh;
     end
   end
 
-  assign alloc_link = alloc_valid_i && !alloc_stale_i;
+  // ===========================================================================
+  // Clears owed by commits
+  // ===========================================================================
+
+  // A commit's clear goes behind every window declared before it. When the
+  // stream has nothing waiting and nothing under way, the count is cleared
+  // at once. Otherwise a clear is owed, behind the stream's re-arm when one
+  // waits (pre). A window declared while the clear is owed puts a second
+  // clear behind its re-arm (after), so a stream owes at most
+  // [re-arm] clear [re-arm clear]. Commits with no declared window between
+  // them owe one clear. Only one operation of a stream is in the pipeline at
+  // a time, so the owed state moves on when its operation acts. A re-arm
+  // acts after its pick unless a step drops the pick.
+  logic [NumStreams-1:0] clear_hit;
+  logic [NumStreams-1:0] clear_done;
+  logic [NumStreams-1:0] rearm_done;
+  logic                  direct;
+
+  always_comb begin
+    clear_hit = clear_valid_i ? NumStreams'(1) << clear_stream_i : '0;
+    clear_done = (do_step && act_op == OpClear) ? ack_hot_o : '0;
+    rearm_done = (do_step && act_op == OpRearm) ? ack_hot_o : '0;
+    direct     = clear_valid_i && !newest_valid_q[clear_stream_i] &&
+        !svc_rearm_i[clear_stream_i] && !busy_q[clear_stream_i] &&
+        !clear_req_q[clear_stream_i] && !(alloc_valid_i && alloc_stream_i == clear_stream_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      clear_req_q <= '0;
+      pre_q       <= '0;
+      after_q     <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        logic owed;
+        logic pre;
+        logic after;
+        logic waiting;
+        owed    = clear_req_q[s];
+        pre     = pre_q[s] && !rearm_done[s];
+        after   = after_q[s];
+        waiting = svc_rearm_i[s] && !rearm_done[s];
+        if (clear_done[s]) begin
+          owed  = after_q[s];
+          pre   = after_q[s];
+          after = 1'b0;
+        end
+        if (clear_hit[s] && !direct) begin
+          if (!owed) begin
+            owed = 1'b1;
+            pre  = waiting;
+          end else if (!pre && waiting) begin
+            after = 1'b1;
+          end
+        end
+        clear_req_q[s] <= owed;
+        pre_q[s]       <= pre;
+        after_q[s]     <= after;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lists and counts
+  // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -547,8 +623,14 @@ module sl_wd_service
       end
 
       // A record joins its stream's list as the newest
-      if (alloc_link) begin
-        record_q[alloc_index_i] <= '{after: '0, older: handoff_older_q, newer: '0};
+      if (alloc_valid_i) begin
+        record_q[alloc_index_i] <= '{
+            after: '0,
+            older: handoff_older_q,
+            newer: '0,
+            critical: handoff_critical_q,
+            thresh: handoff_thresh_q
+        };
         if (handoff_older_q.valid) begin
           record_q[handoff_older_q.index].newer <= '{valid: 1'b1, index: alloc_index_i};
         end
@@ -556,10 +638,9 @@ module sl_wd_service
         newest_index_q[alloc_stream_i] <= alloc_index_i;
       end
 
-      // A commit drops its stream's list and count
-      if (clear_valid_i) begin
-        miss_q[clear_stream_i]         <= '0;
-        newest_valid_q[clear_stream_i] <= 1'b0;
+      // A commit of an idle stream clears its count at once
+      if (direct) begin
+        miss_q[clear_stream_i] <= '0;
       end
     end
   end
@@ -597,7 +678,7 @@ module sl_wd_service
   assign cnt_o = '{stream: act_stream, index: CntMissing};
 
   // A window that closed with pending frames moves into the store, also when
-  // its stream was cleared meanwhile. The store frees a decided window's
+  // its stream was committed meanwhile. The store frees a decided window's
   // record once its end is applied.
   assign handoff_valid_o = do_step && (act_op == OpRearm) && (act_end == EndPending);
   assign handoff_stream_o = act_stream;
@@ -627,10 +708,11 @@ module sl_wd_service
     end
   end
 
+  // The stream state takes only the acknowledgement of a re-arm
   assign ack_valid_o = do_step;
   assign ack_rearm_o = (act_op == OpRearm);
 
-  assign alarm_valid_o = apply && reach && act_win.critical && (act_win.thresh != '0);
+  assign alarm_valid_o = apply && reach && critical && (thresh != '0);
   assign alarm_stream_o = act_stream;
 
   // ===========================================================================
@@ -655,8 +737,31 @@ module sl_wd_service
 
   // A record is linked in the cycle after the re-arm that moved it
   `SL_ASSERT(a_alloc_after_handoff, alloc_valid_i |-> $past(handoff_valid_o), clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_lists_apart, apply && decided && alloc_link && alloc_stream_i == act_stream,
+  `SL_ASSERT_NEVER(a_lists_apart, apply && decided && alloc_valid_i && alloc_stream_i == act_stream,
                    clk_i, rst_n_i)
+
+  // Owed clears. A clear is never picked ahead of the re-arm declared before
+  // it, and a re-arm of a stream that owes a clear is picked only as that
+  // re-arm. The waiting re-arm of pre and after stays requested until it acts.
+  logic pick_enter;
+  logic pick_owed;
+
+  assign pick_enter = !stall && !clear_all_i && !late_free && any_pick[StreamW];
+  assign pick_owed  = clear_req_q[any_pick[StreamW-1:0]];
+
+  `SL_ASSERT_NEVER(a_clear_pick_pre, pick_enter && any_clear && pre_q[any_pick[StreamW-1:0]],
+                   clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_clear_pick_owed, pick_enter && any_clear && !pick_owed, clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_rearm_pick_owed,
+                   pick_enter && !any_clear && pick_owed && !pre_q[any_pick[StreamW-1:0]], clk_i,
+                   rst_n_i)
+  `SL_ASSERT_NEVER(a_pre_owed, |(pre_q & ~clear_req_q), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_after_owed, |(after_q & ~(clear_req_q & ~pre_q)), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_pre_waits, |(pre_q & ~svc_rearm_i), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_after_waits, |(after_q & ~svc_rearm_i), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_clear_act_owed, |(clear_done & ~clear_req_q), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_direct_idle, direct && (|(busy_enter & clear_hit)), clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_direct_apply, direct && act && act_stream == clear_stream_i, clk_i, rst_n_i)
 
 `ifndef SYNTHESIS
   // Records on a list and their streams, kept for the checks below
@@ -671,14 +776,9 @@ module sl_wd_service
       if (apply && decided) begin
         sim_listed_q[index_q[Stages-1]] <= 1'b0;
       end
-      if (alloc_link) begin
+      if (alloc_valid_i) begin
         sim_listed_q[alloc_index_i] <= 1'b1;
         sim_owner_q[alloc_index_i]  <= alloc_stream_i;
-      end
-      if (clear_valid_i) begin
-        for (int unsigned e = 0; e < KeptEntries; e++) begin
-          if (sim_owner_q[e] == clear_stream_i) sim_listed_q[e] <= 1'b0;
-        end
       end
     end
   end
@@ -707,7 +807,7 @@ module sl_wd_service
       a_newer_listed,
       !(apply && decided && newer_act_q.valid) || (sim_listed_q[newer_act_q.index] && sim_owner_q[newer_act_q.index] == act_stream),
       clk_i, rst_n_i)
-  `SL_ASSERT_NEVER(a_alloc_listed, alloc_link && sim_listed_q[alloc_index_i], clk_i, rst_n_i)
+  `SL_ASSERT_NEVER(a_alloc_listed, alloc_valid_i && sim_listed_q[alloc_index_i], clk_i, rst_n_i)
   `SL_ASSERT(a_newest_listed, sim_newest_good, clk_i, rst_n_i)
 
   // Whether the last run of the count, and of each summary that holds a
@@ -744,21 +844,23 @@ module sl_wd_service
           sim_count_hit_q[act_stream] <= sim_joined_hit;
         end
       end
-      if (alloc_link) begin
+      if (alloc_valid_i) begin
         sim_tail_hit_q[alloc_index_i] <= 1'b0;
       end
-      if (clear_valid_i) begin
+      if (direct) begin
         sim_count_hit_q[clear_stream_i] <= 1'b0;
       end
     end
   end
 
   // Every run crosses the threshold at one join only, and a run with a known
-  // count stands at the threshold or above exactly when it has crossed it
+  // count stands at the threshold or above exactly when it has crossed it.
+  // The tail that a decided record carries over from its own ends may follow
+  // a clear, and was checked against its own settings when it joined.
   `SL_ASSERT_NEVER(a_run_crossed_once, apply && reach_join && sim_left_hit, clk_i, rst_n_i)
   `SL_ASSERT(
       a_run_crossed_known,
-      !(apply && sim_joined_known && thresh != '0) || sim_joined_hit == (joined.tail >= thresh),
+      !(apply && sim_joined_known && thresh != '0 && !(decided && own_ends_q.good)) || sim_joined_hit == (joined.tail >= thresh),
       clk_i, rst_n_i)
 `endif
 

@@ -35,7 +35,6 @@ module sl_wd_streams
     input  logic           [   StreamW-1:0] svc_stream_i,
     output sl_wd_end_e                      svc_end_o,
     output logic                            svc_drop_o,
-    output logic                            svc_stale_o,
     // Windows closed with pending frames, moved into the store at their
     // re-arm
     input  logic                            handoff_valid_i,
@@ -48,7 +47,6 @@ module sl_wd_streams
     output logic           [     PendW-1:0] alloc_pend_o,
     output logic                            alloc_ended_o,
     output logic                            alloc_good_o,
-    output logic                            alloc_stale_o,
     output logic                            alloc_stepped_o,
     output logic           [   TimeNsW-1:0] alloc_close_o,
     // Registered outcomes toward the store
@@ -73,13 +71,12 @@ module sl_wd_streams
   } slot_t;
 
   // A window that closed with pending frames waits here until its re-arm
-  // moves it into the store. It may end meanwhile, good or failed. A commit
-  // marks it stale and a step restarts its bound.
+  // moves it into the store. It may end meanwhile, good or failed. A step
+  // restarts its bound.
   typedef struct packed {
     logic              valid;
     logic              ended;
     logic              good;
-    logic              stale;
     logic              stepped;
     logic [WdWinW-1:0] tag;
     logic [PendW-1:0]  pend;
@@ -111,8 +108,6 @@ module sl_wd_streams
   logic           [NumStreams-1:0] quiet_q;
   logic           [NumStreams-1:0] drop_q;
   logic           [NumStreams-1:0] drop_d;
-  logic           [NumStreams-1:0] stale_q;
-  logic           [NumStreams-1:0] stale_d;
   logic           [NumStreams-1:0] svc_rearm_q;
   sl_wd_end_e                      svc_end_q        [NumStreams];
   logic           [NumStreams-1:0] missing_q;
@@ -202,7 +197,6 @@ module sl_wd_streams
       armed_d[s]     = armed_q[s];
       quiet_d[s]     = quiet_q[s];
       drop_d[s]      = drop_q[s];
-      stale_d[s]     = stale_q[s];
       svc_rearm_d[s] = svc_rearm_q[s];
       svc_end_d[s]   = svc_end_q[s];
       missing_d[s]   = 1'b0;
@@ -263,7 +257,6 @@ module sl_wd_streams
               valid: 1'b1,
               ended: 1'b0,
               good: 1'b0,
-              stale: 1'b0,
               stepped: 1'b0,
               tag: tag_q[s],
               pend: cur_d[s].pend
@@ -291,8 +284,8 @@ module sl_wd_streams
       // its tag bounds how far the tag moves while a closed window waits for
       // its re-arm.
       // A closed window keeps waiting for its outcomes, and missing events of
-      // windows already retired still go out. After a step their ends still
-      // count in window order, after a commit they count no more.
+      // windows already retired still go out. Their ends still count in
+      // window order, ahead of a commit's clear of the count.
       if (clear_all_i || (clear_valid_i && clear_stream_i == id)) begin
         cur_d[s]   = '0;
         next_d[s]  = '0;
@@ -304,17 +297,12 @@ module sl_wd_streams
       if (clear_all_i) begin
         closed_d[s].stepped = 1'b1;
       end
-      if (clear_valid_i && clear_stream_i == id) begin
-        closed_d[s].stale = 1'b1;
-        stale_d[s]        = 1'b1;
-      end
 
       // A re-arm left at a clear is still served for its event and its move
       // into the store, but re-arms nothing. The stream is armed again only
       // once it is done.
       if (!svc_rearm_d[s]) begin
-        drop_d[s]  = 1'b0;
-        stale_d[s] = 1'b0;
+        drop_d[s] = 1'b0;
       end
     end
   end
@@ -324,7 +312,6 @@ module sl_wd_streams
       armed_q     <= '0;
       quiet_q     <= '0;
       drop_q      <= '0;
-      stale_q     <= '0;
       svc_rearm_q <= '0;
       missing_q   <= '0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
@@ -338,7 +325,6 @@ module sl_wd_streams
       armed_q     <= armed_d;
       quiet_q     <= quiet_d;
       drop_q      <= drop_d;
-      stale_q     <= stale_d;
       svc_rearm_q <= svc_rearm_d;
       missing_q   <= missing_d;
       cur_q       <= cur_d;
@@ -358,7 +344,6 @@ module sl_wd_streams
   // record also when it was decided on its way.
   closed_t             moved;
   logic                moved_hit;
-  logic                moved_commit;
   logic    [PendW-1:0] moved_pend;
 
   always_comb begin
@@ -366,7 +351,6 @@ module sl_wd_streams
     moved_hit       = oc_valid_q && oc_q.stream == handoff_stream_q && moved.valid &&
         !moved.ended && oc_q.window == moved.tag;
     moved_pend = moved_hit ? pend_dec(moved.pend) : moved.pend;
-    moved_commit = clear_valid_i && clear_stream_i == handoff_stream_q;
     alloc_next_o = handoff_q;
     alloc_valid_o = handoff_q && moved.valid;
     alloc_stream_o = handoff_stream_q;
@@ -374,7 +358,6 @@ module sl_wd_streams
     alloc_pend_o = moved_pend;
     alloc_ended_o = moved.ended || (moved_hit && (oc_good || moved_pend == '0));
     alloc_good_o = moved.good || (moved_hit && oc_good);
-    alloc_stale_o = moved.stale || moved_commit;
     alloc_stepped_o = moved.stepped || clear_all_i;
     alloc_close_o = handoff_close_q;
   end
@@ -416,7 +399,6 @@ module sl_wd_streams
   assign svc_rearm_o = svc_rearm_q;
   assign svc_end_o   = svc_end_q[svc_stream_i];
   assign svc_drop_o  = drop_q[svc_stream_i];
-  assign svc_stale_o = stale_q[svc_stream_i];
   assign armed_o     = armed_q;
   assign tag_o       = tag_q;
 
