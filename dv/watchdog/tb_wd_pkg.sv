@@ -229,10 +229,12 @@ package tb_wd_pkg;
     order_fill_e fill;
     wd_frame     frames      [$];
     longint      planned_end;
+    // Settings in force at the close, by which its run is judged
+    bit          critical;
+    int          thresh;
     // Known once every outcome has come
     longint      end_ns;
     bit          missing;
-    bit          counts;
     longint      applied;
   endclass
 

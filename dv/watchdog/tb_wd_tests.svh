@@ -1190,8 +1190,8 @@ task automatic test_pending();
   run_until(close + PendBound + 500);
   expect_late("commit", 3, close, failing.oc_ns, failing.oc_ns + 80);
   reg_expect(count_reg(3, CntMissing), 32'h1);
-  // The count was cleared by the commit, and a window closed before it
-  // changes the count no more
+  // The window closed before the commit counts its miss in its place, and
+  // the commit's clear behind it leaves the count at 0
   expect_misses(3, 0);
   stop_stream(3);
 
@@ -1745,9 +1745,10 @@ order_window order_windows     [int] [$];
 bit          order_critical    [int];
 int          order_thresh      [int];
 // Commits and re-arming steps of a stream, at order_break_at. A commit
-// clears the count, and windows that closed before it and end after it
-// change no count. A step restarts the bound of every window still waiting
-// that closed before order_break_close, the time before the step.
+// clears the count in window order, behind every window that closed before
+// order_break_close, the time of the commit. A step restarts the bound of
+// every window still waiting that closed before order_break_close, the time
+// before the step.
 longint      order_break_at    [int] [$];
 longint      order_break_close [int] [$];
 bit          order_break_clear [int] [$];
@@ -1832,18 +1833,18 @@ function automatic void order_end(order_window w);
 endfunction
 
 // The count of a stream replayed in window order up to a time. Each end is
-// applied once every earlier end is known. The alarm of a run is due once
-// the window at which the count reaches the threshold, and every window
-// back to the last satisfied one or the commit, has ended, although an
-// earlier window may still wait. It is lost when that moment comes after
-// the next commit. A step keeps every window in its place. It lands in a
-// gap, so no window is open across it.
+// applied once every earlier end is known, and so is the clear of a commit,
+// which follows every window that closed before it. The alarm of a run is
+// due once the window at which the count reaches the threshold, and every
+// window back to the last satisfied one or the commit, has ended, although
+// an earlier window may still wait. The run is judged by the settings in
+// force at its closes. A step keeps every window in its place. It lands in
+// a gap, so no window is open across it.
 function automatic void order_replay(int stream, longint upto, ref longint at[$], ref int value[$],
                                      ref longint alarm_at[$], ref longint alarm_index[$]);
   int     count = 0;
   longint chain = 0;
   longint known = 0;
-  longint epoch = -1;
   int     next = 0;
 
   at.delete();
@@ -1852,73 +1853,44 @@ function automatic void order_replay(int stream, longint upto, ref longint at[$]
   alarm_index.delete();
   foreach (order_windows[stream][i]) begin
     order_window w = order_windows[stream][i];
-    longint      applied;
     if (w.close > upto) break;
-    order_end(w);
-    applied = (w.end_ns > chain) ? w.end_ns : chain;
 
-    // Commits before this end
-    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= applied &&
-           order_break_at[stream][next] <= upto) begin
+    // Clears of the commits before this close
+    while (next < order_break_at[stream].size() && order_break_close[stream][next] <= w.close) begin
       if (order_break_clear[stream][next]) begin
+        if (order_break_at[stream][next] > chain) chain = order_break_at[stream][next];
         count = 0;
-        at.push_back(order_break_at[stream][next]);
+        known = order_break_at[stream][next];
+        at.push_back(chain);
         value.push_back(0);
-        epoch   = order_break_close[stream][next];
-        chain   = 0;
-        applied = w.end_ns;
       end
       next++;
     end
-    w.applied = applied;
-    w.counts  = (w.close >= epoch);
-    if (!w.counts) continue;
-    if (!w.missing) count = 0;
-    else if (count < 255) count++;
-    at.push_back(applied);
-    value.push_back(count);
-    chain = applied;
-  end
-  while (next < order_break_at[stream].size() && order_break_at[stream][next] <= upto) begin
-    if (order_break_clear[stream][next]) begin
-      at.push_back(order_break_at[stream][next]);
-      value.push_back(0);
-    end
-    next++;
-  end
 
-  // Alarms, each when its run's count is known
-  count = 0;
-  next  = 0;
-  foreach (order_windows[stream][i]) begin
-    order_window w = order_windows[stream][i];
-    longint      cut = 64'h7FFF_FFFF_FFFF_FFFF;
-    if (w.close > upto) break;
-    while (next < order_break_at[stream].size() && order_break_at[stream][next] <= w.close) begin
-      if (order_break_clear[stream][next]) begin
-        count = 0;
-        known = 0;
-      end
-      next++;
-    end
-    for (int b = next; b < order_break_at[stream].size(); b++) begin
-      if (order_break_clear[stream][b]) begin
-        cut = order_break_at[stream][b];
-        break;
-      end
-    end
+    order_end(w);
+    w.applied = (w.end_ns > chain) ? w.end_ns : chain;
     if (!w.missing) begin
       count = 0;
       known = w.end_ns;
-      continue;
+    end else begin
+      if (w.end_ns > known) known = w.end_ns;
+      if (count < 255) count++;
+      if (w.critical && w.thresh != 0 && count == w.thresh) begin
+        alarm_at.push_back(known);
+        alarm_index.push_back(w.index);
+      end
     end
-    if (w.end_ns > known) known = w.end_ns;
-    if (count < 255) count++;
-    if (order_critical[stream] && order_thresh[stream] != 0 && count == order_thresh[stream] &&
-        known < cut) begin
-      alarm_at.push_back(known);
-      alarm_index.push_back(w.index);
+    at.push_back(w.applied);
+    value.push_back(count);
+    chain = w.applied;
+  end
+  while (next < order_break_at[stream].size() && order_break_at[stream][next] <= upto) begin
+    if (order_break_clear[stream][next]) begin
+      if (order_break_at[stream][next] > chain) chain = order_break_at[stream][next];
+      at.push_back(chain);
+      value.push_back(0);
     end
+    next++;
   end
 endfunction
 
@@ -1990,6 +1962,8 @@ function automatic void order_plan(int streams[$], longint k_from[$], longint k_
       w.stream = streams[i];
       w.index  = k;
       w.close  = sched[streams[i]].close_of(k);
+      w.critical = order_critical[streams[i]];
+      w.thresh = order_thresh[streams[i]];
       order_windows[streams[i]].push_back(w);
       for (int j = 0; j <= all.size(); j++) begin
         if (j == all.size() || all[j].close > w.close) begin
@@ -2133,9 +2107,8 @@ function automatic void order_show(int stream, longint from_ns, longint to_ns);
     if ((w.close < from_ns || w.close > to_ns) && (w.end_ns < from_ns || w.end_ns > to_ns)) begin
       continue;
     end
-    $display("  stream %0d window %0d: close %0d, %s, %s at %0d, applied %0d%s", stream, w.index,
-             w.close, w.fill.name(), w.missing ? "missing" : "good", w.end_ns, w.applied,
-             w.counts ? "" : ", counts nothing");
+    $display("  stream %0d window %0d: close %0d, %s, %s at %0d, applied %0d", stream, w.index,
+             w.close, w.fill.name(), w.missing ? "missing" : "good", w.end_ns, w.applied);
     foreach (w.frames[j]) begin
       $display("    frame on port %0d, %s outcome at %0d", w.frames[j].port,
                w.frames[j].outcome.name(), w.frames[j].oc_ns);
@@ -2248,8 +2221,9 @@ function automatic bit order_in_gaps(int streams[$], longint time_ns, longint af
   return 1'b1;
 endfunction
 
-// Alarms, stop requests, WD_ALARM reads and missing flags against the model
-function automatic void order_check(int list[OrderStreams]);
+// Alarms, stop requests, WD_ALARM reads and missing flags against the model.
+// The random test must also see a window end ahead of an earlier one.
+function automatic void order_check(int list[$], bit need_overtaken = 1'b1);
   int     due_stream[$];
   longint due_at    [$];
   longint due_index [$];
@@ -2410,7 +2384,9 @@ function automatic void order_check(int list[OrderStreams]);
            due_at.size(), order_stop_at.size(), order_rises.size(), worst);
   $display("alarms sharing the stop request of an earlier one: %0d", shared);
   $display("missing flags: worst latency %0d ns from the window's end", flag_worst);
-  if (overtaken == 0) fail("no window ended ahead of an earlier one of its stream");
+  if (need_overtaken && overtaken == 0) begin
+    fail("no window ended ahead of an earlier one of its stream");
+  end
 endfunction
 
 // Six streams of periods 1,024 to 1,200 ns, each window good at once, empty,
@@ -2552,7 +2528,9 @@ task automatic test_miss_order_random();
   if (order_quiet_reads < windows) begin
     fail($sformatf("only %0d quiet reads of WD_STATUS", order_quiet_reads));
   end
-  order_check(list);
+  streams.delete();
+  foreach (list[i]) streams.push_back(list[i]);
+  order_check(streams);
   finish_test(3000);
 endtask
 
