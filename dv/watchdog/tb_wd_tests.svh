@@ -2793,6 +2793,490 @@ task automatic test_miss_order_summary();
   finish_test(3000);
 endtask
 
+// ====================================================================
+// A commit's clear in window order
+// ====================================================================
+// Each phase runs streams of its own through the order model, with a period
+// of 1,024 ns and windows of 200 ns unless given. A waiting window holds an
+// on-time frame stamped 10 ns before its close, whose outcome comes
+// CommitLong after the close unless given. The streams are committed again
+// in the gap after a close, and stopped in the gap after their last window.
+localparam longint CommitPeriod = 1024;
+localparam longint CommitWidth = 200;
+localparam longint CommitLong = 1500;
+
+// Starts a stream for the order model, its windows from 3 us on
+task automatic commit_start(int stream, bit crit, int limit, longint period = CommitPeriod,
+                            longint width = CommitWidth, longint start = -1);
+  if (start < 0) start = engine + 3000;
+  configure(stream, start, period, width, 1, crit, limit);
+  order_break(stream, engine, engine, 1'b1);
+  order_checked[stream]      = -1;
+  order_commit_close[stream] = -1;
+  order_stop_close[stream]   = -1;
+endtask
+
+// Window k of a stream in the order model, with the settings in force now:
+// G holds a frame known good before the close, M no frame, and F or P a
+// waiting frame that fails or turns good after_ns after the close
+function automatic order_window commit_window(int stream, longint k, byte mark,
+                                              longint after_ns = CommitLong);
+  order_window w = new();
+  w.stream      = stream;
+  w.index       = k;
+  w.close       = sched[stream].close_of(k);
+  w.critical    = critical[stream];
+  w.thresh      = thresh[stream];
+  w.planned_end = w.close;
+  unique case (mark)
+    "G": begin
+      w.fill = FillGood;
+      open_frames(stream, k, k);
+    end
+    "M": w.fill = FillNone;
+    default: begin
+      w.fill = FillPending;
+      w.frames.push_back(close_frame(stream, k, 10, stream % NumPorts, (mark == "F") ? OcFail :
+                                     OcGood, after_ns + 10));
+      w.planned_end = w.close + after_ns;
+    end
+  endcase
+  order_windows[stream].push_back(w);
+  return w;
+endfunction
+
+// Windows from k on, one mark each
+function automatic void commit_windows(int stream, longint k, string marks);
+  for (int i = 0; i < marks.len(); i++) void'(commit_window(stream, k + i, marks[i]));
+endfunction
+
+// Commits a stream again with its schedule and new settings, and enters the
+// clear in the model at the write's response
+task automatic commit_again(int stream, bit crit, int limit, output longint at);
+  wd_sched sc = sched[stream];
+  configure(stream, sc.start, sc.period, sc.width, 1, crit, limit);
+  at = engine;
+  order_break(stream, at, at, 1'b1);
+  $display("stream %0d committed at %0d ns, critical %0d, threshold %0d", stream, at, crit, limit);
+endtask
+
+task automatic commit_stop(int stream);
+  stop_stream(stream);
+  order_break(stream, engine, engine, 1'b1);
+endtask
+
+// WD_STATUS against the model. The model must give the count that the
+// phase names, which guards the model itself.
+task automatic commit_status(string name, int stream, int named);
+  logic   [31:0] word;
+  longint        at = engine;
+  int            want = order_count_at(stream, at);
+  if (want != named) begin
+    fail($sformatf("%s at %0d ns: the model counts %0d misses, the phase %0d", name, at, want,
+                   named));
+  end
+  reg_read(stream_reg(stream, OffStatus), word);
+  if (int'(word[15:8]) != want) begin
+    fail($sformatf("%s at %0d ns: WD_STATUS 0x%08h, want %0d consecutive misses", name, at, word,
+                   want));
+    order_show(stream, at - 6000, at);
+  end
+endtask
+
+// Alarms due in the model against the moments that the phase names
+function automatic void commit_dues(string name, int stream, longint named[$]);
+  longint at         [$];
+  int     value      [$];
+  longint alarm_at   [$];
+  longint alarm_index[$];
+  order_replay(stream, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
+  if (alarm_at != named) begin
+    fail($sformatf("%s: the model has alarms due at %p ns, the phase at %p ns", name, alarm_at,
+                   named));
+  end
+  foreach (alarm_at[i]) $display("%s: alarm due at %0d ns", name, alarm_at[i]);
+endfunction
+
+// A read of WD_ALARM that names the stream since a time
+function automatic void commit_named(string name, int stream, longint from_ns);
+  foreach (order_field_at[i]) if (order_field_at[i] >= from_ns && order_field[i] == stream) return;
+  fail($sformatf("%s: no read of WD_ALARM named stream %0d after %0d ns", name, stream, from_ns));
+endfunction
+
+// One missing event per missing window of the model, carrying its close
+function automatic void commit_events(int list[$]);
+  foreach (list[i]) begin
+    int s = list[i];
+    int want = 0;
+    foreach (order_windows[s][j]) begin
+      order_window w = order_windows[s][j];
+      int          got = missing_count(s, w.close);
+      order_end(w);
+      if (got != int'(w.missing)) begin
+        fail($sformatf("stream %0d window %0d (close %0d): %0d missing events, want %0d", s,
+                       w.index, w.close, got, w.missing));
+      end
+      want += int'(w.missing);
+    end
+    if (missing_events[s] != want) begin
+      fail($sformatf("stream %0d: %0d missing events, want %0d", s, missing_events[s], want));
+    end
+  end
+endfunction
+
+// Case A, threshold 2: window 1 good, 2 empty, and 3 waits for a failure
+// that comes after a commit with the same settings in the gap after its
+// close. The run of 2 and 3 alarms at the failure, and the count starts
+// from 0 at window 4, which is held behind 3.
+task automatic commit_case_a(int stream, bit recommit);
+  string       name = recommit ? "case A" : "case A without a commit";
+  int          list   [$] = '{stream};
+  longint      close;
+  longint      at;
+  order_window held;
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 1, 2);
+  run_cycles(150);
+  commit_windows(stream, 0, "GGM");
+  held  = commit_window(stream, 3, "F");
+  close = sched[stream].close_of(3);
+  order_run(list, close + 150);
+  commit_status(name, stream, 1);
+  if (recommit) begin
+    commit_again(stream, 1, 2, at);
+    commit_status(name, stream, 1);
+  end
+  commit_windows(stream, 4, "GGG");
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, close + CommitLong + 150);
+  commit_status(name, stream, 0);
+  commit_named(name, stream, close + CommitLong);
+  order_run(list, sched[stream].close_of(6) + 150);
+  commit_status(name, stream, 0);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{held.frames[0].oc_ns});
+endtask
+
+// Case B, threshold 1: window 1 good, 2 waits for a good outcome that comes
+// 600 ns after the close of 3, which is empty, and the stream is committed
+// in the gap after that close. The run of window 3 alarms at the good
+// outcome of window 2.
+task automatic commit_case_b(int stream, bit recommit);
+  string       name = recommit ? "case B" : "case B without a commit";
+  int          list   [$] = '{stream};
+  longint      close;
+  longint      at;
+  order_window held;
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 1, 1);
+  run_cycles(150);
+  commit_windows(stream, 0, "GG");
+  held = commit_window(stream, 2, "P", CommitPeriod + 600);
+  void'(commit_window(stream, 3, "M"));
+  close = sched[stream].close_of(3);
+  order_run(list, close + 150);
+  commit_status(name, stream, 0);
+  if (recommit) begin
+    commit_again(stream, 1, 1, at);
+    commit_status(name, stream, 0);
+  end
+  commit_windows(stream, 4, "GGG");
+  order_run(list, close + 600 + 150);
+  commit_status(name, stream, recommit ? 0 : 1);
+  commit_named(name, stream, close + 600);
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 0);
+  order_run(list, sched[stream].close_of(6) + 150);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{held.frames[0].oc_ns});
+endtask
+
+task automatic commit_begin();
+  order_watch = 1'b1;
+  fork
+    order_monitor();
+  join_none
+endtask
+
+task automatic commit_end(int list[$]);
+  order_watch = 1'b0;
+  run_cycles(2);
+  order_check(list, 1'b0);
+  commit_events(list);
+  finish_test(3000);
+endtask
+
+task automatic test_commit_order_cases();
+  commit_begin();
+  commit_case_a(1, 1'b1);
+  commit_case_a(2, 1'b0);
+  commit_case_b(3, 1'b1);
+  commit_case_b(4, 1'b0);
+  commit_end('{1, 2, 3, 4});
+endtask
+
+// Window 1 is empty and window 2 waits for a failure, under the old
+// settings. The stream is committed with new ones in the gap after the close
+// of window 2, and windows 3 and 4 are empty. Each run of two misses alarms
+// only where its own settings give a threshold of 2 on a critical stream.
+task automatic commit_config(string name, int stream, bit crit_old, int limit_old, bit crit_new,
+                             int limit_new);
+  int          list   [$] = '{stream};
+  longint      close;
+  longint      at;
+  longint      named  [$];
+  order_window held;
+
+  $display("phase: %s, stream %0d, critical %0d and threshold %0d, then %0d and %0d", name,
+           stream, crit_old, limit_old, crit_new, limit_new);
+  commit_start(stream, crit_old, limit_old);
+  run_cycles(150);
+  commit_windows(stream, 0, "GM");
+  held  = commit_window(stream, 2, "F");
+  close = sched[stream].close_of(2);
+  order_run(list, close + 150);
+  commit_status(name, stream, 1);
+  commit_again(stream, crit_new, limit_new, at);
+  commit_status(name, stream, 1);
+  commit_windows(stream, 3, "MMG");
+  order_run(list, sched[stream].close_of(3) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, close + CommitLong + 150);
+  commit_status(name, stream, 1);
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 2);
+  order_run(list, sched[stream].close_of(5) + 150);
+  commit_status(name, stream, 0);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  if (crit_old && limit_old == 2) named.push_back(held.frames[0].oc_ns);
+  if (crit_new && limit_new == 2) named.push_back(sched_close(stream, 4));
+  commit_dues(name, stream, named);
+endtask
+
+task automatic test_commit_order_config();
+  commit_begin();
+  commit_config("critical, then not critical", 5, 1, 2, 0, 2);
+  commit_config("not critical, then critical", 6, 0, 2, 1, 2);
+  commit_config("threshold 3, then 2", 7, 1, 3, 1, 2);
+  commit_config("threshold 2, then 3", 8, 1, 2, 1, 3);
+  commit_end('{5, 6, 7, 8});
+endtask
+
+// Threshold 2: window 1 empty and window 2 waiting for a failure, committed
+// a given number of times in the gap after its close, then window 3 empty.
+// The run of 1 and 2 alarms at the failure, and window 3 starts a new run.
+task automatic commit_repeat_together(int stream, int commits);
+  string       name = $sformatf("%0d commits with no window between", commits);
+  int          list   [$] = '{stream};
+  longint      close;
+  longint      at;
+  order_window held;
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 1, 2);
+  run_cycles(150);
+  commit_windows(stream, 0, "GM");
+  held  = commit_window(stream, 2, "F");
+  close = sched[stream].close_of(2);
+  order_run(list, close + 150);
+  commit_status(name, stream, 1);
+  for (int i = 0; i < commits; i++) begin
+    commit_again(stream, 1, 2, at);
+    commit_status(name, stream, 1);
+  end
+  if (at + 300 > sched[stream].open_of(3)) fail($sformatf("%s: the commits reach window 3", name));
+  commit_windows(stream, 3, "MGG");
+  order_run(list, sched[stream].close_of(3) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, close + CommitLong + 150);
+  commit_status(name, stream, 1);
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 0);
+  order_run(list, sched[stream].close_of(5) + 150);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{held.frames[0].oc_ns});
+endtask
+
+// Threshold 2: window 2 waits for a failure across two commits, the first
+// after its close and the second after the close of window 3, which is
+// empty. Window 3 counts after the first clear and before the second, so
+// the empty windows 4 and 5 form a run of their own.
+task automatic commit_repeat_between(int stream);
+  string       name = "two commits with a window between";
+  int          list   [$] = '{stream};
+  longint      close;
+  longint      at;
+  order_window held;
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 1, 2);
+  run_cycles(150);
+  commit_windows(stream, 0, "GM");
+  held  = commit_window(stream, 2, "F");
+  close = sched[stream].close_of(2);
+  order_run(list, close + 150);
+  commit_status(name, stream, 1);
+  commit_again(stream, 1, 2, at);
+  commit_status(name, stream, 1);
+  void'(commit_window(stream, 3, "M"));
+  order_run(list, sched[stream].close_of(3) + 150);
+  commit_status(name, stream, 1);
+  commit_again(stream, 1, 2, at);
+  commit_status(name, stream, 1);
+  if (at + 100 > close + CommitLong) begin
+    fail($sformatf("%s: the failure came before the commit", name));
+  end
+  commit_windows(stream, 4, "MMG");
+  order_run(list, close + CommitLong + 150);
+  commit_status(name, stream, 0);
+  commit_named(name, stream, close + CommitLong);
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, sched[stream].close_of(5) + 150);
+  commit_status(name, stream, 2);
+  order_run(list, sched[stream].close_of(6) + 150);
+  commit_status(name, stream, 0);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{held.frames[0].oc_ns, sched_close(stream, 5)});
+endtask
+
+// Threshold 1: window 2 waits for a good outcome across two commits with the
+// empty window 3 between them. The run of window 3 follows the first commit,
+// so it alarms at its close while window 2 still waits.
+task automatic commit_repeat_run_between(int stream);
+  string  name = "a run between two commits, ahead of a waiting window";
+  int     list [$] = '{stream};
+  longint close;
+  longint at;
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 1, 1);
+  run_cycles(150);
+  commit_windows(stream, 0, "GG");
+  void'(commit_window(stream, 2, "P"));
+  close = sched[stream].close_of(2);
+  order_run(list, close + 150);
+  commit_status(name, stream, 0);
+  commit_again(stream, 1, 1, at);
+  commit_status(name, stream, 0);
+  void'(commit_window(stream, 3, "M"));
+  order_run(list, sched[stream].close_of(3) + 150);
+  commit_status(name, stream, 0);
+  commit_again(stream, 1, 1, at);
+  commit_status(name, stream, 0);
+  commit_windows(stream, 4, "GG");
+  order_run(list, close + CommitLong + 150);
+  commit_status(name, stream, 0);
+  order_run(list, sched[stream].close_of(5) + 150);
+  commit_status(name, stream, 0);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{sched_close(stream, 3)});
+endtask
+
+// Eight more streams than the store has records close a window at one
+// instant, from stream 16 on, each with a frame that turns good 1.5 us
+// later, so the re-arms of the last wait for records. The stream under test
+// closes 30 ns later, with window 1 empty and window 2 waiting for a failure
+// 1,850 ns after its close, and is committed while its re-arm waits. Window
+// 2 still moves into the store and completes the run.
+task automatic commit_repeat_store(int stream);
+  string       name = "a commit while the re-arm waits for a record";
+  int          list   [$] = '{stream};
+  int          fillers = int'(sl_wd_pkg::KeptEntries) + 8;
+  longint      base = engine + 5000;
+  longint      close;
+  longint      at;
+  longint      low_before = kept_low_cycles;
+  order_window held;
+
+  $display("phase: %s, stream %0d behind %0d streams", name, stream, fillers);
+  if (16 + fillers > stream) fail($sformatf("%s: too few streams for the fillers", name));
+  for (int s = 16; s < 16 + fillers; s++) configure(s, base, 10_000, 2000);
+  commit_start(stream, 1, 2, 10_000, 2000, base + 30);
+  run_cycles(150);
+  for (int s = 16; s < 16 + fillers; s++) begin
+    void'(close_frame(s, 2, 30 + 70 * ((s - 16) / NumPorts), s % NumPorts, OcGood, 1500));
+  end
+  commit_windows(stream, 0, "GM");
+  held  = commit_window(stream, 2, "F", 1850);
+  close = sched[stream].close_of(2);
+  order_run(list, close + 150);
+  commit_status(name, stream, 1);
+  if (!u_dut.u_streams.svc_rearm_q[stream]) begin
+    fail($sformatf("%s: the re-arm of stream %0d was not waiting at the commit", name, stream));
+  end
+  commit_again(stream, 1, 2, at);
+  commit_status(name, stream, 1);
+  $display("cycles in which a re-arm waited for records: %0d", kept_low_cycles - low_before);
+  if (kept_low_cycles == low_before) fail($sformatf("%s: no re-arm waited for records", name));
+  commit_windows(stream, 3, "GMG");
+  order_run(list, close + 1850 + 150);
+  commit_status(name, stream, 0);
+  commit_named(name, stream, close + 1850);
+  for (int s = 16; s < 16 + fillers; s++) begin
+    if (missing_count(s, sched[s].close_of(2)) != 0) begin
+      fail($sformatf("%s: window of stream %0d reported missing", name, s));
+    end
+    stop_stream(s);
+  end
+  order_run(list, sched[stream].close_of(3) + 150);
+  commit_status(name, stream, 0);
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, sched[stream].close_of(5) + 150);
+  commit_status(name, stream, 0);
+  commit_stop(stream);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, '{held.frames[0].oc_ns});
+endtask
+
+// A stream with three misses and nothing waiting reads 0 right after the
+// write's response of a commit, and again after it is stopped
+task automatic commit_repeat_idle(int stream);
+  string  name = "a commit of an idle stream";
+  int     list [$] = '{stream};
+  longint at;
+  longint none [$];
+
+  $display("phase: %s, stream %0d", name, stream);
+  commit_start(stream, 0, 0);
+  run_cycles(150);
+  commit_windows(stream, 0, "GMMM");
+  order_run(list, sched[stream].close_of(3) + 300);
+  commit_status(name, stream, 3);
+  commit_again(stream, 0, 0, at);
+  commit_status(name, stream, 0);
+  commit_windows(stream, 4, "MM");
+  order_run(list, sched[stream].close_of(4) + 150);
+  commit_status(name, stream, 1);
+  order_run(list, sched[stream].close_of(5) + 300);
+  commit_status(name, stream, 2);
+  commit_stop(stream);
+  commit_status(name, stream, 0);
+  order_run(list, engine + 300);
+  commit_dues(name, stream, none);
+endtask
+
+task automatic test_commit_order_repeat();
+  commit_begin();
+  commit_repeat_together(9, 2);
+  commit_repeat_together(10, 3);
+  commit_repeat_between(11);
+  commit_repeat_run_between(12);
+  commit_repeat_idle(13);
+  commit_repeat_store(NumStreams - 1);
+  commit_end('{9, 10, 11, 12, 13, NumStreams - 1});
+endtask
+
 // ====================================================================// Dispatch
 // ====================================================================
 task automatic run_test(string name);
@@ -2828,6 +3312,10 @@ task automatic run_test(string name);
     "miss_order_random": test_miss_order_random();
     "miss_order_three": test_miss_order_three();
     "miss_order_summary": test_miss_order_summary();
+    // A commit's clear in window order
+    "commit_order_cases":  test_commit_order_cases();
+    "commit_order_config": test_commit_order_config();
+    "commit_order_repeat": test_commit_order_repeat();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
