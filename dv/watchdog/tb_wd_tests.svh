@@ -2894,13 +2894,22 @@ function automatic void commit_dues(string name, int stream, longint named[$]);
     fail($sformatf("%s: the model has alarms due at %p ns, the phase at %p ns", name, alarm_at,
                    named));
   end
-  foreach (alarm_at[i]) $display("%s: alarm due at %0d ns", name, alarm_at[i]);
+  foreach (alarm_at[i]) begin
+    $display("%s: alarm due at %0d ns", name, alarm_at[i]);
+    commit_named(name, stream, alarm_at[i]);
+  end
 endfunction
 
-// A read of WD_ALARM that names the stream since a time
-function automatic void commit_named(string name, int stream, longint from_ns);
-  foreach (order_field_at[i]) if (order_field_at[i] >= from_ns && order_field[i] == stream) return;
-  fail($sformatf("%s: no read of WD_ALARM named stream %0d after %0d ns", name, stream, from_ns));
+// A read of WD_ALARM that names the stream soon after an alarm's moment
+function automatic void commit_named(string name, int stream, longint due);
+  foreach (order_field_at[i]) begin
+    if (order_field_at[i] >= due - 3 && order_field_at[i] <= due + OrderAlarmTolerance + 300 &&
+        order_field[i] == stream) begin
+      return;
+    end
+  end
+  fail($sformatf("%s: no read of WD_ALARM named stream %0d after the alarm due at %0d ns", name,
+                 stream, due));
 endfunction
 
 // One missing event per missing window of the model, carrying its close
@@ -2952,7 +2961,6 @@ task automatic commit_case_a(int stream, bit recommit);
   commit_status(name, stream, 1);
   order_run(list, close + CommitLong + 150);
   commit_status(name, stream, 0);
-  commit_named(name, stream, close + CommitLong);
   order_run(list, sched[stream].close_of(6) + 150);
   commit_status(name, stream, 0);
   commit_stop(stream);
@@ -2987,7 +2995,6 @@ task automatic commit_case_b(int stream, bit recommit);
   commit_windows(stream, 4, "GGG");
   order_run(list, close + 600 + 150);
   commit_status(name, stream, recommit ? 0 : 1);
-  commit_named(name, stream, close + 600);
   order_run(list, sched[stream].close_of(4) + 150);
   commit_status(name, stream, 0);
   order_run(list, sched[stream].close_of(6) + 150);
@@ -3136,7 +3143,6 @@ task automatic commit_repeat_between(int stream);
   commit_windows(stream, 4, "MMG");
   order_run(list, close + CommitLong + 150);
   commit_status(name, stream, 0);
-  commit_named(name, stream, close + CommitLong);
   order_run(list, sched[stream].close_of(4) + 150);
   commit_status(name, stream, 1);
   order_run(list, sched[stream].close_of(5) + 150);
@@ -3221,7 +3227,6 @@ task automatic commit_repeat_store(int stream);
   commit_windows(stream, 3, "GMG");
   order_run(list, close + 1850 + 150);
   commit_status(name, stream, 0);
-  commit_named(name, stream, close + 1850);
   for (int s = 16; s < 16 + fillers; s++) begin
     if (missing_count(s, sched[s].close_of(2)) != 0) begin
       fail($sformatf("%s: window of stream %0d reported missing", name, s));
