@@ -914,20 +914,20 @@ random windows are listed in the table below.
        known, and no other may come. That is the latest end among the window
        at which the count reaches the threshold and every window back to the
        last satisfied one or the commit, so a run that follows a satisfied
-       window alarms while an earlier window still waits. An alarm whose
-       moment comes after the next commit of its stream is not due, and an
-       alarm may share the stop request of an earlier one of its stream that
-       has not left yet, as the interface allows one waiting request per
-       stream. ``WD_ALARM`` is read and cleared after each rise.
-       ``WD_STATUS`` is read whenever a stream has had no close or end for
-       300 ns. Every missing window must be flagged within 120 ns of its
-       end. Three streams are committed again while a window waits, which
-       clears the count and leaves the waiting windows without effect on it.
-       Two of the streams then start again, and a re-arming step of about 1
-       ms lands in a gap of both while their last two windows wait. The
-       count keeps its value across the step, the windows closed before it
-       count in their places when they end, and the bound of a window still
-       pending ends 2 us after the step.
+       window alarms while an earlier window still waits. An alarm may
+       share the stop request of an earlier one of its stream that has not
+       left yet, as the interface allows one waiting request per stream.
+       ``WD_ALARM`` is read and cleared after each rise. ``WD_STATUS`` is
+       read whenever a stream has had no close or end for 300 ns. Every
+       missing window must be flagged within 120 ns of its end. Three
+       streams are committed again while a window waits, and every stream
+       is stopped after its last window. The clear of each commit follows
+       the windows closed before it, which count when they end, and a run
+       that they complete alarms. Two of the streams then start again, and
+       a re-arming step of about 1 ms lands in a gap of both while their
+       last two windows wait. The count keeps its value across the step,
+       the windows closed before it count in their places when they end,
+       and the bound of a window still pending ends 2 us after the step.
 
 The directed tests in the table below make several closed windows of one
 stream wait for their outcomes at once. Each phase runs one critical stream
@@ -971,3 +971,63 @@ run becomes known (interface section 9.6), and no other may come.
        one still waits. Wherever the two sides differ, the threshold (2 to
        4) is chosen so that the misses of one side taken for those of the
        other would raise a false alarm, lose one, or change the count.
+
+The directed tests in the table below commit a stream again while windows
+that closed before the commit wait for their outcomes (interface sections
+9.6 and 12). Each phase runs a stream of its own with a period of 1,024 ns
+and windows of 200 ns. A waiting window holds an on-time frame stamped 10 ns
+before its close, whose outcome comes 1,500 ns after the close unless given.
+Each commit keeps the schedule and lands in the gap 150 ns or more after a
+close. ``WD_STATUS`` is read before and right after every commit and after
+each close and outcome, and must equal the model's count, in which the clear
+of a commit follows every window that closed before it. The phase also
+names each of these counts and each alarm's moment, which the model must
+give too. Every alarm must rise, and its stop request come, within 120 ns of
+that moment, and ``WD_ALARM`` must name the stream. Every missing window
+must give one missing event with its close and one flag within 120 ns of
+its end, and no other may come.
+
+.. list-table:: Directed tests of a commit's clear
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``wd_commit_order_cases_large``,
+       ``wd_commit_order_cases_small``
+     - Case A, threshold 2: window k good, k+1 empty and k+2 waiting for a
+       failure. The stream is committed about 150 ns after the close of
+       k+2. The alarm must rise at the failure, ``WD_STATUS`` must read 1
+       until then and 0 after it, and windows k+3 to k+5 are good. Case B,
+       threshold 1: window k good, k+1 waiting for a good outcome 600 ns
+       after the close of k+2, which is empty, and the commit about 150 ns
+       after that close. The alarm must rise at the good outcome, and
+       ``WD_STATUS`` must read 0. Both cases run again without the commit,
+       where the alarm rises at the same moment and case B reads 1 after
+       the outcome.
+   * - ``wd_commit_order_config_large``,
+       ``wd_commit_order_config_small``
+     - Window 1 empty and window 2 waiting for a failure, then a commit
+       with new settings, then windows 3 and 4 empty. The settings change
+       from critical to not critical, from not critical to critical, from
+       threshold 3 to 2 and from threshold 2 to 3. Each run of two misses
+       must alarm exactly when the settings in force at its closes make
+       it critical with a threshold of 2, at the failure for the first run
+       and at the close of window 4 for the second.
+   * - ``wd_commit_order_repeat_large``,
+       ``wd_commit_order_repeat_small``
+     - Two and three commits with no window between them, after window 1
+       empty and window 2 waiting for a failure, clear the count once, and
+       the run of 1 and 2 alarms at the failure. Two commits with the empty
+       window 3 between them, the second before the failure: window 3
+       counts between the two clears, so windows 4 and 5 alarm on their own
+       at the close of 5. With threshold 1 and window 2 waiting for a good
+       outcome, the run of window 3 between two commits must alarm at its
+       close, while window 2 still waits. A stream with three misses and no
+       window waiting must read 0 right after the write's response of a
+       commit, and again after it is stopped. Last, eight more streams than
+       the store has records close a window at one instant with pending
+       frames, the stream under test closes 30 ns later with window 2
+       waiting for a failure 1,850 ns after its close, and it is committed
+       while its re-arm waits for a record, which the test confirms. The
+       window must still complete the run and alarm at the failure.
