@@ -812,7 +812,9 @@ module sl_wd_service
 
   // Whether the last run of the count, and of each summary that holds a
   // good window, has reached the threshold at some join. The run of a
-  // summary without a good window has no known count and is kept clear.
+  // summary without a good window has no known count and is kept clear, and
+  // so is a run under a threshold of 0, because a clear can change the
+  // threshold that the next run is judged by.
   logic [KeptEntries-1:0] sim_tail_hit_q;
   logic [ NumStreams-1:0] sim_count_hit_q;
   logic                   sim_left_hit;
@@ -825,7 +827,7 @@ module sl_wd_service
     if (own_ends_q.good) begin
       sim_joined_hit = decided && sim_tail_hit_q[index_q[Stages-1]];
     end else if (own_good) begin
-      sim_joined_hit = reach_lead;
+      sim_joined_hit = reach_lead && thresh != '0;
     end else begin
       sim_joined_hit = left_known && (sim_left_hit || reach_join);
     end
