@@ -502,7 +502,9 @@ module sl_watchdog
   // ===========================================================================
 
   // A commit arms its stream when enabled; a step arms every enabled stream
-  // again from the new time
+  // again from the new time. The arm waits while the stream's re-arm is
+  // requested, because that re-arm still reads the settings of the window
+  // that closed before the commit.
   logic [NumStreams-1:0] arm_pend_q;
   logic [NumStreams-1:0] arm_step_q;
 
