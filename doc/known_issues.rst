@@ -205,22 +205,36 @@ in this release.
 * The top-level reference model takes the end of a window from the design's
   missing flag, from the end of one of its on-time frames with a good FCS,
   or from no flag by the window's deadline. Where it cannot know an end
-  exactly it accepts either result. A window whose close lies between the
-  request and the response of a commit of its stream, and that got no flag,
-  counts neither way, which leaves the count at 0 as after the commit. A
-  window that a re-arming step passes over or finds open counts neither
-  way, and a flag for it is accepted and changes no count. An alarm decided
-  between the request and the response of a commit of its stream may or may
-  not rise, and its injected stop may or may not be sent. Because the model
-  takes a good outcome at the end of its frame, an alarm that such an
-  outcome decides is allowed up to 174 ns after that end, and any other
-  alarm up to 40 ns after the flag that decides it. No test has a backward
-  re-arming step while a stream is enabled, so the model's handling of the
-  windows that closed before such a step is not exercised. The model runs
-  the 2 us bound of a waiting window from its close and does not restart
-  it at a re-arming step. A frame that fails later than 2 us after the
-  close of its window, after a step, would therefore be reported as a flag
-  overdue. No test has such a frame. The windows that wait together across
+  exactly it accepts either result. The clear of a commit of a stream is
+  placed in window order behind the windows whose close the model takes as
+  declared before the commit, those that closed 124 ns or more before the
+  write's request, and their ends are taken exactly. A window still open, or
+  closed less than 32 ns before the write's response, is dropped and may not
+  be flagged. A window that closed between these two instants may or may not
+  be flagged. With a flag it counts as a miss ahead of the clear, and
+  without one it counts neither way, so the model's count stands before it
+  until its deadline has passed. A window of the new settings whose close
+  lies between the request and the response of the commit may or may not be
+  armed, and without a flag it counts neither way. Each window is judged by
+  the critical flag and threshold of the commit that armed it. A window that
+  a re-arming step passes over or finds open counts neither way, and a flag
+  for it is accepted and changes no count. Because the model takes a good
+  outcome at the end of its frame, an alarm that such an outcome decides is
+  allowed up to 174 ns after that end, and any other alarm up to 40 ns after
+  the flag that decides it. No test has a backward re-arming step while a
+  stream is enabled, so the model's handling of the windows that closed
+  before such a step is not exercised. The model runs the 2 us bound of a
+  waiting window from its close and does not restart it at a re-arming step.
+  A frame that fails later than 2 us after the close of its window, after a
+  step, would therefore be reported as a flag overdue. No test has such a
+  frame. The model also expects a verdict for a frame whose stamp, in the
+  time base after a re-arming step, is early, on time or late for a window
+  open across the step, or late for the window before it, where interface
+  section 9.1 gives none. With frame instants other than those of its listed
+  seed, ``top_wd_time_step_small_s2208`` had two frames late for such a
+  window 1.2 and 2.0 us after a step of 5,000 ns, which the switch left
+  without a verdict as section 9.1 requires, and the model failed them. The
+  listed rows put no frame there. The windows that wait together across
   forward steps in ``top_wd_order_three`` and ``top_wd_order_summary`` fall
   in none of the permissive cases above, and the model takes their ends
   exactly.

@@ -406,11 +406,11 @@ class sl_tb_env;
     sl_tb_seq      seq = model.seq;
 
     // The page of the stop path is read where a test gave the path work
-    if (estop.copies + estop.copies_may + estop.injected + estop.injected_may > 0) begin
+    if (estop.copies + estop.copies_may + estop.injected > 0) begin
       read_into(RegEstopForwarded, value);
       check_range("ESTOP_FORWARDED", 0, value, '{estop.forwarded_lo, estop.forwarded_hi});
       read_into(RegEstopInjected, value);
-      check_range("ESTOP_INJECTED", 0, value, '{estop.injected, estop.injected + estop.injected_may});
+      check_range("ESTOP_INJECTED", 0, value, '{estop.injected, estop.injected});
       read_into(RegEstopTruncated, value);
       check_range("ESTOP_TRUNCATED", 0, value, '{0, estop.copies_may});
       read_into(RegEstopTooLong, value);

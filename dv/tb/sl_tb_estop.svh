@@ -6,7 +6,6 @@ class sl_tb_stop;
   int unsigned  id;
   sl_tb_frame   frame;
   bit           injected;
-  bit           optional;
   int           stream;
   int           ingress = -1;
   realtime      t_decided;
@@ -57,7 +56,6 @@ class sl_tb_estop;
   longint             received;
   longint             cut_received;
   longint             injected;
-  longint             injected_may;
   longint             copies;
   longint             copies_may;
   longint             bad_copies;
@@ -81,7 +79,6 @@ class sl_tb_estop;
     received    = 0;
     cut_received = 0;
     injected    = 0;
-    injected_may = 0;
     copies      = 0;
     copies_may  = 0;
     bad_copies  = 0;
@@ -144,21 +141,6 @@ class sl_tb_estop;
     injected++;
     bind_ports(stop, down, unsure, -1);
     return stop;
-  endfunction
-
-  // An injected stop that the watchdog may or may not ask for
-  function void make_optional(sl_tb_stop stop);
-    if (stop.optional) return;
-    stop.optional = 1'b1;
-    injected--;
-    injected_may++;
-    for (int p = 0; p < NumPorts; p++)
-      if (stop.must[p] && !stop.seen[p]) begin
-        stop.must[p] = 1'b0;
-        stop.may[p]  = 1'b1;
-        copies--;
-        copies_may++;
-      end
   endfunction
 
   function void bind_ports(sl_tb_stop stop, bit [NumPorts-1:0] down, bit [NumPorts-1:0] unsure,

@@ -48,9 +48,11 @@ class sl_tb_wd_window;
   bit      pulse_seen;
   bit      event_seen;
   bit      quiet;
-  bit      discarded;
   bit      counted;
   bit      alarm_decided;
+  bit      clear;
+  bit      near_commit;
+  sl_tb_wd_config cfg;
   realtime pulse_sim;
   realtime close_sim = -1.0;
   realtime deadline_ns = 80.0;
@@ -58,16 +60,16 @@ class sl_tb_wd_window;
   realtime created_sim;
 
   function string describe();
+    if (clear) return $sformatf("stream %0d clear of a commit", stream);
     return $sformatf("stream %0d window %0d [%0.3f, %0.3f)", stream, k, open, close);
   endfunction
 endclass
 
-// An alarm the model expects, or allows when may is set
+// An alarm the model expects
 class sl_tb_wd_alarm;
   int        stream;
   realtime   at;
   realtime   by;
-  bit        may;
   sl_tb_stop stop;
 endclass
 
@@ -118,6 +120,10 @@ class sl_tb_watchdog;
   // taken here as up to 120
   localparam real ArmNsPerStream = 300.0;
   localparam real Horizon = 4000.0;
+  // A close is declared 32 ns after it at the earliest, and once the records
+  // of delimiters before it are judged, 124 ns after the last one at most
+  localparam real DeclaredFromNs = 32.0;
+  localparam real DeclaredByNs = JudgedByNs;
 
   virtual sl_tb_time_if vif;
   sl_tb_time            clock_model;
@@ -238,14 +244,12 @@ class sl_tb_watchdog;
         next.enable    = data[0];
         next.critical  = data[1];
         next.threshold = data[15:8];
-        settle_before_change(s);
+        commit_clear(s, issued);
         cfg[s]       = next;
         commit_lo[s] = clock_model.at(issued);
         commit_hi[s] = clock_model.now();
         commit_hi_sim[s] = $realtime;
-        consecutive[s] = 0;
         touched[s] = 1'b1;
-        commit_alarms(s, issued);
         if (next.enable) begin
           first_k[s] = first_after(s, commit_lo[s]);
           next_k[s]  = first_k[s];
@@ -256,31 +260,55 @@ class sl_tb_watchdog;
             break;
           end
         end
+        advance(s, $realtime);
       end
       default: ;
     endcase
   endfunction
 
-  // An alarm decided after the write was issued may have been decided after
-  // the commit, which clears the count first
-  function void commit_alarms(int s, realtime issued);
-    foreach (alarms_due[i]) begin
-      sl_tb_wd_alarm alarm = alarms_due[i];
-      if (alarm.stream != s || alarm.at < issued || alarm.may) continue;
-      alarm.may = 1'b1;
-      if (estop != null && alarm.stop != null) estop.make_optional(alarm.stop);
-    end
-  endfunction
+  // The clear of a commit takes its place in window order behind the windows
+  // whose close was declared before the commit, which keep theirs and count
+  // when they end. The windows whose close cannot have been declared by the
+  // response are dropped. One declared or dropped in the span of the commit
+  // may be flagged, and then counts ahead of the clear, or else counts
+  // neither way.
+  function void commit_clear(int s, realtime issued);
+    sl_tb_wd_window clear;
+    real            response = clock_model.now();
+    string          random_state;
 
-  // Windows of the old settings are kept for flags still on their way, and
-  // may or may not be declared. Those whose end has not been counted yet
-  // change no count.
-  function void settle_before_change(int s);
-    foreach (windows[s][i]) begin
-      windows[s][i].stale = 1'b1;
-      if (!windows[s][i].settled) windows[s][i].maybe = 1'b1;
-      if (!windows[s][i].counted) windows[s][i].discarded = 1'b1;
+    // A new object draws its seed from the calling test's random state, so
+    // that state is restored to keep each seed's stimulus as it was
+    random_state = process::self().get_randstate();
+    clear = new();
+    process::self().set_randstate(random_state);
+
+    mark_closes(s);
+    for (int i = windows[s].size() - 1; i >= 0; i--) begin
+      sl_tb_wd_window w = windows[s][i];
+      if (w.clear) continue;
+      w.stale = 1'b1;
+      if (w.counted) continue;
+      if (w.close + DeclaredFromNs > response) begin
+        windows[s].delete(i);
+        continue;
+      end
+      if (w.close_sim + DeclaredByNs > issued) begin
+        w.maybe       = 1'b1;
+        w.near_commit = 1'b1;
+      end
     end
+    clear.stream    = s;
+    clear.k         = -1;
+    clear.open      = -1.0e18;
+    clear.close     = -1.0e18;
+    clear.clear     = 1'b1;
+    clear.stale     = 1'b1;
+    clear.settled   = 1'b1;
+    clear.cfg       = cfg[s];
+    clear.close_sim = $realtime;
+    clear.created_sim = $realtime;
+    windows[s].push_back(clear);
   endfunction
 
   // First window whose close lies after time t
@@ -358,6 +386,7 @@ class sl_tb_watchdog;
       w.open   = cfg[s].start + w.k * cfg[s].period;
       w.close  = w.open + cfg[s].window;
       w.created_sim = $realtime;
+      w.cfg    = cfg[s];
       if (w.close <= commit_hi[s]) w.maybe = 1'b1;
       windows[s].push_back(w);
       next_k[s]++;
@@ -864,11 +893,11 @@ class sl_tb_watchdog;
 
   // A window is missing at its flag, and satisfied once it has closed and one
   // of its on-time frames has ended good, or once it got no flag by its
-  // deadline. A quiet window, one that a commit made stale before its end
-  // was counted, and one that a commit may have dropped and that got no flag
-  // count neither way.
+  // deadline. The clear of a commit counts as satisfied. A quiet window, and
+  // one that a commit may have dropped and that got no flag, count neither
+  // way.
   function int end_of(sl_tb_wd_window w);
-    if (w.discarded) return EndNeutral;
+    if (w.clear) return EndSatisfied;
     if (w.pulse_seen) return EndMissing;
     if (w.quiet) return EndNeutral;
     if (w.close_sim < 0.0) return EndUnknown;
@@ -879,15 +908,16 @@ class sl_tb_watchdog;
     return EndSatisfied;
   endfunction
 
-  function bit alarms(int s);
-    return cfg[s].critical && cfg[s].threshold != 0;
+  function bit alarms(sl_tb_wd_config c);
+    return c != null && c.critical && c.threshold != 0;
   endfunction
 
   // Applies the known ends in window order up to the first window still
-  // waiting. Past it, a run of misses that follows a satisfied window is
-  // known as well, so its alarm is decided there. The alarm of a run that
-  // joins a waiting window waits for that window's end, and comes only if
-  // the count crosses the threshold in the run.
+  // waiting. Past it, a run of misses that follows a satisfied window or the
+  // clear of a commit is known as well, so its alarm is decided there. The
+  // alarm of a run that joins a waiting window waits for that window's end,
+  // and comes only if the count crosses the threshold in the run. A run is
+  // judged by the settings its windows closed under.
   function void advance(int s, realtime at);
     bit applying = 1'b1;
     bit known = 1'b1;
@@ -898,7 +928,6 @@ class sl_tb_watchdog;
       if (w.counted) continue;
       outcome = end_of(w);
       if (outcome == EndUnknown) begin
-        if (!alarms(s)) break;
         applying = 1'b0;
         known    = 1'b0;
         continue;
@@ -911,7 +940,7 @@ class sl_tb_watchdog;
         int next = count < 255 ? count + 1 : 255;
         if (known && !w.alarm_decided) begin
           w.alarm_decided = 1'b1;
-          if (alarms(s) && count < cfg[s].threshold && next >= cfg[s].threshold)
+          if (alarms(w.cfg) && count < w.cfg.threshold && next >= w.cfg.threshold)
             raise_alarm(s, at, at > w.pulse_sim + 1.0 ? OutcomeBound + AlarmBound : AlarmBound);
         end
         count = next;
@@ -936,10 +965,10 @@ class sl_tb_watchdog;
     else alarms_due.push_back(alarm);
   endfunction
 
-  // Every critical stream's ends known by now
+  // Every stream's ends known by now
   function void refresh_alarms(realtime at);
     for (int s = 0; s < NumStreams; s++)
-      if (alarms(s) && windows[s].size() > 0) begin
+      if (windows[s].size() > 0) begin
         mark_closes(s);
         advance(s, at);
       end
@@ -971,7 +1000,8 @@ class sl_tb_watchdog;
       realtime due;
       if (w.settled || w.close_sim < 0.0) continue;
       due = w.close_sim + w.deadline_ns;
-      if (w.unsure > 0 || w.had_unsure || w.late_possible || w.maybe || w.withdrawn_sim >= 0.0)
+      if (w.unsure > 0 || w.had_unsure || w.late_possible || (w.maybe && !w.near_commit) ||
+          w.withdrawn_sim >= 0.0)
         due = w.close_sim + LateMissingBound;
       if (now <= due + 5.0) continue;
       judge_window(w);
@@ -1063,9 +1093,8 @@ class sl_tb_watchdog;
     end
     while (alarms_due.size() > 0 && at > alarms_due[0].by) begin
       sl_tb_wd_alarm alarm = alarms_due.pop_front();
-      if (!alarm.may)
-        fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low for %0.0f ns",
-                       alarm.stream, alarm.at, alarm.by - alarm.at));
+      fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low for %0.0f ns",
+                     alarm.stream, alarm.at, alarm.by - alarm.at));
     end
     alarm_level = vif.wd_alarm;
   endfunction
@@ -1090,9 +1119,8 @@ class sl_tb_watchdog;
       end
     end
     foreach (alarms_due[i])
-      if (!alarms_due[i].may)
-        fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low",
-                       alarms_due[i].stream, alarms_due[i].at));
+      fail($sformatf("stream %0d reached its miss threshold at %0.1f ns but wd_alarm_o stayed low",
+                     alarms_due[i].stream, alarms_due[i].at));
   endfunction
 
   function void report(string test_name);
