@@ -15,8 +15,11 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. No test is listed in this
-release.
+A listed test that passes is reported as XPASS. The tests below fail on the
+RTL of this release.
+
+* Test ``top_wd_commit_order_large_s2809``: a commit of the stream 150 ns after the close of a window whose long frame fails later sets ``WD_STATUS`` to 0 at once, and the miss of that window, which follows an empty one, raises no alarm and injects no stop, where interface section 9.6 places the commit's clear behind the window and the run of 2 alarms when the frame fails. In case B the miss of an empty window held behind a good long frame raises no alarm either.
+* Test ``top_wd_commit_order_small_s2810``: in the small build the same two cases raise no alarm and inject no stop, and ``WD_STATUS`` reads 0 after the commit while the window ahead of it waits, where section 9.6 keeps the count at 1 until that window has ended.
 
 
 2. Features not finished
@@ -235,6 +238,8 @@ in this release.
   window 1.2 and 2.0 us after a step of 5,000 ns, which the switch left
   without a verdict as section 9.1 requires, and the model failed them. The
   listed rows put no frame there. The windows that wait together across
-  forward steps in ``top_wd_order_three`` and ``top_wd_order_summary`` fall
-  in none of the permissive cases above, and the model takes their ends
-  exactly.
+  forward steps in ``top_wd_order_three`` and ``top_wd_order_summary``, and
+  those ahead of the commits in ``top_wd_commit_order`` and
+  ``top_wd_commit_config``, which come 150 ns or more after the close before
+  them, fall in none of the permissive cases above, and the model takes
+  their ends exactly.

@@ -700,6 +700,46 @@ reference model.
        3 and 0 after X and the windows N4, N5 (empty) and N6 (good), with no
        alarm. The reads and the checks of verdicts, flags, events and stops
        are those of ``top_wd_order_three``.
+   * - ``top_wd_commit_order``
+     - Each case has a critical stream of its own with a period of 1,024 to
+       1,060 ns and a window of 400 ns, with ``MAX_FRAME_LEN`` at 2,040 and
+       injected stops enabled. Window k is the first that the stream's
+       commit arms, and ``WD_ALARM`` and interrupt bit 2 are cleared 200 ns
+       after its close. In case A, with a threshold of 2, window k holds a
+       good 64-byte frame, window k+1 is empty and window k+2 gets a
+       2,000-byte frame with a bad FCS and its delimiter 30 ns before the
+       close. ``WD_CTRL_S`` is written again with the same value 150 ns
+       after that close, and windows k+3 to k+5 hold a good 64-byte frame
+       100 ns after their open. The miss of k+2 follows that of k+1 ahead
+       of the commit's clear, so ``wd_alarm_o`` must rise within 40 ns of
+       the flag of k+2, and the count must read 1 while k+2 waits, also
+       after the commit, and 0 once it has ended. Case A is run again
+       without the write as a control. In case B, with a threshold of 1,
+       window k+1 gets a good 2,000-byte frame with its delimiter 30 ns
+       before the close, window k+2 is empty and the same write follows its
+       close. Once k+1 is satisfied the miss of k+2 reaches the threshold,
+       so ``wd_alarm_o`` must rise within 174 ns of the end of the frame of
+       k+1. In every case ``WD_ALARM`` must read 0 until the alarm and then
+       name the stream, interrupt bit 2 must be set, and one stop carrying
+       the stream and reason code 1 must be injected. Every frame must be
+       judged on time, and each failed or empty window must be flagged once
+       with one missing event, an empty window within 80 ns of its close
+       and a failed one within 214 ns of the end of its frame.
+       ``WD_STATUS`` is read 300 ns after every close, once the stream is
+       armed, and 300 ns after the end of the long frame, and must show
+       both the rule's and the model's count.
+   * - ``top_wd_commit_config``
+     - The stream of ``top_wd_commit_order`` with a threshold of 3. Window
+       k+1 is empty, and ``WD_CTRL_S`` is written again with the same value
+       300 ns after its close, when no window of the stream waits, so the
+       count must read 0 right after the write's response. Window k+3 gets
+       a 2,000-byte frame with a bad FCS, and a write 150 ns after its close
+       lowers the threshold to 1. The miss of k+3 is judged by the
+       threshold of 3 and may raise no alarm, and the empty window k+5 must
+       raise it by the threshold of 1, within 40 ns of its flag. Windows k,
+       k+2, k+4 and k+6 hold a good 64-byte frame. The reads and the checks
+       of verdicts, flags, events and stops are those of
+       ``top_wd_commit_order``.
    * - ``top_gate_long_open``
      - A list of ten 110 ns entries in which express queue 5 is shut in the
        last entry only. A frame of 600 stored bytes, followed by three of 64

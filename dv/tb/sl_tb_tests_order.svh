@@ -1057,6 +1057,469 @@ class sl_tb_test_wd_order_summary extends sl_tb_test_wd_slots;
 endclass
 
 // =============================================================================
+// Commits of a stream meeting windows that wait
+// =============================================================================
+
+virtual class sl_tb_test_wd_commit extends sl_tb_test_wd_order;
+  localparam int  CaseWindows = 7;
+  localparam real CommitAfterClose = 150.0;
+  localparam real ClearAfterClose = 200.0;
+  localparam real ReadAfterEnd = 300.0;
+  localparam real LateFlagBound = sl_tb_watchdog::OutcomeBound + FlagBound;
+  // A commit counts behind a close that the model takes as surely declared,
+  // and frames of the first window it arms come after the arming
+  localparam real DeclaredBy = sl_tb_watchdog::DeclaredByNs;
+  localparam real ArmedBy = sl_tb_watchdog::ArmNsPerStream;
+
+  // Causes of an alarm
+  localparam int  AlarmAtFlag = 0;
+  localparam int  AlarmAtGood = 1;
+
+  int             used[$];
+  string          case_name;
+  longint         period;
+  real            closes[$];
+  sl_tb_frame     frames[CaseWindows];
+  bit             missing[CaseWindows];
+  int             alarm_window;
+  int             alarm_cause;
+  int             long_window;
+  int             last_window;
+  realtime        armed_sim;
+  bit [31:0]      injected_before;
+
+  function new(sl_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function realtime close_sim(int j);
+    return sim_at(closes[j]);
+  endfunction
+
+  function real open_of(int j);
+    return closes[j] - real'(Window);
+  endfunction
+
+  // ===========================================================================
+  // Stream of a case
+  // ===========================================================================
+
+  // A new stream whose schedule starts in the past, armed in the gap before
+  // window k, which closes at least 4 us ahead
+  task arm_case(string name, int threshold);
+    longint start;
+    longint first;
+    real    now;
+
+    case_name = name;
+    stream    = pick_stream(used);
+    tag_stream(stream, NumPorts'(1) << Dest, 0, '0, 3'b000);
+    period = $urandom_range(1060, 1024);
+    now    = env.clock_model.now();
+    start  = longint'($floor(now)) - 40 * period - longint'($urandom_range(period - 1, 0));
+    first  = longint'($ceil((now + 4000.0 - real'(start) - real'(Window)) / real'(period)));
+    closes.delete();
+    for (int j = 0; j <= CaseWindows; j++) closes.push_back(real'(start + (first + j) * period + Window));
+    foreach (frames[j]) begin
+      frames[j]  = null;
+      missing[j] = 1'b0;
+    end
+    alarm_window = -1;
+    long_window  = -1;
+    last_window  = CaseWindows - 1;
+    flags.delete();
+    missing_closes.delete();
+    rises.delete();
+    env.read_into(RegEstopInjected, injected_before);
+
+    env.write(reg_stream(stream, StreamWdStartLo), start[31:0]);
+    env.write(reg_stream(stream, StreamWdStartHi), start[63:32]);
+    env.write(reg_stream(stream, StreamWdPeriod), 32'(period));
+    env.write(reg_stream(stream, StreamWdWindow), 32'(Window));
+    measured($sformatf("case %s: stream %0d, period %0d ns, window %0d ns, threshold %0d",
+                       case_name, stream, period, Window, threshold));
+    wait_until(sim_at(open_of(0) - 400.0));
+    env.write(reg_stream(stream, StreamWdCtrl), ctrl_of(threshold));
+    armed_sim = $realtime + ArmedBy;
+    if (env.clock_model.now() >= open_of(0) - 250.0)
+      sl_tb_log::error($sformatf("case %s: the commit that arms stream %0d left the gap before window k",
+                                 case_name, stream));
+  endtask
+
+  function bit [31:0] ctrl_of(int threshold);
+    return {16'h0, 8'(threshold), 8'h03};
+  endfunction
+
+  // WD_CTRL_S written again behind window j, in the gap before window j+1.
+  // The commit comes after the model takes the close of j as declared, and
+  // early enough for the arming to end before the frames of window j+1.
+  task commit_after(int j, real after_close, int threshold);
+    realtime issued;
+    wait_until(close_sim(j) + after_close);
+    issued = $realtime;
+    env.write(reg_stream(stream, StreamWdCtrl), ctrl_of(threshold));
+    armed_sim = $realtime + ArmedBy;
+    measured($sformatf("case %s: WD_CTRL_S committed %0.1f to %0.1f ns after the close of window k+%0d, threshold %0d",
+                       case_name, issued - close_sim(j), $realtime - close_sim(j), j, threshold));
+    if (issued < close_sim(j) + DeclaredBy || armed_sim > sim_at(open_of(j + 1) + AfterOpen))
+      sl_tb_log::error($sformatf("case %s: the commit behind window k+%0d left its place between %0.0f ns after the close and %0.0f ns before the first frame of window k+%0d",
+                                 case_name, j, DeclaredBy, ArmedBy, j + 1));
+  endtask
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+
+  function void short_frame(int j, int port, real after_open = AfterOpen);
+    frames[j] = frame_stamped(port, stream, open_of(j) + after_open, MinFrameBytes,
+                              4 * $urandom_range(1, 0), j);
+  endfunction
+
+  // A long frame with its delimiter 30 ns before the close, whose outcome
+  // comes about 1.6 us after its delimiter
+  function void long_frame(int j, bit bad);
+    frames[j]   = frame_stamped(PathA, stream, closes[j] - BeforeClose, LongBytes,
+                                4 * $urandom_range(1, 0), j, bad);
+    missing[j]  = bad;
+    long_window = j;
+  endfunction
+
+  function void expect_alarm(int j, int cause);
+    alarm_window = j;
+    alarm_cause  = cause;
+  endfunction
+
+  // ===========================================================================
+  // Reads
+  // ===========================================================================
+
+  // A read after a commit waits for the stream to be armed
+  task read_after_close(int j, int expected);
+    wait_until(close_sim(j) + QuietAfterClose);
+    wait_until(armed_sim);
+    check_count(expected, $sformatf("in case %s after the close of window k+%0d", case_name, j));
+  endtask
+
+  // Right after a commit the stream may still be being armed, so only the
+  // count is checked
+  task read_while_arming(int expected, string where);
+    bit [31:0] value;
+    int        model_count = env.wd.consecutive[stream];
+    env.read_into(reg_stream(stream, StreamWdStatus), value);
+    measured($sformatf("WD_STATUS %08h %s, model count %0d", value, where, model_count));
+    if (model_count != expected)
+      sl_tb_log::error($sformatf("the model counts %0d consecutive misses %s, expected %0d",
+                                 model_count, where, expected));
+    if (value[15:8] != expected)
+      sl_tb_log::error($sformatf("WD_STATUS of stream %0d reads %08h %s, expected %0d consecutive misses",
+                                 stream, value, where, expected));
+  endtask
+
+  // The outcome of the long frame is known, and the alarm it decides raised
+  task read_after_end(int expected, bit alarm);
+    sl_tb_frame frame = frames[long_window];
+    while (!frame.ended) env.axi.cycles(1);
+    wait_until(frame.t_end + ReadAfterEnd);
+    check_count(expected, $sformatf("in case %s %0.0f ns after the end of the frame of window k+%0d",
+                                    case_name, ReadAfterEnd, long_window));
+    if (alarm) alarm_raised($sformatf("the end of the frame of window k+%0d", long_window));
+    else alarm_clear($sformatf("the end of the frame of window k+%0d", long_window));
+  endtask
+
+  // WD_ALARM names the stream, interrupt bit 2 is set, and both are cleared
+  task alarm_raised(string where);
+    bit [31:0] value;
+    env.read_into(RegWdAlarm, value);
+    if (!value[0] || value[31:16] != stream)
+      sl_tb_log::error($sformatf("case %s: WD_ALARM reads %08h after %s, expected raised by stream %0d",
+                                 case_name, value, where, stream));
+    if (env.time_vif.wd_alarm !== 1'b1)
+      sl_tb_log::error($sformatf("case %s: wd_alarm_o low after %s", case_name, where));
+    check_irq(IrqWdAlarm, $sformatf("the alarm of case %s", case_name));
+    env.write(RegWdAlarm, 32'h1);
+    env.axi.cycles(4);
+    if (env.time_vif.wd_alarm !== 1'b0)
+      sl_tb_log::error($sformatf("case %s: wd_alarm_o high after WD_ALARM was cleared", case_name));
+  endtask
+
+  // No alarm so far in the case
+  task alarm_clear(string where);
+    bit [31:0] value;
+    env.read_into(RegWdAlarm, value);
+    if (value != 0)
+      sl_tb_log::error($sformatf("case %s: WD_ALARM reads %08h after %s, expected no alarm",
+                                 case_name, value, where));
+    env.read_into(RegIrqStatus, value);
+    if (value[IrqWdAlarm])
+      sl_tb_log::error($sformatf("case %s: IRQ_STATUS reads %08h after %s, expected bit %0d clear",
+                                 case_name, value, where, IrqWdAlarm));
+  endtask
+
+  // WD_ALARM and interrupt bit 2 start each case cleared
+  task clear_alarm_after_k();
+    wait_until(close_sim(0) + ClearAfterClose);
+    env.write(RegWdAlarm, 32'h1);
+    env.write(RegIrqStatus, 32'h1 << IrqWdAlarm);
+  endtask
+
+  // ===========================================================================
+  // Checks at the end of a case
+  // ===========================================================================
+
+  function int window_of(real close);
+    for (int j = 0; j <= last_window; j++)
+      if (closes[j] - close < 0.5 && close - closes[j] < 0.5) return j;
+    return -1;
+  endfunction
+
+  task finish_case();
+    bit [31:0] value;
+    realtime   flag_of[CaseWindows];
+    int        events_of[CaseWindows];
+    int        expected_flags[$];
+    int        stops = 0;
+
+    // Later windows would miss, so the stream is disabled first
+    env.write(reg_stream(stream, StreamWdCtrl), 32'h0);
+    if (env.clock_model.now() >= closes[last_window + 1] - 100.0)
+      sl_tb_log::error($sformatf("case %s: the stream was disabled too close to the close of window k+%0d",
+                                 case_name, last_window + 1));
+    wait_ns(1000.0);
+
+    // Verdicts
+    foreach (frames[j]) begin
+      if (frames[j] == null) continue;
+      if (frames[j].wd == null || !frames[j].wd.matched || frames[j].wd.given != VerdictOnTime)
+        sl_tb_log::error($sformatf("case %s: %s in window k+%0d: verdict %s, expected on time",
+                                   case_name, frames[j].describe(), j,
+                                   frames[j].wd == null || !frames[j].wd.matched ? "none" :
+                                   sl_tb_verdict_name(frames[j].wd.given)));
+    end
+
+    // Missing events name their windows by the close, one for each flag in
+    // window order. A failed frame's window is flagged after its Terminate
+    // and within 214 ns of it, an empty window within 80 ns of its close.
+    foreach (flag_of[j]) begin
+      flag_of[j]   = -1.0;
+      events_of[j] = 0;
+      if (missing[j]) expected_flags.push_back(j);
+    end
+    foreach (missing_closes[i]) begin
+      int j = window_of(missing_closes[i]);
+      if (j < 0) begin
+        sl_tb_log::error($sformatf("case %s: missing event of stream %0d with close %0.3f names no window k to k+%0d",
+                                   case_name, stream, missing_closes[i], last_window));
+        continue;
+      end
+      events_of[j]++;
+      if (!missing[j])
+        sl_tb_log::error($sformatf("case %s: missing event of stream %0d for window k+%0d, which was satisfied",
+                                   case_name, stream, j));
+    end
+    foreach (missing[j])
+      if (missing[j] && events_of[j] != 1)
+        sl_tb_log::error($sformatf("case %s: window k+%0d has %0d missing events, expected 1",
+                                   case_name, j, events_of[j]));
+    if (flags.size() != expected_flags.size())
+      sl_tb_log::error($sformatf("case %s: %0d flags on wd_missing_o[%0d], expected %0d",
+                                 case_name, flags.size(), stream, expected_flags.size()));
+    foreach (flags[i]) begin
+      int      j;
+      realtime lo;
+      realtime hi;
+      if (i >= expected_flags.size()) begin
+        sl_tb_log::error($sformatf("case %s: wd_missing_o[%0d] pulsed at %0.1f ns with no window left missing",
+                                   case_name, stream, flags[i]));
+        continue;
+      end
+      j          = expected_flags[i];
+      flag_of[j] = flags[i];
+      lo = frames[j] != null ? frames[j].t_end : close_sim(j);
+      hi = lo + (frames[j] != null ? LateFlagBound : FlagBound);
+      measured($sformatf("case %s: flag of window k+%0d %0.1f ns after %s", case_name, j,
+                         flags[i] - lo, frames[j] != null ? "the end of its frame" : "its close"));
+      if (flags[i] < lo || flags[i] > hi)
+        sl_tb_log::error($sformatf("case %s: flag of window k+%0d at %0.1f ns, %0.1f ns after %s, expected within %0.0f ns",
+                                   case_name, j, flags[i], flags[i] - lo, frames[j] != null ?
+                                   "the end of its frame" : "its close", hi - lo));
+    end
+
+    // One alarm, from the flag that decides it to 40 ns after, or from the
+    // end of the good frame that decides it to 174 ns after
+    if (rises.size() != 1)
+      sl_tb_log::error($sformatf("case %s: wd_alarm_o rose %0d times, expected once", case_name,
+                                 rises.size()));
+    foreach (rises[i]) begin
+      realtime lo;
+      realtime hi;
+      if (alarm_cause == AlarmAtFlag) begin
+        lo = flag_of[alarm_window];
+        hi = lo + sl_tb_watchdog::AlarmBound;
+      end else begin
+        lo = frames[alarm_window].t_end;
+        hi = lo + sl_tb_watchdog::OutcomeBound + sl_tb_watchdog::AlarmBound;
+      end
+      measured($sformatf("case %s: wd_alarm_o rose %0.1f ns after %s window k+%0d", case_name,
+                         rises[i] - lo, alarm_cause == AlarmAtFlag ? "the flag of" :
+                         "the good frame end of", alarm_window));
+      if (lo < 0.0 || rises[i] < lo || rises[i] > hi)
+        sl_tb_log::error($sformatf("case %s: wd_alarm_o rose at %0.1f ns, expected from %0.1f to %0.1f ns, at the end of window k+%0d",
+                                   case_name, rises[i], lo, hi, alarm_window));
+    end
+
+    // One injected stop carrying the stream and reason code 1
+    foreach (env.model.estop.stops[i]) begin
+      sl_tb_stop stop = env.model.estop.stops[i];
+      if (!stop.injected || stop.stream != stream) continue;
+      stops++;
+      if (!stop.seen[StopPort])
+        sl_tb_log::error($sformatf("case %s: the injected stop of stream %0d did not leave port %0d",
+                                   case_name, stream, StopPort));
+      else if (stop.reason_seen != 1)
+        sl_tb_log::error($sformatf("case %s: the injected stop of stream %0d carries reason code %0d, expected 1",
+                                   case_name, stream, stop.reason_seen));
+    end
+    if (stops != 1)
+      sl_tb_log::error($sformatf("case %s: the model expects %0d injected stops of stream %0d, the case 1",
+                                 case_name, stops, stream));
+    env.read_into(RegEstopInjected, value);
+    measured($sformatf("case %s: ESTOP_INJECTED up by %0d", case_name, value - injected_before));
+    if (value - injected_before != 1)
+      sl_tb_log::error($sformatf("case %s: ESTOP_INJECTED went up by %0d, expected 1", case_name,
+                                 value - injected_before));
+  endtask
+
+  // Common settings of every case
+  task setup_cases();
+    wait_locked();
+    env.write(RegMaxFrameLen, 32'(MaxFrame));
+    enable_stops(NumPorts'(1) << StopPort);
+    set_template();
+    fork
+      watch_outputs();
+    join_none
+  endtask
+endclass
+
+// =============================================================================
+// top_wd_commit_order: a commit behind a window that waits
+// =============================================================================
+
+class sl_tb_test_wd_commit_order extends sl_tb_test_wd_commit;
+  function new(sl_tb_env env);
+    super.new(env, "top_wd_commit_order");
+  endfunction
+
+  // Window k+1 is empty and the frame of window k+2 fails 1.6 us after its
+  // close. The miss of k+2 follows that of k+1, so the run of 2 alarms,
+  // with or without the commit behind k+2.
+  task case_a(string name, bit commit);
+    arm_case(name, 2);
+    last_window = 5;
+    short_frame(0, PathA);
+    missing[1] = 1'b1;
+    long_frame(2, 1'b1);
+    for (int j = 3; j <= last_window; j++) short_frame(j, PathB);
+    expect_alarm(2, AlarmAtFlag);
+
+    clear_alarm_after_k();
+    read_after_close(0, 0);
+    read_after_close(1, 1);
+    if (commit) commit_after(2, CommitAfterClose, 2);
+    read_after_close(2, 1);
+    alarm_clear("the close of window k+2");
+    read_after_close(3, 1);
+    read_after_end(0, 1'b1);
+    read_after_close(4, 0);
+    read_after_close(5, 0);
+    finish_case();
+  endtask
+
+  // The good frame of window k+1 ends about 540 ns after the close of k+2,
+  // which is empty. Once k+1 is satisfied the miss of k+2 reaches the
+  // threshold of 1 ahead of the commit's clear.
+  task case_b();
+    arm_case("B", 1);
+    last_window = 5;
+    short_frame(0, PathA);
+    long_frame(1, 1'b0);
+    missing[2] = 1'b1;
+    for (int j = 3; j <= last_window; j++) short_frame(j, PathB);
+    expect_alarm(1, AlarmAtGood);
+
+    clear_alarm_after_k();
+    read_after_close(0, 0);
+    read_after_close(1, 0);
+    commit_after(2, CommitAfterClose, 1);
+    read_after_close(2, 0);
+    alarm_clear("the close of window k+2");
+    read_after_end(0, 1'b1);
+    read_after_close(3, 0);
+    read_after_close(4, 0);
+    read_after_close(5, 0);
+    finish_case();
+  endtask
+
+  virtual task body();
+    setup_cases();
+    case_a("A", 1'b1);
+    case_a("A without the commit", 1'b0);
+    case_b();
+  endtask
+endclass
+
+// =============================================================================
+// top_wd_commit_config: a run ahead of a commit keeps the old threshold
+// =============================================================================
+
+class sl_tb_test_wd_commit_config extends sl_tb_test_wd_commit;
+  localparam int  OldThreshold = 3;
+  localparam int  NewThreshold = 1;
+  // Read behind a quiet window once its count is known, and commit after it
+  localparam real ReadBeforeCommit = 250.0;
+  localparam real QuietCommit = 300.0;
+  localparam real LateAfterOpen = 200.0;
+
+  function new(sl_tb_env env);
+    super.new(env, "top_wd_commit_config");
+  endfunction
+
+  // Window k+1 is empty, and a commit with the same threshold behind it,
+  // when nothing waits, clears the count at once. Window k+3 fails 1.6 us
+  // after its close behind a commit that lowers the threshold to 1. Its
+  // miss alone stays below the old threshold and raises no alarm, and the
+  // empty window k+5 alarms by the new one.
+  virtual task body();
+    setup_cases();
+    arm_case("T 3 to 1", OldThreshold);
+    short_frame(0, PathA);
+    missing[1] = 1'b1;
+    short_frame(2, PathB, LateAfterOpen);
+    long_frame(3, 1'b1);
+    short_frame(4, PathB);
+    missing[5] = 1'b1;
+    short_frame(6, PathB);
+    expect_alarm(5, AlarmAtFlag);
+
+    clear_alarm_after_k();
+    read_after_close(0, 0);
+    wait_until(close_sim(1) + ReadBeforeCommit);
+    check_count(1, "in case T 3 to 1 after the close of window k+1");
+    commit_after(1, QuietCommit, OldThreshold);
+    read_while_arming(0, "in case T 3 to 1 after the response of the commit behind window k+1, with no window waiting");
+    read_after_close(2, 0);
+    commit_after(3, CommitAfterClose, NewThreshold);
+    read_after_close(3, 0);
+    read_after_close(4, 0);
+    read_after_end(0, 1'b0);
+    read_after_close(5, 1);
+    alarm_raised("the close of window k+5");
+    read_after_close(6, 0);
+    finish_case();
+  endtask
+endclass
+
+// =============================================================================
 // Test by name
 // =============================================================================
 
@@ -1065,6 +1528,8 @@ function automatic sl_tb_test sl_tb_make_order_test(string name, sl_tb_env env);
   sl_tb_test_wd_order_step wd_order_step;
   sl_tb_test_wd_order_three wd_order_three;
   sl_tb_test_wd_order_summary wd_order_summary;
+  sl_tb_test_wd_commit_order wd_commit_order;
+  sl_tb_test_wd_commit_config wd_commit_config;
   case (name)
     "top_wd_order_two": begin
       wd_order = new(env);
@@ -1081,6 +1546,14 @@ function automatic sl_tb_test sl_tb_make_order_test(string name, sl_tb_env env);
     "top_wd_order_summary": begin
       wd_order_summary = new(env);
       return wd_order_summary;
+    end
+    "top_wd_commit_order": begin
+      wd_commit_order = new(env);
+      return wd_commit_order;
+    end
+    "top_wd_commit_config": begin
+      wd_commit_config = new(env);
+      return wd_commit_config;
     end
     default: return null;
   endcase
