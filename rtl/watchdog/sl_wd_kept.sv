@@ -10,8 +10,8 @@ module sl_wd_kept
 (
     input  logic                 clk_i,
     input  logic                 rst_n_i,
-    // Engine time, the steps that restart bounds, and the steps and commits
-    // that a waiting record counts
+    // Engine time, the steps that restart bounds, and the commits that count
+    // as moves of a waiting record
     input  logic [DeadlineW-1:0] now_i,
     input  logic                 step_i,
     input  logic                 clear_valid_i,
