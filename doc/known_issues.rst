@@ -15,11 +15,8 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. The tests below fail on the
-RTL of this release.
-
-* Test ``top_wd_commit_order_large_s2809``: a commit of the stream 150 ns after the close of a window whose long frame fails later sets ``WD_STATUS`` to 0 at once, and the miss of that window, which follows an empty one, raises no alarm and injects no stop, where interface section 9.6 places the commit's clear behind the window and the run of 2 alarms when the frame fails. In case B the miss of an empty window held behind a good long frame raises no alarm either.
-* Test ``top_wd_commit_order_small_s2810``: in the small build the same two cases raise no alarm and inject no stop, and ``WD_STATUS`` reads 0 after the commit while the window ahead of it waits, where section 9.6 keeps the count at 1 until that window has ended.
+A listed test that passes is reported as XPASS. No test is listed in this
+release.
 
 
 2. Features not finished
