@@ -133,8 +133,11 @@ module sl_gate_gen
   // Push and next entry
   // ===========================================================================
 
-  // An entry of zero length is never shown, so it is dropped here
-  assign push_valid_o = low_valid_q && !empty_q && !load_i && run_i;
+  // An entry of zero length is never shown, so it is dropped here. The load
+  // is left out of the valid because the window takes no push in the cycle
+  // of its own cut, which is the load, and reading it here would put the cut
+  // ahead of the window's slot selects.
+  assign push_valid_o = low_valid_q && !empty_q && run_i;
 
   // The last entry of a cycle ends where the next cycle starts, so its end
   // also becomes the walk's next start

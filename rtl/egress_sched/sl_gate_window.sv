@@ -193,93 +193,136 @@ module sl_gate_window
   // Advance and cut
   // ===========================================================================
 
-  logic            ready_to_cut;
-  logic            cut_found;
-  logic [PosW-1:0] cut_pos;
-  logic            cut;
-  logic            advance;
-  logic [PosW-1:0] count;
-  logic            push;
+  // The slot update is decided from search and advance terms of each slot,
+  // which are formed a cycle ahead from the slot's source and so stand in
+  // registers. Each copy of these registers decides the update for its own
+  // share of the slot and pipeline bits, so that no select net drives the
+  // whole window. The copies carry keep, because synthesis would join them.
+  localparam int unsigned NumCopies = 8;
+  localparam int unsigned WordW = $bits(gate_slot_t) + $bits(pipe_t);
+
+  typedef struct packed {
+    logic used;
+    logic hit;
+    logic stop;
+    logic ended;
+    logic stepped;
+  } slot_ctl_t;
+
+  typedef struct packed {
+    logic [NumSlots-1:0] used;
+    logic [NumSlots-1:0] hit;
+    logic [NumSlots-1:0] stop;
+    logic                ended;
+    logic                stepped;
+  } window_ctl_t;
+
+  typedef struct packed {
+    logic cut_on;
+    logic forced;
+    logic check;
+    logic frozen;
+    logic push;
+  } window_in_t;
+
+  typedef struct packed {
+    logic                cut;
+    logic [PosW-1:0]     cut_pos;
+    logic                step;
+    logic                still;
+    logic                advance;
+    logic                push;
+    logic [NumSlots-1:0] take_swap;
+    logic [NumSlots-1:0] take_own;
+    logic [NumSlots-1:0] take_next;
+    logic [NumSlots-1:0] take_push;
+    logic [NumSlots-1:0] slot_live;
+  } window_sel_t;
+
+  typedef struct packed {
+    gate_slot_t slot;
+    pipe_t      pipe;
+  } slot_word_t;
+
+  localparam window_ctl_t CtlIdle = '{
+      used: NumSlots'(1),
+      hit: '0,
+      stop: NumSlots'(1),
+      ended: 1'b0,
+      stepped: 1'b0
+  };
+
+  // A slot that is in use but not settled stops the search for the cut
+  function automatic slot_ctl_t slot_terms(logic used, logic valid, logic cut_at_end, logic ended,
+                                           logic off, logic endless);
+    slot_ctl_t terms;
+    terms.used    = used;
+    terms.hit     = used && valid && cut_at_end;
+    terms.stop    = used && !valid;
+    terms.ended   = used && valid && ended;
+    terms.stepped = used && !endless && valid && off;
+    return terms;
+  endfunction
 
   // The first slot that ends at or after the change time is cut there. Slots
   // are looked at in order, and a slot whose arithmetic has not settled stops
-  // the search.
-  always_comb begin
-    ready_to_cut = 1'b1;
-    cut_found    = 1'b0;
-    cut_pos      = '0;
-    for (int j = 0; j < NumSlots; j++) begin
-      if (used_q[j] && ready_to_cut && !cut_found) begin
-        if (!pipe_q[j].valid_c) begin
-          ready_to_cut = 1'b0;
-        end else if (pipe_q[j].cut) begin
-          cut_found = 1'b1;
-          cut_pos   = PosW'(j);
-        end
-      end
-    end
-    if (swap_force_i) begin
-      cut_found = used_q[0];
-      cut_pos   = '0;
-    end
-  end
-
-  // The stages of a new change time are not valid before they settle, and
-  // the first cycle with it still holds the last time's
-  assign cut = run_i && swap_armed_i && !swap_new_i && pipe_q[SwapPipe].valid_d && cut_found;
-
+  // the search. A slot cut while it ends takes the change at once, so the
+  // slot behind it is not taken.
+  //
   // A time step shows as a current entry that ended more than a cycle ago or
   // ends more than a cycle from now. It is seen in the same stage as the end
   // of the entry, so the entry is held from that cycle on, and then through
   // the restart.
-  logic step;
-  logic still;
+  function automatic window_sel_t decide(window_ctl_t ctl, window_in_t cond, logic run);
+    window_sel_t                sel;
+    logic                       ready_to_cut;
+    logic                       cut_found;
+    logic        [    PosW-1:0] cut_pos;
+    logic        [NumSlots-1:0] cut_at;
+    logic        [NumSlots-1:0] cut_past;
+    logic        [    PosW-1:0] count;
+    logic        [  NumSlots:0] fill_at;
 
-  assign step  = run_i && step_check_i && used_q[0] && !slot_q[0].endless && pipe_q[0].valid_c
-                 && (pipe_q[0].ahead || pipe_q[0].behind);
-  assign still = step || freeze_i || jump_i;
+    ready_to_cut = 1'b1;
+    cut_found    = 1'b0;
+    cut_pos      = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      if (ready_to_cut && !cut_found) begin
+        if (ctl.hit[j]) begin
+          cut_found = 1'b1;
+          cut_pos   = PosW'(j);
+        end else if (ctl.stop[j]) begin
+          ready_to_cut = 1'b0;
+        end
+      end
+    end
+    if (cond.forced) begin
+      cut_found = ctl.used[0];
+      cut_pos   = '0;
+    end
 
-  // A slot cut while it ends takes the change at once, so the slot behind it
-  // is not taken
-  assign advance = run_i && !(cut && cut_pos == '0) && !still && used_q[0] && used_q[1]
-                   && pipe_q[0].valid_c && pipe_q[0].ended;
+    sel.cut     = cond.cut_on && cut_found;
+    sel.cut_pos = cut_pos;
+    for (int i = 0; i < NumSlots; i++) begin
+      cut_at[i]   = sel.cut && (cut_pos == PosW'(i));
+      cut_past[i] = sel.cut && (cut_pos < PosW'(i));
+    end
 
-  always_comb begin
+    sel.step    = cond.check && ctl.stepped;
+    sel.still   = sel.step || cond.frozen;
+    sel.advance = run && !cut_at[0] && !sel.still && ctl.used[1] && ctl.ended;
+
     count = '0;
     for (int j = 0; j < NumSlots; j++) begin
-      count = count + PosW'(used_q[j]);
+      count = count + PosW'(ctl.used[j]);
     end
-  end
-
-  assign space_o = (count < PosW'(NumSlots));
-  assign push    = run_i && push_valid_i && !cut;
-  assign push_o  = push;
-
-  // Slot and pipeline update: shift on advance, rewrite the slot that a cut
-  // falls in, then add the pushed entry behind the others. Each slot takes
-  // one of its sources through a flat select, formed for both outcomes of
-  // the advance, so that the advance drives only the last gate ahead of the
-  // wide pipeline and slot muxes.
-  logic [NumSlots-1:0] cut_at;
-  logic [NumSlots-1:0] cut_past;
-  logic [  NumSlots:0] fill_at;
-  logic [NumSlots-1:0] take_swap;
-  logic [NumSlots-1:0] take_own;
-  logic [NumSlots-1:0] take_next;
-  logic [NumSlots-1:0] take_push;
-  logic [NumSlots-1:0] slot_live;
-
-  always_comb begin
-    for (int i = 0; i < NumSlots; i++) begin
-      cut_at[i]   = cut && (cut_pos == PosW'(i));
-      cut_past[i] = cut && (cut_pos < PosW'(i));
-    end
+    sel.push = cond.push && !sel.cut;
     for (int i = 0; i <= NumSlots; i++) begin
-      fill_at[i] = push && (count == PosW'(i));
+      fill_at[i] = sel.push && (count == PosW'(i));
     end
-  end
 
-  always_comb begin
+    // Each slot takes one of its sources: shift on advance, rewrite the slot
+    // that a cut falls in, then add the pushed entry behind the others
     for (int j = 0; j < NumSlots; j++) begin
       logic stay_keep;
       logic next_swap;
@@ -289,45 +332,161 @@ module sl_gate_window
       if (j + 1 < NumSlots) begin
         next_swap = cut_at[j+1];
         next_keep = !cut_at[j+1] && !cut_past[j+1] && !fill_at[j+1];
-        next_used = used_q[j+1] && !cut_past[j+1];
+        next_used = ctl.used[j+1] && !cut_past[j+1];
       end else begin
         next_swap = 1'b0;
         next_keep = 1'b0;
         next_used = 1'b0;
       end
-      take_swap[j] = advance ? next_swap : cut_at[j];
-      take_own[j]  = !advance && stay_keep;
-      take_next[j] = advance && next_keep;
-      take_push[j] = advance ? fill_at[j+1] : fill_at[j];
-      slot_live[j] = advance ? next_used : used_q[j] && !cut_past[j];
+      sel.take_swap[j] = sel.advance ? next_swap : cut_at[j];
+      sel.take_own[j]  = !sel.advance && stay_keep;
+      sel.take_next[j] = sel.advance && next_keep;
+      sel.take_push[j] = sel.advance ? fill_at[j+1] : fill_at[j];
+      sel.slot_live[j] = sel.advance ? next_used : ctl.used[j] && !cut_past[j];
+    end
+    return sel;
+  endfunction
+
+  // Selects of one share of the slot words
+  typedef struct packed {
+    logic                advance;
+    logic [NumSlots-1:0] take_swap;
+    logic [NumSlots-1:0] take_own;
+    logic [NumSlots-2:0] take_next;
+    logic [NumSlots-1:0] take_push;
+  } word_sel_t;
+
+  // Copy 0 decides the outputs, the slots in use and the terms themselves,
+  // and each further copy the selects of one share of the slot words. The
+  // copies and their selects are kept apart in synthesis, which would
+  // otherwise join the equal registers or their logic and drive every
+  // share from one net. Their gates are formed again back to the kept
+  // inputs and terms.
+  (* dont_touch = "true" *)window_ctl_t ctl_q   [NumCopies+1];
+  (* dont_touch = "true" *)word_sel_t   word_sel[  NumCopies];
+  (* keep *)window_ctl_t ctl_d;
+  (* keep *)window_in_t  win_on;
+
+  window_in_t  win_in;
+  window_sel_t sel;
+  slot_word_t  word_d  [   NumSlots];
+  slot_word_t  cand    [  NumCopies] [NumSlots];
+
+  // The stages of a new change time are not valid before they settle, and
+  // the first cycle with it still holds the last time's
+  assign win_in = '{
+          cut_on: run_i && swap_armed_i && !swap_new_i && pipe_q[SwapPipe].valid_d,
+          forced: swap_force_i,
+          check: run_i && step_check_i,
+          frozen: freeze_i || jump_i,
+          push: run_i && push_valid_i
+      };
+
+  // The slot words load only while the engine runs, so their selects take
+  // it as running
+  assign win_on = '{
+          cut_on: swap_armed_i && !swap_new_i && pipe_q[SwapPipe].valid_d,
+          forced: swap_force_i,
+          check: step_check_i,
+          frozen: freeze_i || jump_i,
+          push: push_valid_i
+      };
+
+  assign sel = decide(ctl_q[0], win_in, run_i);
+
+  for (genvar r = 0; r < NumCopies; r++) begin : g_copy
+    // A copy reads only the selects of the slot words
+    /* verilator lint_off UNUSEDSIGNAL */
+    window_sel_t copy_sel;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign copy_sel = decide(ctl_q[r+1], win_on, 1'b1);
+    assign word_sel[r] = '{
+            advance: copy_sel.advance,
+            take_swap: copy_sel.take_swap,
+            take_own: copy_sel.take_own,
+            take_next: copy_sel.take_next[NumSlots-2:0],
+            take_push: copy_sel.take_push
+        };
+
+    always_comb begin
+      for (int j = 0; j < NumSlots; j++) begin
+        gate_slot_t source_slot;
+        pipe_t      next_pipe;
+        if (j + 1 < NumSlots) begin
+          source_slot = word_sel[r].advance ? slot_q[j+1] : slot_q[j];
+          next_pipe   = {$bits(pipe_t) {word_sel[r].take_next[j]}} & pipe_next[j+1];
+        end else begin
+          source_slot = slot_q[j];
+          next_pipe   = '0;
+        end
+
+        cand[r][j].slot = source_slot;
+        if (word_sel[r].take_swap[j]) begin
+          cand[r][j].slot.end_ns  = swap_time_i;
+          cand[r][j].slot.endless = 1'b0;
+        end
+        if (word_sel[r].take_push[j]) begin
+          cand[r][j].slot = push_i;
+        end
+
+        cand[r][j].pipe = ({$bits(pipe_t) {word_sel[r].take_own[j]}} & pipe_next[j]) | next_pipe |
+            ({$bits(pipe_t) {word_sel[r].take_swap[j]}} & pipe_next[SwapPipe]);
+      end
     end
   end
 
+  // Bit b of a slot word is updated by copy b * NumCopies / WordW
+  for (genvar j = 0; j < NumSlots; j++) begin : g_word
+    for (genvar b = 0; b < WordW; b++) begin : g_bit
+      assign word_d[j][b] = cand[b*NumCopies/WordW][j][b];
+    end
+    assign slot_d[j] = word_d[j].slot;
+    assign pipe_d[j] = word_d[j].pipe;
+    assign used_d[j] = sel.take_push[j] || sel.slot_live[j];
+  end
+
+  // Terms of each slot's next source
   always_comb begin
+    slot_ctl_t own[NumSlots];
+    slot_ctl_t swap;
+    slot_ctl_t push_terms;
+    slot_ctl_t terms;
     for (int j = 0; j < NumSlots; j++) begin
-      gate_slot_t source_slot;
-      pipe_t      next_pipe;
+      own[j] = slot_terms(
+        used_q[j],
+        pipe_next[j].valid_c,
+        pipe_next[j].cut,
+        pipe_next[j].ended,
+        pipe_next[j].ahead || pipe_next[j].behind,
+        slot_q[j].endless
+      );
+    end
+    swap = slot_terms(
+      1'b1,
+      pipe_next[SwapPipe].valid_c,
+      pipe_next[SwapPipe].cut,
+      pipe_next[SwapPipe].ended,
+      1'b0,
+      1'b0
+    );
+    push_terms = slot_terms(1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+
+    ctl_d = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      terms = ({$bits(slot_ctl_t) {sel.take_own[j]}} & own[j]) |
+          ({$bits(slot_ctl_t) {sel.take_swap[j]}} & swap) |
+          ({$bits(slot_ctl_t) {sel.take_push[j]}} & push_terms);
       if (j + 1 < NumSlots) begin
-        source_slot = advance ? slot_q[j+1] : slot_q[j];
-        next_pipe   = pipe_next[j+1];
-      end else begin
-        source_slot = slot_q[j];
-        next_pipe   = '0;
+        terms = terms | ({$bits(slot_ctl_t) {sel.take_next[j]}} & own[j+1]);
       end
-
-      slot_d[j] = source_slot;
-      if (take_swap[j]) begin
-        slot_d[j].end_ns  = swap_time_i;
-        slot_d[j].endless = 1'b0;
+      ctl_d.used[j] = used_d[j];
+      ctl_d.hit[j]  = terms.hit;
+      ctl_d.stop[j] = terms.stop;
+      if (j == 0) begin
+        ctl_d.ended   = terms.ended;
+        ctl_d.stepped = terms.stepped;
       end
-      if (take_push[j]) begin
-        slot_d[j] = push_i;
-      end
-      used_d[j] = take_push[j] || slot_live[j];
-
-      pipe_d[j] = ({$bits(pipe_t) {take_own[j]}} & pipe_next[j]) |
-          ({$bits(pipe_t) {take_next[j]}} & next_pipe) |
-          ({$bits(pipe_t) {take_swap[j]}} & pipe_next[SwapPipe]);
     end
   end
 
@@ -339,6 +498,9 @@ module sl_gate_window
         pipe_q[j] <= '0;
       end
       pipe_q[SwapPipe] <= '0;
+      for (int r = 0; r <= NumCopies; r++) begin
+        ctl_q[r] <= CtlIdle;
+      end
     end else if (!run_i) begin
       used_q <= 3'b001;
       for (int j = 0; j < NumSlots; j++) begin
@@ -346,6 +508,9 @@ module sl_gate_window
         pipe_q[j] <= '0;
       end
       pipe_q[SwapPipe] <= '0;
+      for (int r = 0; r <= NumCopies; r++) begin
+        ctl_q[r] <= CtlIdle;
+      end
     end else begin
       used_q <= used_d;
       for (int j = 0; j < NumSlots; j++) begin
@@ -353,8 +518,36 @@ module sl_gate_window
         pipe_q[j] <= pipe_d[j];
       end
       pipe_q[SwapPipe] <= pipe_next[SwapPipe];
+      for (int r = 0; r <= NumCopies; r++) begin
+        ctl_q[r] <= ctl_d;
+      end
     end
   end
+
+  logic            cut;
+  logic [PosW-1:0] cut_pos;
+  logic            step;
+  logic            still;
+  logic            advance;
+  logic            push;
+  logic [PosW-1:0] count;
+
+  assign cut     = sel.cut;
+  assign cut_pos = sel.cut_pos;
+  assign step    = sel.step;
+  assign still   = sel.still;
+  assign advance = sel.advance;
+  assign push    = sel.push;
+
+  always_comb begin
+    count = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      count = count + PosW'(used_q[j]);
+    end
+  end
+
+  assign space_o = (count < PosW'(NumSlots));
+  assign push_o = push;
 
   assign cut_o = cut;
   assign commit_o = advance && slot_q[1].first;
@@ -504,6 +697,35 @@ module sl_gate_window
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Every copy of the terms matches the slots as they stand
+  window_ctl_t ctl_now;
+
+  always_comb begin
+    slot_ctl_t terms;
+    ctl_now = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      terms = slot_terms(
+        used_q[j],
+        pipe_q[j].valid_c,
+        pipe_q[j].cut,
+        pipe_q[j].ended,
+        pipe_q[j].ahead || pipe_q[j].behind,
+        slot_q[j].endless
+      );
+      ctl_now.used[j] = terms.used;
+      ctl_now.hit[j] = terms.hit;
+      ctl_now.stop[j] = terms.stop;
+      if (j == 0) begin
+        ctl_now.ended   = terms.ended;
+        ctl_now.stepped = terms.stepped;
+      end
+    end
+  end
+
+  for (genvar r = 0; r <= NumCopies; r++) begin : g_ctl_check
+    `SL_ASSERT(a_ctl_copy, ctl_q[r] == ctl_now, clk_i, rst_n_i)
+  end
+
   // Slots are filled from the front
   `SL_ASSERT(a_slots_packed, used_q inside {3'b000, 3'b001, 3'b011, 3'b111}, clk_i, rst_n_i)
   `SL_ASSERT(a_current_slot, run_i |-> used_q[0], clk_i, rst_n_i)
