@@ -211,8 +211,7 @@ module sl_gate_window
 
   typedef struct packed {
     logic [NumSlots-1:0] used;
-    logic [NumSlots-1:0] hit;
-    logic [NumSlots-1:0] stop;
+    logic [NumSlots-1:0] first;
     logic                ended;
     logic                stepped;
   } window_ctl_t;
@@ -246,8 +245,7 @@ module sl_gate_window
 
   localparam window_ctl_t CtlIdle = '{
       used: NumSlots'(1),
-      hit: '0,
-      stop: NumSlots'(1),
+      first: '0,
       ended: 1'b0,
       stepped: 1'b0
   };
@@ -266,8 +264,30 @@ module sl_gate_window
 
   // The first slot that ends at or after the change time is cut there. Slots
   // are looked at in order, and a slot whose arithmetic has not settled stops
-  // the search. A slot cut while it ends takes the change at once, so the
-  // slot behind it is not taken.
+  // the search.
+  function automatic logic [NumSlots-1:0] first_cut(logic [NumSlots-1:0] hit,
+                                                    logic [NumSlots-1:0] stop);
+    logic                ready_to_cut;
+    logic                cut_found;
+    logic [NumSlots-1:0] first;
+    ready_to_cut = 1'b1;
+    cut_found    = 1'b0;
+    first        = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      if (ready_to_cut && !cut_found) begin
+        if (hit[j]) begin
+          cut_found = 1'b1;
+          first[j]  = 1'b1;
+        end else if (stop[j]) begin
+          ready_to_cut = 1'b0;
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  // A slot cut while it ends takes the change at once, so the slot behind it
+  // is not taken.
   //
   // A time step shows as a current entry that ended more than a cycle ago or
   // ends more than a cycle from now. It is seen in the same stage as the end
@@ -275,37 +295,34 @@ module sl_gate_window
   // the restart.
   function automatic window_sel_t decide(window_ctl_t ctl, window_in_t cond, logic run);
     window_sel_t                sel;
-    logic                       ready_to_cut;
+    logic        [NumSlots-1:0] found;
     logic                       cut_found;
+    logic                       earlier;
     logic        [    PosW-1:0] cut_pos;
     logic        [NumSlots-1:0] cut_at;
     logic        [NumSlots-1:0] cut_past;
     logic        [    PosW-1:0] count;
     logic        [  NumSlots:0] fill_at;
 
-    ready_to_cut = 1'b1;
-    cut_found    = 1'b0;
-    cut_pos      = '0;
-    for (int j = 0; j < NumSlots; j++) begin
-      if (ready_to_cut && !cut_found) begin
-        if (ctl.hit[j]) begin
-          cut_found = 1'b1;
-          cut_pos   = PosW'(j);
-        end else if (ctl.stop[j]) begin
-          ready_to_cut = 1'b0;
-        end
-      end
-    end
+    found = ctl.first;
     if (cond.forced) begin
-      cut_found = ctl.used[0];
-      cut_pos   = '0;
+      found = NumSlots'(ctl.used[0]);
+    end
+    cut_found = |found;
+    cut_pos   = '0;
+    for (int j = 0; j < NumSlots; j++) begin
+      if (found[j]) begin
+        cut_pos = PosW'(j);
+      end
     end
 
     sel.cut     = cond.cut_on && cut_found;
     sel.cut_pos = cut_pos;
+    earlier     = 1'b0;
     for (int i = 0; i < NumSlots; i++) begin
-      cut_at[i]   = sel.cut && (cut_pos == PosW'(i));
-      cut_past[i] = sel.cut && (cut_pos < PosW'(i));
+      cut_at[i]   = sel.cut && found[i];
+      cut_past[i] = sel.cut && earlier;
+      earlier     = earlier || found[i];
     end
 
     sel.step    = cond.check && ctl.stepped;
@@ -448,10 +465,12 @@ module sl_gate_window
 
   // Terms of each slot's next source
   always_comb begin
-    slot_ctl_t own[NumSlots];
-    slot_ctl_t swap;
-    slot_ctl_t push_terms;
-    slot_ctl_t terms;
+    slot_ctl_t                own        [NumSlots];
+    slot_ctl_t                swap;
+    slot_ctl_t                push_terms;
+    slot_ctl_t                terms;
+    logic      [NumSlots-1:0] hit;
+    logic      [NumSlots-1:0] stop;
     for (int j = 0; j < NumSlots; j++) begin
       own[j] = slot_terms(
         used_q[j],
@@ -481,13 +500,14 @@ module sl_gate_window
         terms = terms | ({$bits(slot_ctl_t) {sel.take_next[j]}} & own[j+1]);
       end
       ctl_d.used[j] = used_d[j];
-      ctl_d.hit[j]  = terms.hit;
-      ctl_d.stop[j] = terms.stop;
+      hit[j]        = terms.hit;
+      stop[j]       = terms.stop;
       if (j == 0) begin
         ctl_d.ended   = terms.ended;
         ctl_d.stepped = terms.stepped;
       end
     end
+    ctl_d.first = first_cut(hit, stop);
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -701,7 +721,9 @@ module sl_gate_window
   window_ctl_t ctl_now;
 
   always_comb begin
-    slot_ctl_t terms;
+    slot_ctl_t                terms;
+    logic      [NumSlots-1:0] hit;
+    logic      [NumSlots-1:0] stop;
     ctl_now = '0;
     for (int j = 0; j < NumSlots; j++) begin
       terms = slot_terms(
@@ -713,13 +735,14 @@ module sl_gate_window
         slot_q[j].endless
       );
       ctl_now.used[j] = terms.used;
-      ctl_now.hit[j] = terms.hit;
-      ctl_now.stop[j] = terms.stop;
+      hit[j] = terms.hit;
+      stop[j] = terms.stop;
       if (j == 0) begin
         ctl_now.ended   = terms.ended;
         ctl_now.stepped = terms.stepped;
       end
     end
+    ctl_now.first = first_cut(hit, stop);
   end
 
   for (genvar r = 0; r <= NumCopies; r++) begin : g_ctl_check
