@@ -193,11 +193,12 @@ module sl_gate_window
   // Advance and cut
   // ===========================================================================
 
-  // The slot update is decided from search and advance terms of each slot,
-  // which are formed a cycle ahead from the slot's source and so stand in
-  // registers. Each copy of these registers decides the update for its own
-  // share of the slot and pipeline bits, so that no select net drives the
-  // whole window. The copies carry keep, because synthesis would join them.
+  // The slot update is decided from registered terms: the slots in use, the
+  // slot that the cut search finds, and whether the current entry has ended
+  // or stepped. Each term is formed a cycle ahead from the source that its
+  // slot takes, so the search and the advance need no arithmetic flag of
+  // this cycle. Copies of the terms each decide the selects of one share of
+  // the slot words, so that no select net drives the whole window.
   localparam int unsigned NumCopies = 8;
   localparam int unsigned WordW = $bits(gate_slot_t) + $bits(pipe_t);
 
