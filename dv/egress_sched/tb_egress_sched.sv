@@ -294,6 +294,11 @@ module tb_egress_sched;
   bit [7:0] last_gates[NumPorts];
   bit last_hold[NumPorts];
 
+  // How long after the end of an entry shorter than MinEntryNs a change may
+  // still come ShortSlackNs later. The spec gives no such span. cut_place,
+  // whose lists have runs of short entries, takes 40 ns.
+  longint unsigned short_reach_ns = 0;
+
   // True when an entry shorter than MinEntryNs begins shortly before lo or
   // in the window
   function automatic bit short_entry_near(int p, longint unsigned lo, longint unsigned hi);
@@ -319,7 +324,7 @@ module tb_egress_sched;
       lo = time_at(m - LagEdges) + 1;
       hi = time_at(m);
       // entries shorter than the walker's pace may hold up those behind them
-      if (short_entry_near(p, lo, hi)) lo = lo - ShortSlackNs;
+      if (short_entry_near(p, lo - short_reach_ns, hi)) lo = lo - ShortSlackNs;
       hold_seen[0] = 0;
       hold_seen[1] = 0;
       e = entry_at(p, lo);
@@ -436,6 +441,12 @@ module tb_egress_sched;
   // request time plus the lead stands for it.
   localparam longint unsigned ComputeNs = 400;
 
+  // Time after an entry begins during which the engine may still judge a
+  // gate open in its whole window against the window's last entry. A run of
+  // short entries places entries right after a long one begins, and the
+  // eight lookups that follow take up to 120 ns, so cut_place widens it.
+  longint unsigned fit_settle_ns = 75;
+
   // Close of queue q from time t as the schedules before change i have it,
   // NoEnd when it lies at or past the horizon
   function automatic longint unsigned close_before(int p, int q, longint unsigned t,
@@ -486,7 +497,7 @@ module tb_egress_sched;
     closes.push_back(exact);
     // shortly after an entry begins the engine may not yet know a close past
     // the entries it holds, and takes the last of them
-    if (run[0].start + 75 > t || !run[0].scheduled) begin
+    if (run[0].start + fit_settle_ns > t || !run[0].scheduled) begin
       for (int i = 0; i < 3 && i < run.size(); i++) closes.push_back(run[i].stop);
     end
     // an entry boundary right at the judging time
@@ -973,6 +984,7 @@ module tb_egress_sched;
   // ===========================================================================
 
   bit check_gates_on = 1;
+  bit cut_on = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -984,6 +996,7 @@ module tb_egress_sched;
       apply_cfg(edge_ns);
       if (check_gates_on && edge_count > LagEdges + 1) check_gates(edge_count);
       check_outputs();
+      if (cut_on) cut_observe(edge_count);
       update_flight();
       take_dequeues();
       drive_inputs();
@@ -1889,6 +1902,7 @@ module tb_egress_sched;
     if (test == "close_cut") test_close_cut();
     if (test == "step_hold") test_step_hold();
     if (test == "hold_drop") test_hold_drop();
+    if (test == "cut_place") test_cut_place();
 
     repeat (10) @(negedge clk);
     if (errors == 0) begin
@@ -2114,6 +2128,761 @@ module tb_egress_sched;
     $display("order: port %0d, %0d express and %0d preemptable dequeues of queue %0d, %0d cycles of queues held for the other class",
              p, n_deq_queue[p][ClassExpress][OrderQueue], n_deq_queue[p][ClassPreempt][OrderQueue],
              OrderQueue, n_class_waits);
+  endtask
+
+  // ===========================================================================
+  // Test: where a list change cuts the running list
+  // ===========================================================================
+
+  localparam int unsigned CutCycles = 400_000;
+  localparam longint unsigned CutLookNs = 7000;
+  localparam longint unsigned CutWriteNs = 100;
+  localparam longint unsigned RefillNs = 400;
+  localparam int ShortEdges = 10;
+  localparam int ProbeQueue = 7;
+
+  // Shortest nonzero entry of the lists (+short_min=N), and whether the
+  // lists have entries of zero length (+zero_entries=0 or 1)
+  int short_min = 1;
+  int zero_entries = 1;
+
+  // Places of the change time in the entry it cuts
+  localparam int PlaceInside = 0;
+  localparam int PlaceOnEnd = 1;
+  localparam int PlaceNear = 2;
+  localparam int PlaceRemnant = 3;
+  localparam int NumPlaces = 4;
+
+  // Cases that every run must reach
+  localparam int CaseRunning = 0;
+  localparam int CaseNext = 1;
+  localparam int CaseSecondNext = 2;
+  localparam int CaseBeyond = 3;
+  localparam int CaseOnEnd = 4;
+  localparam int CaseSameCycle = 5;
+  localparam int CaseRefill = 6;
+  localparam int CaseShortCut = 7;
+  localparam int CaseShortBefore = 8;
+  localparam int CaseShortNew = 9;
+  localparam int CaseSingleOld = 10;
+  localparam int CaseSingleNew = 11;
+  localparam int CaseHoldNone = 12;
+  localparam int CaseHoldOld = 13;
+  localparam int CaseHoldNew = 14;
+  localparam int CaseHoldBoth = 15;
+  localparam int CaseLead = 16;
+  localparam int CaseFrame = 17;
+  localparam int NumCutCases = 18;
+
+  string case_names[NumCutCases] = '{
+      "change time in the running entry",
+      "change time in the next entry",
+      "change time in the second next entry",
+      "change time past the window",
+      "change time on an entry end",
+      "change time in the cycle of an entry end",
+      "request while the window refills",
+      "cut entry shorter than 40 ns",
+      "entry shorter than 40 ns before the cut entry",
+      "first new entry shorter than 40 ns",
+      "old list of one entry",
+      "new list of one entry",
+      "no hold on either side",
+      "hold on the cut entry only",
+      "hold on the first new entry only",
+      "hold on both sides",
+      "change time set by the request",
+      "express frame held for the change time"
+  };
+  int case_hits[NumCutCases] = '{default: 0};
+  int place_hits[4][NumPlaces] = '{default: '{default: 0}};
+  int late_hist[2][16] = '{default: '{default: 0}};
+  int n_cut_trials = 0;
+  int n_gate_edges = 0;
+  int n_hold_edges = 0;
+  int n_ambiguous = 0;
+  int n_plan_moved = 0;
+  int n_late_requests = 0;
+  int n_hold_cut_away = 0;
+
+  // Edge of the gate state or of hold that a change must give, with the
+  // values allowed before it
+  typedef struct {
+    int              port;
+    bit              is_hold;
+    longint unsigned at;
+    int              allow;
+    int              next_values[3];
+    int              n_next;
+    int              prior[8];
+    int              n_prior;
+    longint unsigned last_until;
+    int              edge_at;
+    int              seen;
+    bit              done;
+  } cut_watch_t;
+
+  cut_watch_t watches[$];
+
+  // Express frame of ProbeQueue that must wait for the change time
+  bit              probe_on    [NumPorts];
+  longint unsigned probe_change[NumPorts];
+
+  // Old entries of each port from the time of the plan on
+  entry_t          cut_old     [NumPorts] [$];
+  longint unsigned plan_r      [NumPorts];
+  longint unsigned plan_t      [NumPorts];
+
+  // Configuration bus shared by the ports' threads. Waiters for an urgent
+  // access go first, so that a request is written within a few cycles of
+  // its planned time.
+  bit bus_taken = 0;
+  int bus_urgent = 0;
+
+  task automatic cut_write(int addr, logic [31:0] value, bit urgent);
+    if (urgent) bus_urgent++;
+    while (bus_taken || (!urgent && bus_urgent != 0)) @(posedge clk);
+    bus_taken = 1;
+    if (urgent) bus_urgent--;
+    cfg_expect(1, addr, value, 0, 0);
+    bus_taken = 0;
+  endtask
+
+  function automatic int gate_value(int index, bit [7:0] gates);
+    return index * 256 + int'(gates);
+  endfunction
+
+  function automatic int entry_value(entry_t e);
+    return gate_value(e.scheduled ? e.index : 0, e.gates);
+  endfunction
+
+  // Index of the first edge whose time is at or after t
+  function automatic longint cycle_of(longint unsigned t);
+    return longint'((2 * (t - time_start) + 4) / 5);
+  endfunction
+
+  function automatic longint unsigned entry_len(entry_t e);
+    return (e.stop == NoEnd) ? NoEnd : e.stop - e.start;
+  endfunction
+
+  // Drops schedules that ended long ago
+  function automatic void prune_segs(int p);
+    while (segs[p].size() > 2 && segs[p][1].start + 20_000 < time_now.ns)
+      void'(segs[p].pop_front());
+    cache_clear(p);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Edge checks, once per cycle
+  // ---------------------------------------------------------------------------
+
+  // Recent gate state of each port, printed with the first failures
+  localparam int TraceLen = 48;
+  longint unsigned trace_t   [NumPorts] [TraceLen];
+  int              trace_v   [NumPorts] [TraceLen];
+  int              trace_next[NumPorts];
+
+  function automatic void cut_trace(int p);
+    entry_t e;
+    for (int i = 0; i < TraceLen; i++) begin
+      int k;
+      k = (trace_next[p] + i) % TraceLen;
+      if (i == 0 || trace_v[p][k] != trace_v[p][(k + TraceLen - 1) % TraceLen])
+        $display("  %0d ns: entry %0d gates %02h hold %0d", trace_t[p][k], trace_v[p][k] / 512,
+                 trace_v[p][k] % 256, (trace_v[p][k] / 256) % 2);
+    end
+    e = entry_at(p, trace_t[p][trace_next[p]] - 100);
+    for (int i = 0; i < 12 && e.stop != NoEnd; i++) begin
+      $display("  model entry %0d gates %02h hold %0d %0d..%0d", e.index, e.gates, e.hold, e.start,
+               e.stop);
+      e = entry_at(p, e.stop);
+    end
+    foreach (segs[p][i]) begin
+      string line;
+      line = $sformatf("  seg %0d start %0d requested %0d cycle %0d:", i, segs[p][i].start,
+                       segs[p][i].requested, segs[p][i].cycle);
+      for (int e = 0; e < segs[p][i].len; e++)
+        line = {line, $sformatf(" %0d/%02h/%0d", segs[p][i].interval[e], segs[p][i].gates[e],
+                                segs[p][i].hold[e])};
+      $display("%s", line);
+    end
+    $display("  hold advance %0d", model_hold_adv[p]);
+  endfunction
+
+  int errors_traced = 0;
+  int dump_at = -1;
+
+  function automatic void cut_observe(int m);
+    longint unsigned t;
+    int              errors_before;
+    errors_before = errors_traced;
+    errors_traced = errors;
+    t = edge_time[m];
+    for (int p = 0; p < NumPorts; p++) begin
+      trace_t[p][trace_next[p]] = t;
+      trace_v[p][trace_next[p]] = int'(dut_index[p]) * 512 + int'(hold[p]) * 256 +
+          int'(dut_gates[p]);
+      trace_next[p] = (trace_next[p] + 1) % TraceLen;
+    end
+    while (watches.size() > 0 && watches[0].done) void'(watches.pop_front());
+    for (int i = 0; i < watches.size(); i++) begin
+      int p;
+      int v;
+      bit is_next;
+      bit is_prior;
+      string what;
+      if (watches[i].done) continue;
+      p = watches[i].port;
+      v = watches[i].is_hold ? int'(hold[p]) : gate_value(int'(dut_index[p]), dut_gates[p]);
+      what = watches[i].is_hold ? "hold" : "gates";
+      is_next = 0;
+      for (int a = 0; a < watches[i].n_next; a++) if (watches[i].next_values[a] == v) is_next = 1;
+      is_prior = 0;
+      for (int b = 0; b < watches[i].n_prior; b++) if (watches[i].prior[b] == v) is_prior = 1;
+
+      // never early
+      if (t < watches[i].at) begin
+        if (v == watches[i].next_values[0] &&
+            (!watches[i].is_hold || t + 12 >= watches[i].at)) begin
+          fail($sformatf("port %0d: %s %03h at %0d ns, due at the change of %0d ns", p, what, v,
+                         t, watches[i].at));
+          watches[i].done = 1;
+        end
+        continue;
+      end
+
+      // at most the allowed lateness, with no state between the old and the new
+      if (watches[i].edge_at < 0) watches[i].edge_at = m;
+      if (watches[i].seen < 0) begin
+        if (is_next) begin
+          int late;
+          late = m - watches[i].edge_at;
+          watches[i].seen = m;
+          late_hist[watches[i].is_hold][(late > 15) ? 15 : late]++;
+          if (watches[i].is_hold) n_hold_edges++;
+          else n_gate_edges++;
+          if (late > watches[i].allow) begin
+            fail($sformatf("port %0d: %s %03h came %0d cycles after %0d ns, allowed %0d", p, what,
+                           v, late, watches[i].at, watches[i].allow));
+          end
+        end else if (!is_prior) begin
+          fail($sformatf("port %0d: %s %03h at %0d ns, neither before nor after the edge at %0d ns",
+                         p, what, v, t, watches[i].at));
+          watches[i].done = 1;
+        end else if (m - watches[i].edge_at > watches[i].allow) begin
+          fail($sformatf("port %0d: %s still %03h at %0d ns, edge to %03h due at %0d ns", p, what,
+                         v, t, watches[i].next_values[0], watches[i].at));
+          watches[i].done = 1;
+        end
+      end else if (t < watches[i].last_until) begin
+        if (v != watches[i].next_values[0]) begin
+          fail($sformatf("port %0d: %s %03h at %0d ns, %03h due from %0d to %0d ns", p, what, v, t,
+                         watches[i].next_values[0], watches[i].at, watches[i].last_until));
+          watches[i].done = 1;
+        end
+      end else begin
+        watches[i].done = 1;
+      end
+    end
+
+    // express frames held for the change time
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!probe_on[p]) continue;
+      if (deq_valid[p] === 1'b1 && deq_queue[p] == ProbeQueue) begin
+        if (t < probe_change[p]) begin
+          fail($sformatf("port %0d: express frame dequeued at %0d ns, past its close at %0d ns", p,
+                         t, probe_change[p]));
+        end else begin
+          case_hits[CaseFrame]++;
+        end
+        probe_on[p] = 0;
+      end else if (t > probe_change[p] + 1500) begin
+        fail($sformatf("port %0d: express frame not dequeued after the change at %0d ns", p,
+                       probe_change[p]));
+        probe_on[p] = 0;
+      end
+    end
+    if (errors != errors_before && errors <= 100 && dump_at < 0) dump_at = m + TraceLen / 2;
+    if (m == dump_at) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        $display("  port %0d:", p);
+        cut_trace(p);
+      end
+      dump_at = -1;
+    end
+  endfunction
+
+  // Watches for the change of port p at T, requested at R
+  function automatic void cut_watches(int p, longint unsigned t_change, longint unsigned r);
+    cut_watch_t w;
+    entry_t     e;
+    entry_t     first;
+    bit         clash;
+
+    // gates and entry: the cut entry ends and the new list's first entry
+    // starts at the change time
+    w.port = p;
+    w.is_hold = 0;
+    w.at = t_change;
+    w.allow = LagEdges +
+        (short_entry_near(p, t_change - short_reach_ns, t_change + 15) ? ShortEdges : 0);
+    w.edge_at = -1;
+    w.seen = -1;
+    w.done = 0;
+    first = entry_at(p, t_change);
+    w.next_values[0] = entry_value(first);
+    w.n_next = 1;
+    if (entry_len(first) >= MinEntryNs) begin
+      w.last_until = first.stop;
+    end else begin
+      // a short first entry may pass unseen
+      w.last_until = 0;
+      e = first;
+      while (w.n_next < 3 && e.stop != NoEnd && e.stop < t_change + MinEntryNs) begin
+        e = entry_at(p, e.stop);
+        w.next_values[w.n_next] = entry_value(e);
+        w.n_next++;
+      end
+    end
+    // a later change ends the span that earlier watches of the port check
+    foreach (watches[i]) begin
+      if (watches[i].port == p && watches[i].last_until > t_change)
+        watches[i].last_until = t_change;
+    end
+    w.n_prior = 0;
+    e = entry_at(p, (t_change > 100) ? t_change - 100 : 0);
+    while (e.start < t_change && w.n_prior < 8) begin
+      w.prior[w.n_prior] = entry_value(e);
+      w.n_prior++;
+      if (e.stop >= t_change) break;
+      e = entry_at(p, e.stop);
+    end
+    clash = 0;
+    e = entry_at(p, r);
+    while (e.start < t_change) begin
+      if (entry_value(e) == w.next_values[0]) clash = 1;
+      if (e.stop >= t_change) break;
+      e = entry_at(p, e.stop);
+    end
+    if (clash) n_ambiguous++;
+    else watches.push_back(w);
+
+    // hold: every edge of the model near the change where hold is steady on
+    // both sides
+    for (longint unsigned x = t_change - 300; x < t_change + 40; x++) begin
+      bit ha;
+      bit hb;
+      bit steady;
+      ha = hold_at(p, x - 1);
+      hb = hold_at(p, x);
+      if (ha == hb) continue;
+      steady = 1;
+      for (longint unsigned y = x - 50; y < x + 40; y++) begin
+        if (hold_at(p, y) != ((y < x) ? ha : hb)) begin
+          steady = 0;
+          break;
+        end
+      end
+      if (!steady) continue;
+      w.is_hold = 1;
+      w.at = x;
+      w.allow = LagEdges + (short_entry_near(p, x - short_reach_ns, x + 15) ? ShortEdges : 0);
+      w.next_values[0] = hb;
+      w.n_next = 1;
+      w.prior[0] = ha;
+      w.n_prior = 1;
+      w.last_until = x + 40;
+      w.edge_at = -1;
+      w.seen = -1;
+      w.done = 0;
+      watches.push_back(w);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lists and plans
+  // ---------------------------------------------------------------------------
+
+  function automatic longint unsigned cut_interval(bit allow_zero);
+    case ($urandom_range(9, 0))
+      0:             return (allow_zero && zero_entries) ? 0 : $urandom_range(39, short_min);
+      1, 2:          return $urandom_range(39, short_min);
+      3, 4, 5:       return $urandom_range(300, 40);
+      default:       return $urandom_range(1500, 600);
+    endcase
+  endfunction
+
+  // A new administrative list for port p. Entry 0's gates and the base are
+  // set by the plan. With short_head the list begins with short entries, so
+  // that the walker is still busy when the next request comes.
+  function automatic void cut_list(int p, bit probe, bit short_head);
+    longint unsigned total = 0;
+    case ($urandom_range(6, 0))
+      0:       admin[p].len = 1;
+      1:       admin[p].len = $urandom_range(16, 9);
+      default: admin[p].len = $urandom_range(8, 2);
+    endcase
+    if (short_head && admin[p].len < 4) admin[p].len = 4;
+    for (int e = 0; e < admin[p].len; e++) begin
+      admin[p].interval[e] = cut_interval(e != 0);
+      if (short_head && e < 3) begin
+        admin[p].interval[e] = $urandom_range(39, short_min);
+        if (e != 0 && zero_entries && $urandom_range(3, 0) == 0) admin[p].interval[e] = 0;
+      end
+      admin[p].gates[e] = 8'($urandom) | (probe ? 8'h80 : 8'h00);
+      // Section 7.2 does not say whether hold looks ahead to an entry of zero
+      // length, so such an entry never has its hold bit here
+      admin[p].hold[e] = ($urandom_range(4, 0) < 2) && admin[p].interval[e] != 0;
+      total += admin[p].interval[e];
+    end
+    if (admin[p].len == 1 && $urandom_range(1, 0) == 0)
+      admin[p].interval[0] = $urandom_range(39, short_min);
+    case ($urandom_range(3, 0))
+      0: admin[p].cycle = (total > MinCycleNs) ? total : MinCycleNs;
+      1: begin
+        if (total > MinCycleNs + 50) admin[p].cycle = total - $urandom_range(40, 1);
+        else admin[p].cycle = MinCycleNs + $urandom_range(300, 0);
+      end
+      default:
+      admin[p].cycle = ((total > MinCycleNs) ? total : MinCycleNs) + $urandom_range(400, 1);
+    endcase
+  endfunction
+
+  // Old entries of port p from now to the horizon
+  function automatic void cut_scan(int p, longint unsigned now);
+    entry_t e;
+    cut_old[p].delete();
+    e = entry_at(p, now);
+    cut_old[p].push_back(e);
+    while (cut_old[p].size() < 400 && e.stop != NoEnd && e.stop < now + CutLookNs) begin
+      e = entry_at(p, e.stop);
+      cut_old[p].push_back(e);
+    end
+  endfunction
+
+  // Chooses a change time T in the old list and a request time R such that T
+  // lies slot entries after the entry running at R (slot 3: three or more).
+  // With asap the earliest R of any slot is taken. Returns 0 when no entry
+  // within the horizon suits.
+  function automatic bit cut_plan(int p, longint unsigned earliest, int want_slot, int place,
+                                  bit lead, longint unsigned new_cycle, bit asap);
+    longint unsigned cand_t  [$];
+    longint unsigned cand_lo [$];
+    longint unsigned cand_hi [$];
+    int              pick;
+    for (int j = 0; j < cut_old[p].size(); j++) begin
+      entry_t          e;
+      longint unsigned t;
+      longint unsigned len;
+      int              jt;
+      e   = cut_old[p][j];
+      len = entry_len(e);
+      if (e.stop == NoEnd) begin
+        t = earliest + ChangeLeadNs + $urandom_range(1500, 20);
+      end else begin
+        case (place)
+          PlaceOnEnd: t = e.start;
+          PlaceNear: begin
+            int delta;
+            delta = $urandom_range(12, 1) - 7;
+            if (delta >= 0) delta++;
+            t = longint'(e.start) + delta;
+          end
+          PlaceRemnant: begin
+            if (len < 2) continue;
+            t = e.start + $urandom_range((len > 40) ? 39 : len - 1, 1);
+          end
+          default: begin
+            if (len < 20) continue;
+            t = e.start + $urandom_range(len - 8, 8);
+          end
+        endcase
+      end
+      if (t < earliest + ChangeLeadNs + 8) continue;
+      jt = (t < e.start) ? j - 1 : j;
+      for (int slot = 0; slot < 4; slot++) begin
+        longint unsigned lo;
+        longint unsigned hi;
+        int              r;
+        if (!asap && slot != want_slot) continue;
+        r = jt - slot;
+        if (slot == 3 && r >= 0) r = r - $urandom_range(r < 3 ? r : 3, 0);
+        if (r < 0) continue;
+        lo = cut_old[p][r].start + 4;
+        if (lo < earliest) lo = earliest;
+        hi = t - ChangeLeadNs - 4;
+        if (cut_old[p][r].stop != NoEnd && cut_old[p][r].stop < hi + 4) hi = cut_old[p][r].stop - 4;
+        if (lead) begin
+          if (t - ChangeLeadNs - new_cycle + 20 > lo) lo = t - ChangeLeadNs - new_cycle + 20;
+          if (t - ChangeLeadNs - 20 < hi) hi = t - ChangeLeadNs - 20;
+        end
+        if (lo > hi) continue;
+        cand_t.push_back(t);
+        cand_lo.push_back(lo);
+        cand_hi.push_back(hi);
+      end
+      if (!asap && cand_t.size() >= 4) break;
+    end
+    if (cand_t.size() == 0) return 0;
+    if (asap) begin
+      pick = 0;
+      foreach (cand_lo[i]) if (cand_lo[i] < cand_lo[pick]) pick = i;
+      plan_r[p] = cand_lo[pick];
+    end else begin
+      pick = $urandom_range(cand_t.size() - 1, 0);
+      plan_r[p] = cand_lo[pick] + $urandom_range(
+          (cand_hi[pick] - cand_lo[pick] > 200) ? 200 : cand_hi[pick] - cand_lo[pick], 0);
+    end
+    plan_t[p] = cand_t[pick];
+    return 1;
+  endfunction
+
+  // Counts the cases that the change at T, requested at R, reached
+  function automatic void cut_classify(int p, longint unsigned t_change, longint unsigned r,
+                                       longint unsigned last_change, bit lead, int old_len);
+    int              jt = -1;
+    int              jr = -1;
+    int              slot;
+    int              place;
+    entry_t          cut;
+    entry_t          first;
+    bit              hold_old;
+    foreach (cut_old[p][i]) begin
+      if (cut_old[p][i].start <= t_change && t_change < cut_old[p][i].stop) jt = i;
+      if (cut_old[p][i].start <= r && r < cut_old[p][i].stop) jr = i;
+    end
+    if (jt < 0 || jr < 0) return;
+    n_cut_trials++;
+    cut = cut_old[p][jt];
+    slot = jt - jr;
+    if (slot > 3) slot = 3;
+    case_hits[CaseRunning + slot]++;
+
+    place = PlaceInside;
+    if (t_change == cut.start) begin
+      place = PlaceOnEnd;
+      case_hits[CaseOnEnd]++;
+    end else if (cycle_of(t_change) == cycle_of(cut.start) ||
+                 (cut.stop != NoEnd && cycle_of(t_change) == cycle_of(cut.stop))) begin
+      place = PlaceNear;
+      case_hits[CaseSameCycle]++;
+    end else if (t_change - cut.start < MinEntryNs) begin
+      place = PlaceRemnant;
+    end
+    place_hits[slot][place]++;
+
+    if (last_change != 0 && r < last_change + RefillNs) case_hits[CaseRefill]++;
+    if (entry_len(cut) < MinEntryNs || (t_change > cut.start && t_change - cut.start < MinEntryNs))
+      case_hits[CaseShortCut]++;
+    for (int i = jt - 2; i < jt; i++) begin
+      if (i >= 0 && entry_len(cut_old[p][i]) < MinEntryNs &&
+          cut_old[p][i].stop + MinEntryNs >= t_change)
+        case_hits[CaseShortBefore]++;
+    end
+    first = entry_at(p, t_change);
+    if (entry_len(first) < MinEntryNs) case_hits[CaseShortNew]++;
+    if (old_len == 1) case_hits[CaseSingleOld]++;
+    if (admin[p].len == 1) case_hits[CaseSingleNew]++;
+
+    // the entry that runs up to the change time
+    hold_old = entry_at(p, t_change - 1).hold;
+    case ({hold_old, first.hold})
+      2'b00: case_hits[CaseHoldNone]++;
+      2'b10: case_hits[CaseHoldOld]++;
+      2'b01: case_hits[CaseHoldNew]++;
+      default: case_hits[CaseHoldBoth]++;
+    endcase
+    if (!cut.hold && !first.hold && jt + 1 < cut_old[p].size() && cut_old[p][jt+1].hold &&
+        cut.stop < t_change + model_hold_adv[p])
+      n_hold_cut_away++;
+    if (lead) case_hits[CaseLead]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trials of one port
+  // ---------------------------------------------------------------------------
+
+  task automatic cut_trials(int p, int stop_cycle);
+    bit              first = 1;
+    bit              asap = 0;
+    bit              probe_old = 0;
+    longint unsigned last_change = 0;
+    while (cycle < stop_cycle) begin
+      bit              lead;
+      bit              probe_new;
+      bit              next_asap;
+      bit              found;
+      int              old_len;
+      longint unsigned asked;
+      longint unsigned now;
+      longint unsigned base;
+      longint unsigned t_change;
+      longint unsigned r;
+      bit        [7:0] g;
+      int              taken       [$];
+
+      while (dut.port_pending[p]) @(negedge clk);
+      prune_segs(p);
+      old_len = (segs[p].size() > 0) ? segs[p][$].len : 0;
+
+      // new list, all but entry 0's gates and the base
+      next_asap = !first && ($urandom_range(3, 0) == 0);
+      lead = !first && ($urandom_range(3, 0) == 0);
+      if (asap) begin
+        probe_new = probe_old;
+      end else begin
+        probe_new = $urandom_range(1, 0);
+        cut_list(p, probe_new, next_asap);
+        cut_write(port_reg(p, OffAdminCycle), admin[p].cycle[31:0], 0);
+        cut_write(port_reg(p, OffAdminLen), admin[p].len, 0);
+        cut_write(gate_reg(p, 0), admin[p].interval[0][31:0], 0);
+        for (int e = 1; e < admin[p].len; e++) begin
+          cut_write(gate_reg(p, 8 * e), admin[p].interval[e][31:0], 0);
+          cut_write(gate_reg(p, 8 * e + 4), {23'b0, admin[p].hold[e], admin[p].gates[e]}, 0);
+        end
+      end
+
+      // plan, falling back to a place inside the entry and then to any slot
+      now = time_now.ns;
+      cut_scan(p, now);
+      begin
+        int want_slot;
+        int place;
+        want_slot = $urandom_range(3, 0);
+        place = $urandom_range(NumPlaces - 1, 0);
+        found = cut_plan(p, now + CutWriteNs, want_slot, place, lead, admin[p].cycle, asap);
+        if (!found) found = cut_plan(p, now + CutWriteNs, want_slot, PlaceInside, lead,
+                                     admin[p].cycle, asap);
+        if (!found) found = cut_plan(p, now + CutWriteNs, want_slot, PlaceInside, lead,
+                                     admin[p].cycle, 1);
+      end
+      if (!found) begin
+        repeat (200) @(negedge clk);
+        asap = 0;
+        continue;
+      end
+      t_change = plan_t[p];
+      base = lead ? t_change - admin[p].cycle * $urandom_range(3, 1) : t_change;
+
+      // entry 0's gates differ from every old entry's state until the change
+      foreach (cut_old[p][i]) begin
+        if (cut_old[p][i].start < t_change + 50) taken.push_back(entry_value(cut_old[p][i]));
+      end
+      do begin
+        bit clash;
+        g = 8'($urandom) | (probe_new ? 8'h80 : 8'h00);
+        clash = 0;
+        foreach (taken[i]) if (taken[i] == gate_value(0, g)) clash = 1;
+        if (!clash) break;
+      end while (1);
+      admin[p].gates[0] = g;
+      admin[p].hold[0] = ($urandom_range(4, 0) < 2);
+      admin[p].start = base;
+      cut_write(port_reg(p, OffAdminBaseLo), base[31:0], 1);
+      cut_write(port_reg(p, OffAdminBaseHi), base[63:32], 1);
+      cut_write(gate_reg(p, 4), {23'b0, admin[p].hold[0], admin[p].gates[0]}, 1);
+
+      // request at the planned time
+      if (time_now.ns + 5 > plan_r[p]) n_late_requests++;
+      while (time_now.ns + 5 < plan_r[p]) @(negedge clk);
+      asked = time_now.ns;
+      cut_write(port_reg(p, OffGateCtrl), 3, 1);
+      if (segs[p].size() == 0 || segs[p][$].requested < asked) begin
+        fail($sformatf("port %0d: change request at %0d ns had no effect", p, asked));
+        break;
+      end
+      t_change = segs[p][$].start;
+      r = segs[p][$].requested;
+      if (t_change != plan_t[p]) n_plan_moved++;
+      if (!first) begin
+        cut_classify(p, t_change, r, last_change, lead, old_len);
+        cut_watches(p, t_change, r);
+      end
+
+      // an express frame that would end after the change time waits for it
+      if (!first && probe_old && probe_new && $urandom_range(1, 0) == 0) begin
+        longint unsigned t_enq;
+        int              len;
+        t_enq = t_change - $urandom_range(400, 80);
+        if (t_enq < r + 30) t_enq = r + 30;
+        len = 64;
+        while (need_ns(len) < t_change - t_enq + 20) len += 8;
+        while (time_now.ns < t_enq) @(negedge clk);
+        q_len[p][ProbeQueue].push_back(len);
+        probe_change[p] = t_change;
+        probe_on[p] = 1;
+      end
+
+      last_change = t_change;
+      probe_old = probe_new;
+      asap = next_asap;
+      first = 0;
+      while (time_now.ns < t_change + 20) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_cut_place();
+    int stop_cycle;
+    int missing = 0;
+    traffic = 0;
+    check_gates_on = 1;
+    idle_pct = 0;
+    low_free_pct = 0;
+    fit_settle_ns = 150;
+    short_reach_ns = MinEntryNs;
+    if (!$value$plusargs("short_min=%d", short_min)) short_min = 1;
+    if (!$value$plusargs("zero_entries=%d", zero_entries)) zero_entries = 1;
+    $display("cut_place: nonzero entries of %0d ns or more, entries of zero length %0s", short_min,
+             zero_entries ? "included" : "left out");
+    for (int p = 0; p < NumPorts; p++) begin
+      probe_on[p] = 0;
+      cfg_expect(1, port_reg(p, OffPreempt), 0, 0, 0);
+      cfg_expect(1, port_reg(p, OffLatency), 0, 0, 0);
+      // look-ahead into a new list needs HOLD_ADVANCE below 280 ns
+      cfg_expect(1, port_reg(p, OffHold), ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(270, 1),
+                 0, 0);
+      cfg_expect(1, port_reg(p, OffGateCtrl), 1, 0, 0);
+    end
+    repeat (20) @(negedge clk);
+    cut_on = 1;
+    stop_cycle = cycle + CutCycles;
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic int port = p;
+      fork
+        cut_trials(port, stop_cycle);
+      join_none
+    end
+    wait fork;
+    repeat (2000) @(negedge clk);
+    foreach (watches[i]) begin
+      if (!watches[i].done && watches[i].seen < 0)
+        fail($sformatf("port %0d: edge at %0d ns never checked", watches[i].port, watches[i].at));
+    end
+    cut_on = 0;
+
+    $display("cut_place: %0d trials, %0d changes, %0d gate edges and %0d hold edges checked",
+             n_cut_trials, n_changes, n_gate_edges, n_hold_edges);
+    $display("cut_place: %0d watches left out as ambiguous, %0d plans moved, %0d requests late",
+             n_ambiguous, n_plan_moved, n_late_requests);
+    $display("cut_place: %0d hold look-aheads of the old list cut away", n_hold_cut_away);
+    for (int c = 0; c < NumCutCases; c++) begin
+      $display("cut_place: %6d  %s", case_hits[c], case_names[c]);
+      if (case_hits[c] == 0) missing++;
+    end
+    for (int s = 0; s < 4; s++) begin
+      $display("cut_place: slot %0d  inside %5d  on end %5d  same cycle %5d  short remnant %5d", s,
+               place_hits[s][PlaceInside], place_hits[s][PlaceOnEnd], place_hits[s][PlaceNear],
+               place_hits[s][PlaceRemnant]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      string line;
+      line = k ? "cut_place: hold lateness in cycles " : "cut_place: gate lateness in cycles ";
+      for (int l = 0; l < 16; l++) line = {line, $sformatf(" %0d", late_hist[k][l])};
+      $display("%s", line);
+    end
+    if (missing != 0) fail($sformatf("%0d cases of list changes never reached", missing));
+    if (n_gate_edges < n_cut_trials / 2) fail("too few gate edges checked");
+    if (n_hold_edges == 0) fail("no hold edge checked");
   endtask
 
 endmodule
