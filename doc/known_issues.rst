@@ -15,8 +15,15 @@ which the test runner reads::
     * Test ``name``: reason
 
 The runner reports such a failure as KNOWN and does not count it as failed.
-A listed test that passes is reported as XPASS. No test is listed in this
-release.
+A listed test that passes is reported as XPASS. The tests below are expected
+to fail in this release.
+
+* Test ``sched_cut_place_large``: after a run of gate-list entries shorter
+  than 12.5 ns or of zero length, mostly right after a list change, gate and
+  hold changes come later than the 37.5 ns of interface section 7.2. One
+  case examined had a gate change 52 ns late and hold 60 ns late.
+* Test ``sched_cut_place_small``: the lateness of ``sched_cut_place_large``.
+  Cases examined had a gate change 43 ns late and hold 40 ns late.
 
 
 2. Features not finished
@@ -131,7 +138,16 @@ in this release.
   its four read lanes each select from 289 words, about 130,000 cells in
   all. The gate engine takes about 88,000 cells in eight copies.
 * A gate or hold change comes up to 12.5 ns late, and up to 25 ns more after
-  an entry shorter than 40 ns.
+  an entry shorter than 40 ns. After a run of entries shorter than 12.5 ns or
+  of zero length it can come later (section 1).
+* The scheduler testbench's model takes a close beyond the window as known
+  75 ns after an entry begins, and allows the extra 25 ns of lateness only
+  within 25 ns of an entry shorter than 40 ns. Interface section 7.2 gives
+  120 ns for the lookup of eight gates and no span for the extra lateness.
+  Lists with runs of short entries need more, so the ``cut_place`` tests
+  take 150 ns and 40 ns more. Section 7.2 also does not say whether hold
+  looks ahead to an entry of zero length with its hold bit, and the lists
+  of these tests give such entries no hold bit.
 * Hold rises ``HOLD_ADVANCE`` before the next entry only, so an entry with
   the hold bit that follows an entry shorter than ``HOLD_ADVANCE`` gets less
   advance, and none after an entry of zero length. Its express frame can

@@ -971,3 +971,98 @@ run becomes known (interface section 9.6), and no other may come.
        one still waits. Wherever the two sides differ, the threshold (2 to
        4) is chosen so that the misses of one side taken for those of the
        other would raise a false alarm, lose one, or change the count.
+
+10 Scheduler unit tests
+=======================
+
+The scheduler's own testbench (``dv/egress_sched``) drives
+``sl_egress_sched`` with the core time, the queue and reader state and
+register accesses. At every core cycle it compares the gate state, the
+current entry and hold of every port with its model of interface section
+7.2. The state after a clock edge must be one that the lists pass through
+between the time of that edge and that of the fifth edge before it, or up
+to 25 ns earlier after an entry shorter than 40 ns. Its tests and seeds are
+given in ``dv/egress_sched/tests.list``. The tests that place list changes
+against the entries of the running list are listed in the table below.
+
+.. list-table:: Tests of list changes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``sched_cut_place_large``,
+       ``sched_cut_place_small``
+     - Every port runs its own chain of list changes for 400,000 core
+       cycles, each new list becoming the old list of the next change.
+       Lists have 1 to 16 entries of zero length, 1 to 39 ns, 40 to 300 ns
+       or 600 to 1,500 ns, with random gates and hold, and cycles that end
+       after the last entry or cut it. ``HOLD_ADVANCE`` is 0 to 270 ns per
+       port. Before each request the test picks a change time and a request
+       time in the old list, so that the change time falls in the entry
+       running at the request, the next one, the second next or a later
+       one. It lies on an entry end, within 6 ns of one, less than 40 ns
+       into the entry it cuts, or inside it. A quarter of the changes take
+       their time from the request plus 512 ns with a base in the past, and
+       a quarter are requested as soon as the previous change is no longer
+       pending, after a list that begins with short entries. Entry 0 of the
+       new list gets gates that no old entry shows from the request to the
+       change time. The gate state must pass from the old list to that entry
+       never before the change time and at most 5 core cycles after it, or
+       15 after an entry shorter than 40 ns, with no other state between,
+       and then stay until the entry ends. Every edge of hold from 300 ns
+       before the change time to 40 ns after it, with hold steady for 50 ns
+       before the edge and 40 ns after it, is checked the same way.
+       Where both lists keep queue 7 open in every entry, an express frame
+       that cannot end before the change time is queued 80 to 400 ns ahead
+       of it and must not be dequeued before it. Each case of the table
+       below must be reached, and the counts are printed.
+   * - ``sched_cut_paced_large``,
+       ``sched_cut_paced_small``
+     - The same with nonzero entries of 13 ns or more (``+short_min=13``)
+       and no entry of zero length (``+zero_entries=0``), so that no run of
+       entries is shorter than the five core cycles in which the walker
+       places an entry
+
+The cases that each of these tests must reach are listed in the table
+below. The slot of the change time is counted from the entry running at
+the request.
+
+.. list-table:: Cases of list changes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reached when
+   * - Slot
+     - The change time falls in the running entry, the next one, the second
+       next one or a later one, each counted apart
+   * - Entry end
+     - The change time equals the end of an entry of the old list, so the
+       entry that starts there never runs
+   * - Same cycle
+     - The change time differs from an entry end but falls in the same core
+       cycle, so the window would advance in that cycle
+   * - Refill
+     - The request comes less than 400 ns after the previous change time
+   * - Short entries
+     - The cut entry, the entry before it or the first new entry is shorter
+       than 40 ns, each counted apart
+   * - Single entry
+     - The old list or the new list has a single entry, each counted apart
+   * - Hold
+     - Hold bits of the entry that runs up to the change time and of the
+       first new entry, all four combinations
+   * - Time from the request
+     - The change time is the first cycle start at or after the request
+       plus 512 ns
+   * - Held frame
+     - An express frame held back by the change time is dequeued after it
+
+Two rules of the model are widened in these tests because their lists have
+runs of short entries. A change up to 40 ns after the end of an entry
+shorter than 40 ns may come 25 ns later, and a gate open in the whole window
+is judged against either the window or its real close for 150 ns after an
+entry begins (75 ns in the other tests), as eight lookups take 120 ns.
+Entries of zero length carry no hold bit, since section 7.2 does not say
+whether hold looks ahead to one.
