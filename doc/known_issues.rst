@@ -146,8 +146,11 @@ in this release.
   120 ns for the lookup of eight gates and no span for the extra lateness.
   Lists with runs of short entries need more, so the ``cut_place`` tests
   take 150 ns and 40 ns more. Section 7.2 also does not say whether hold
-  looks ahead to an entry of zero length with its hold bit, and the lists
-  of these tests give such entries no hold bit.
+  looks ahead to an entry of zero length with its hold bit, or through
+  entries of zero length to the entry after them. The lists of these tests
+  give such entries no hold bit. The model looks through them, and some
+  failures of ``sched_cut_place_large`` and ``sched_cut_place_small`` come
+  from that reading alone.
 * Hold rises ``HOLD_ADVANCE`` before the next entry only, so an entry with
   the hold bit that follows an entry shorter than ``HOLD_ADVANCE`` gets less
   advance, and none after an entry of zero length. Its express frame can
