@@ -151,17 +151,64 @@ module sl_gate_window
     return low[AvailW-1:0];
   endfunction
 
+  // Carry out of a sum, as a prefix tree. The compares of stage C feed the
+  // registered search and step terms, so they are built on it rather than
+  // as the ripple chain that synthesis makes of a plain compare.
+  function automatic logic carry_out(logic [RemW-1:0] a, logic [RemW-1:0] b, logic carry_in);
+    logic [RemW-1:0] gen;
+    logic [RemW-1:0] prop;
+    gen    = a & b;
+    prop   = a | b;
+    gen[0] = gen[0] || (prop[0] && carry_in);
+    for (int unsigned span = 1; span < RemW; span = span * 2) begin
+      for (int unsigned i = RemW - 1; i >= span; i--) begin
+        gen[i]  = gen[i] || (prop[i] && gen[i-span]);
+        prop[i] = prop[i] && prop[i-span];
+      end
+    end
+    return gen[RemW-1];
+  endfunction
+
+  // a - b - borrow_in on RemLoW bits with the borrow out on top, as a prefix
+  // tree. The change time reaches stage A late, through the engine's select,
+  // so neither stage A nor stage B waits on a ripple chain behind it.
+  function automatic logic [RemLoW:0] low_diff(logic [RemLoW-1:0] a, logic [RemLoW-1:0] b,
+                                               logic borrow_in);
+    logic [RemLoW-1:0] half;
+    logic [RemLoW-1:0] gen;
+    logic [RemLoW-1:0] prop;
+    half   = a ^ ~b;
+    gen    = a & ~b;
+    prop   = a | ~b;
+    gen[0] = gen[0] || (prop[0] && !borrow_in);
+    for (int unsigned span = 1; span < RemLoW; span = span * 2) begin
+      for (int unsigned i = RemLoW - 1; i >= span; i--) begin
+        gen[i]  = gen[i] || (prop[i] && gen[i-span]);
+        prop[i] = prop[i] && prop[i-span];
+      end
+    end
+    return {!gen[RemLoW-1], half ^ {gen[RemLoW-2:0], !borrow_in}};
+  endfunction
+
+  // Signed a >= b, as the carry of a - b with both sign bits flipped
+  function automatic logic at_least(logic [RemW-1:0] a, logic [RemW-1:0] b);
+    localparam logic [RemW-1:0] Sign = {1'b1, {(RemW - 1) {1'b0}}};
+    return carry_out(a ^ Sign, ~(b ^ Sign), 1'b1);
+  endfunction
+
   for (genvar k = 0; k < NumPipes; k++) begin : g_pipe
     logic [RemHiW-1:0] diff_hi;
 
-    assign diff_hi = pipe_end[k][RemW-1:RemLoW] - now_hi_i - RemHiW'(pipe_q[k].diff_lo[RemLoW]);
+    assign diff_hi = RemHiW'(low_diff(
+        RemLoW'(pipe_end[k][RemW-1:RemLoW]), RemLoW'(now_hi_i), pipe_q[k].diff_lo[RemLoW]
+    ));
 
     always_comb begin
       pipe_next[k] = pipe_q[k];
 
       // Stage A
       pipe_next[k].valid_a = pipe_live[k];
-      pipe_next[k].diff_lo = {1'b0, pipe_end[k][RemLoW-1:0]} - {1'b0, now_lo_i};
+      pipe_next[k].diff_lo = low_diff(pipe_end[k][RemLoW-1:0], now_lo_i, 1'b0);
 
       // Stage B
       pipe_next[k].valid_b = pipe_live[k] && pipe_q[k].valid_a;
@@ -173,10 +220,13 @@ module sl_gate_window
       pipe_next[k].valid_c = pipe_live[k] && pipe_q[k].valid_b;
       pipe_next[k].ended = signed'(pipe_q[k].rem) <= 0;
       pipe_next[k].in_advance = signed'(pipe_q[k].rem) <= signed'(RemW'(hold_advance_i));
-      pipe_next[k].cut = signed'(pipe_q[k].rem) >= signed'(pipe_q[SwapPipe].rem);
+      pipe_next[k].cut = at_least(pipe_q[k].rem, pipe_q[SwapPipe].rem);
+
+      // Behind is the sign of rem + cycle, which cannot overflow one more bit
       if (k < NumSlots) begin
-        pipe_next[k].ahead  = signed'(pipe_q[k].rem) > signed'(RemW'(oper_cycle_i));
-        pipe_next[k].behind = signed'(pipe_q[k].rem) < -signed'(RemW'(oper_cycle_i));
+        pipe_next[k].ahead = !at_least(RemW'(oper_cycle_i), pipe_q[k].rem);
+        pipe_next[k].behind = pipe_q[k].rem[RemW-1] ^
+            carry_out(pipe_q[k].rem, RemW'(oper_cycle_i), 1'b0);
       end else begin
         pipe_next[k].ahead  = 1'b0;
         pipe_next[k].behind = 1'b0;
