@@ -151,9 +151,9 @@ module sl_gate_window
     return low[AvailW-1:0];
   endfunction
 
-  // Carry out of a sum, as a prefix tree. The compares of stage C feed the
-  // registered search and step terms, so they are built on it rather than
-  // as the ripple chain that synthesis makes of a plain compare.
+  // Carry out of a + b + carry_in, as a prefix tree. The compares of stage C
+  // feed the registered search and step terms, so they are built this way
+  // rather than as the ripple chain that synthesis makes of a plain compare.
   function automatic logic carry_out(logic [RemW-1:0] a, logic [RemW-1:0] b, logic carry_in);
     logic [RemW-1:0] gen;
     logic [RemW-1:0] prop;
@@ -246,9 +246,9 @@ module sl_gate_window
   // The slot update is decided from registered terms: the slots in use, the
   // slot that the cut search finds, and whether the current entry has ended
   // or stepped. Each term is formed a cycle ahead from the source that its
-  // slot takes, so the search and the advance need no arithmetic flag of
-  // this cycle. Copies of the terms each decide the selects of one share of
-  // the slot words, so that no select net drives the whole window.
+  // slot takes, so the search and the advance start from registers. Copies
+  // of the terms each decide the selects of one share of the slot words, so
+  // that no select net drives the whole window.
   localparam int unsigned NumCopies = 8;
   localparam int unsigned WordW = $bits(gate_slot_t) + $bits(pipe_t);
 
