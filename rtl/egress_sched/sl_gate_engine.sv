@@ -549,12 +549,15 @@ module sl_gate_engine
       .fit_o         (fit_o)
   );
 
+  // The closes take the walker's valid rather than the window's push. The two
+  // differ only in the cycle of a cut, which is the load and comes first
+  // there, and the valid keeps the cut's select out of the closes.
   sl_gate_close u_close (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .run_i         (enable_i),
       .load_i        (cut),
-      .push_i        (window_push),
+      .push_i        (push_valid),
       .push_index_i  (push.index),
       .push_half_i   (push.half),
       .push_gates_i  (push.gates),
@@ -594,6 +597,8 @@ module sl_gate_engine
   `SL_ASSERT_NEVER(a_read_own_write, ram_we && ram_re && (ram_waddr == ram_raddr), clk_i, rst_n_i)
   `SL_ASSERT_NEVER(a_admin_write_pending, acc_we && pending_o, clk_i, rst_n_i)
   `SL_ASSERT(a_cut_armed, cut |-> phase_q == PhArmed, clk_i, rst_n_i)
+  // The window takes every entry that the walker offers, but in a cut
+  `SL_ASSERT(a_window_push, window_push == (push_valid && !cut), clk_i, rst_n_i)
   `SL_ASSERT(a_change_time_kept, phase_q == PhArmed |-> $stable(start_time), clk_i, rst_n_i)
   `SL_ASSERT(a_commit_window, commit |-> phase_q == PhWindow, clk_i, rst_n_i)
   `SL_ASSERT(a_acc_answer, acc_req_i && acc_state_q == AccIdle |-> ##[1:8] acc_done_o, clk_i,
