@@ -111,15 +111,15 @@ module sl_buf_free_list
   logic [  WordAddrW:0] word_cnt_q;
   logic                 rd_pend_q;
 
-  // Stage terms formed a cycle ahead. The copies are kept apart in
-  // synthesis, which would otherwise join the equal registers and drive
-  // every group of entries from one net.
+  // Stage terms formed a cycle ahead. The copies are kept, as synthesis would
+  // otherwise join the equal registers and drive every group of entries from
+  // one net. They share the logic before them.
   logic                 word_zero_q;
   logic [   NumPop-1:0] refill_q;
   logic [   NumPop-1:0] move_q;
-  (* dont_touch = "true" *)logic [ShiftHotW-1:0] shift_q       [   NumCopies] [NumPop];
-  (* dont_touch = "true" *)logic [ BaseHotW-1:0] base_q        [   NumCopies] [NumPop];
-  (* dont_touch = "true" *)logic [NumGroups-1:0] pop_copy_q;
+  (* keep *)logic [ShiftHotW-1:0] shift_q       [   NumCopies] [NumPop];
+  (* keep *)logic [ BaseHotW-1:0] base_q        [   NumCopies] [NumPop];
+  (* keep *)logic [NumGroups-1:0] pop_copy_q;
 
   logic                 init_active;
   logic                 pop_out;
@@ -238,13 +238,12 @@ module sl_buf_free_list
   // ===========================================================================
 
   // Every group of entries takes its shift and landing selects from its own
-  // register copy, to keep the fan-out of each select small. The selects are
-  // kept apart as their registers are.
-  logic [CellW-1:0] in_d[StageDepth];
-  (* dont_touch = "true" *) logic [ShiftHotW-1:0] group_shift[NumGroups];
-  (* dont_touch = "true" *) logic [StageDepth-1:0] group_base[NumGroups];
-  (* dont_touch = "true" *) logic [StageDepth-1:0] lane0_at[NumGroups];
-  (* dont_touch = "true" *) logic [StageDepth-1:0] lane1_at[NumGroups];
+  // register copy, to keep the fan-out of each select small.
+  logic [     CellW-1:0] in_d       [StageDepth];
+  logic [ ShiftHotW-1:0] group_shift[ NumGroups];
+  logic [StageDepth-1:0] group_base [ NumGroups];
+  logic [StageDepth-1:0] lane0_at   [ NumGroups];
+  logic [StageDepth-1:0] lane1_at   [ NumGroups];
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
