@@ -17,3 +17,4 @@ rtl/common/sl_ram_macro_1r1w.sv
 rtl/common/sl_cdc_link.sv
 rtl/common/sl_cdc_fifo.sv
 rtl/common/sl_cdc_snapshot.sv
+rtl/common/sl_prefix_add.sv

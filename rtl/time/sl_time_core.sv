@@ -326,11 +326,15 @@ module sl_time_core
   assign rate_in = AccW'(rate_q);
 
   // Each part sums the copy, the rate and the offset in carry-save form, and
-  // the carry held for it, 0 to 2
+  // the carry held for it, 0 to 2. The two rows are summed by a prefix tree.
+  // The held carry enters as the free low bit of the carry row and as the
+  // carry in, both set for 2, which is exact because it never reaches 3.
   for (genvar k = 0; k < Parts; k++) begin : g_part
     logic [PartW-1:0] save_sum;
     logic [PartW-1:0] save_carry;
     logic [      1:0] carry_in;
+    logic [PartW-1:0] row_sum;
+    logic             row_carry;
 
     assign save_sum = copy_part_q[k] ^ rate_in[k*PartW+:PartW] ^ off_in[k*PartW+:PartW];
     assign save_carry = (copy_part_q[k] & rate_in[k*PartW+:PartW]) |
@@ -343,7 +347,20 @@ module sl_time_core
       assign carry_in = copy_cy_q[k];
     end
 
-    assign part_sum[k] = {2'b00, save_sum} + {1'b0, save_carry, 1'b0} + (PartW + 2)'(carry_in);
+    sl_prefix_add #(
+        .Width(PartW)
+    ) u_add (
+        .a_i    (save_sum),
+        .b_i    ({save_carry[PartW-2:0], carry_in != 2'd0}),
+        .carry_i(carry_in[1]),
+        .sum_o  (row_sum),
+        .carry_o(row_carry)
+    );
+
+    // The top carry-save bit and the tree's carry out both weigh 2^PartW
+    assign part_sum[k] = {
+      save_carry[PartW-1] & row_carry, save_carry[PartW-1] ^ row_carry, row_sum
+    };
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -375,28 +392,27 @@ module sl_time_core
   // steps. Half a slope more than the edges the departure takes to land is
   // the prediction added to it: while ptp time runs away from the copy, the
   // offsets then leave it in a band around zero instead of on one side.
-  localparam int unsigned SlopeLoW = HalfW / 2;
+  logic [HalfW-1:0] ptp_prev_q;
+  logic             ptp_prev_valid_q;
+  logic [HalfW-1:0] slope_q;
+  logic             slope_ok_q;
+  logic [HalfW-1:0] pred_q;
+  logic [HalfW-1:0] slope_save_sum;
+  logic [HalfW-1:0] slope_save_carry;
+  logic [HalfW-2:0] slope_majority;
+  logic [HalfW-1:0] slope_ptp;
+  logic [HalfW-1:0] slope_prev;
+  logic [HalfW-1:0] slope_rate;
+  logic [HalfW-1:0] slope;
+  // The carry out of the slope is not part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             slope_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [       HalfW-1:0] ptp_prev_q;
-  logic                    ptp_prev_valid_q;
-  logic [       HalfW-1:0] slope_q;
-  logic                    slope_ok_q;
-  logic [       HalfW-1:0] pred_q;
-  logic [       HalfW-1:0] slope_save_sum;
-  logic [       HalfW-1:0] slope_save_carry;
-  logic [       HalfW-2:0] slope_majority;
-  logic [       HalfW-1:0] slope_ptp;
-  logic [       HalfW-1:0] slope_prev;
-  logic [       HalfW-1:0] slope_rate;
-  logic [      SlopeLoW:0] slope_lo;
-  logic [HalfW-1:SlopeLoW] slope_hi_plain;
-  logic [HalfW-1:SlopeLoW] slope_hi_carry;
-  logic [       HalfW-1:0] slope;
-
-  // Slope in carry-save form, then a split sum whose upper half is formed
-  // with and without the lower half's carry. Both subtrahends are taken as
-  // ~b + 1, and the two ones enter as the free low carry bit and the carry
-  // in of the lower half.
+  // Slope in carry-save form, then one sum by a prefix tree. A carry select
+  // in this stage would be folded back into one chain by synthesis. Both
+  // subtrahends are taken as ~b + 1, and the two ones enter as the free low
+  // carry bit and the carry in.
   assign slope_ptp = ptp_q[HalfW-1:0];
   assign slope_prev = ~ptp_prev_q;
   assign slope_rate = ~HalfW'(rate_q);
@@ -405,12 +421,16 @@ module sl_time_core
       (slope_prev & slope_rate));
   assign slope_save_carry = {slope_majority, 1'b1};
 
-  assign slope_lo = {1'b0, slope_save_sum[SlopeLoW-1:0]} +
-      {1'b0, slope_save_carry[SlopeLoW-1:0]} + (SlopeLoW + 1)'(1);
-  assign slope_hi_plain = slope_save_sum[HalfW-1:SlopeLoW] + slope_save_carry[HalfW-1:SlopeLoW];
-  assign slope_hi_carry = slope_save_sum[HalfW-1:SlopeLoW] + slope_save_carry[HalfW-1:SlopeLoW] +
-      (HalfW - SlopeLoW)'(1);
-  assign slope = {slope_lo[SlopeLoW] ? slope_hi_carry : slope_hi_plain, slope_lo[SlopeLoW-1:0]};
+
+  sl_prefix_add #(
+      .Width(HalfW)
+  ) u_slope_add (
+      .a_i    (slope_save_sum),
+      .b_i    (slope_save_carry),
+      .carry_i(1'b1),
+      .sum_o  (slope),
+      .carry_o(slope_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
