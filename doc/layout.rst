@@ -136,7 +136,7 @@ Unit             Synthesis cells  Layout cells  Hold buffers  Die (um2)  Util. (
 sl_regs                    3,007         4,838           536    1,397.3       51.9  4,863 of 4,863        0       317  ``make pnr-sl_regs``
 sl_tx_mac                  5,469         7,574           598    2,301.6       47.7  7,890 of 7,890        0        56  ``make pnr-sl_tx_mac``
 sl_time_replica            7,759         9,967           862    3,406.7       45.7  10,645 of 10,645      0       308  ``make pnr-sl_time_replica``
-sl_time_core              10,509        13,448           737    5,334.5       44.3  13,731 of 13,731      0       300  ``make pnr-sl_time_core``
+sl_time_core              10,834        13,901           839    5,412.8       44.4  14,089 of 14,089      0        46  ``make pnr-sl_time_core``
 sl_rx_mac                 12,930        16,578         1,640    5,235.4       45.8  16,089 of 16,089      0        68  ``make pnr-sl_rx_mac``
 sl_port                   74,613        94,194        10,069   29,591.6       45.9  93,293 of 93,293      0       299  ``make pnr-sl_port``
 sl_estop                 131,189       179,020        28,972   46,994.0       48.7  175,317 of 175,317    0     1,358  ``make pnr-sl_estop``
@@ -151,7 +151,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  Make target
 sl_regs             879.7     54.5   1,325.0     15.6  ``make pnr-sl_regs``
 sl_tx_mac         1,394.6     52.4   2,008.4     13.2  ``make pnr-sl_tx_mac``
 sl_time_replica   1,244.2     45.9   1,509.7      9.6  ``make pnr-sl_time_replica``
-sl_time_core        315.6     41.0   1,402.8      9.2  ``make pnr-sl_time_core``
+sl_time_core        476.0     41.2   1,490.7      8.8  ``make pnr-sl_time_core``
 sl_rx_mac         2,030.0     45.1   2,279.7      9.5  ``make pnr-sl_rx_mac``
 sl_port             751.9     39.4   1,220.4      8.5  ``make pnr-sl_port``
 sl_estop            239.1     66.8     618.7     17.0  ``make pnr-sl_estop``
@@ -216,7 +216,7 @@ Unit             Clocks  Result   Time (s)  Make target
 sl_regs               1  equal          27  ``make equiv-sl_regs``
 sl_tx_mac             1  equal          58  ``make equiv-sl_tx_mac``
 sl_time_replica       2  equal          21  ``make equiv-sl_time_replica``
-sl_time_core          1  equal           8  ``make equiv-sl_time_core``
+sl_time_core          1  equal           3  ``make equiv-sl_time_core``
 sl_rx_mac             1  equal          62  ``make equiv-sl_rx_mac``
 sl_port               2  equal         103  ``make equiv-sl_port``
 sl_estop              1  equal         392  ``make equiv-sl_estop``
