@@ -327,8 +327,9 @@ module sl_time_core
 
   // Each part sums the copy, the rate and the offset in carry-save form, and
   // the carry held for it, 0 to 2. The two rows are summed by a prefix tree.
-  // The held carry enters as the free low bit of the carry row and as the
-  // carry in, both set for 2, which is exact because it never reaches 3.
+  // The held carry enters as the free low bit of the carry row, set for 1 or
+  // 2, and as the carry in, set for 2. That is exact because the carry out of
+  // a part is never 3.
   for (genvar k = 0; k < Parts; k++) begin : g_part
     logic [PartW-1:0] save_sum;
     logic [PartW-1:0] save_carry;
@@ -420,7 +421,6 @@ module sl_time_core
   assign slope_majority = (HalfW - 1)'((slope_ptp & slope_prev) | (slope_ptp & slope_rate) |
       (slope_prev & slope_rate));
   assign slope_save_carry = {slope_majority, 1'b1};
-
 
   sl_prefix_add #(
       .Width(HalfW)
