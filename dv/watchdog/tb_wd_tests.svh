@@ -3282,6 +3282,551 @@ task automatic test_commit_order_repeat();
   commit_end('{9, 10, 11, 12, 13, NumStreams - 1});
 endtask
 
+// ====================================================================
+// A commit swept across a close
+// ====================================================================
+// Each run starts a stream of its own at S, with a period of 1,024 ns and
+// windows of 200 ns, and commits it again with one write of WD_CTRL_S at a
+// chosen core cycle. Runs start 600 ns apart and share a pool of streams.
+// The kinds of run are given by their windows, window 1 being the one the
+// commit is swept across:
+//   M  threshold 2, windows 0 and 1 empty
+//   G  threshold 1, windows 0 and 1 good
+//   F  threshold 1, window 0 good, window 1 with a frame stamped 10 ns
+//      before its close that fails 1,500 ns after the close
+//   P  as F, but the frame turns good
+//   S  threshold 2, window 0 waits in the store for a failure 1,550 ns
+//      after its close, window 1 empty
+//   C  as S, committed twice, the second write 0 to 7 cycles after the
+//      first one's response, first not critical with threshold 0, then
+//      critical with threshold 1
+//   O  threshold 2, window 0 empty, window 1 fails 250 ns after its close,
+//      and the commit is swept across that outcome
+//   Q  as O, but window 1 turns good
+//   E  as O, but window 0 waits for a failure 1,800 ns after its close,
+//      and committed twice as C is, the second time not critical with
+//      threshold 3, so that both windows must be judged by their own
+//      settings
+//   W  as M, while the streams 1 to SweepFillers, which are lower and so
+//      picked first, close a good window in the same instant as window 1,
+//      so that its re-arm waits behind theirs
+// Windows 2 and 3 follow the commit, window 2 empty. The commit's write is
+// started at one core cycle after another, from 2.5 ns after the close of
+// window 1 (kinds M to C) or 20 ns before the outcome of window 1 (O, Q, E),
+// over SweepSteps cycles. WD_STATUS is read at quiet points, and the
+// events, flags, alarms and stop requests are held against the order model.
+//
+// The model cannot know from the outside in which cycle the close of window
+// 1 is declared. It lies between CloseDelay after the close and SweepSlack
+// after the latest verdict of a record counted before then. Where the span
+// of the commit's write, from its request to a cycle after its response,
+// meets that interval, the run may count window 1 ahead of the clear or
+// drop it, and both results are accepted, but each run must match one of
+// them in every check. Everywhere else only one result is accepted.
+localparam int SweepSteps = 60;
+localparam int SweepKinds = 10;
+localparam longint SweepSpacing = 600;
+localparam longint SweepLead = 2200;
+localparam longint SweepSlack = 20;
+localparam longint SweepWindow = 250;
+localparam int SweepCountLag = 20;
+localparam int SweepPool = 24;
+localparam int SweepFirst = 33;
+localparam int SweepFillers = 12;
+localparam string SweepKindNames = "MGFPSCOQEW";
+
+// Places in the service engine where some commit must find its stream
+localparam string SweepCover[16] = '{
+    "direct clear", "re-arm waiting", "re-arm in the pick", "re-arm in stage 0",
+    "re-arm in stage 1", "re-arm in stage 2", "re-arm in stage 3", "re-arm in stage 4",
+    "record being linked", "clear in the pick", "clear in stage 0", "clear in stage 2",
+    "clear in stage 4", "failed record in the pick", "good record in the pick",
+    "failed record in stage 4"
+};
+
+byte     sweep_kind    [$];
+int      sweep_stream  [$];
+int      sweep_step    [$];
+longint  sweep_start   [$];
+longint  sweep_close   [$];
+longint  sweep_commit  [$];
+int      sweep_state   [$];
+longint  sweep_begin   [$];
+longint  sweep_end     [$];
+longint  sweep_req     [$];
+longint  sweep_rsp     [$];
+order_window sweep_target[$];
+longint  sweep_read_from[int][$];
+longint  sweep_read_to [int][$];
+longint  sweep_read_at [int][$];
+int      sweep_read_got[int][$];
+wd_frame sweep_frames  [$];
+longint  sweep_count_ns[$];
+int      sweep_runs_of [SweepKinds][3];
+int      sweep_both;
+int      sweep_seen    [string];
+
+function automatic longint sweep_cycle_ns(longint cycle);
+  return (now >>> 16) - (cyc - cycle) * 5 / 2;
+endfunction
+
+// A frame with fixed lags, kept for the bound of the close's declaration
+function automatic wd_frame sweep_frame(int stream, int port, longint stamp_ns, oc_kind_e kind,
+                                        longint oc_ns, int judge_lag);
+  wd_frame f = make_frame(stream, port, ns(stamp_ns));
+  f.outcome = kind;
+  if (oc_ns >= 0) f.oc_cycle = cycle_of(oc_ns);
+  send(f, SweepCountLag, judge_lag);
+  sweep_frames.push_back(f);
+  sweep_count_ns.push_back(stamp_ns + SweepCountLag);
+  return f;
+endfunction
+
+// Window k of a run in the order model, not yet listed: G holds a frame
+// known good well before the close, M none, F or P a frame stamped 10 ns
+// before the close that fails or turns good after_ns after it
+function automatic order_window sweep_window(int run, longint k, byte mark, longint after_ns = 0);
+  int          s = sweep_stream[run];
+  int          port = run % NumPorts;
+  order_window w = new();
+  w.stream      = s;
+  w.index       = k;
+  w.close       = sched[s].close_of(k);
+  w.critical    = critical[s];
+  w.thresh      = thresh[s];
+  w.planned_end = w.close;
+  unique case (mark)
+    "G": begin
+      w.fill = FillGood;
+      void'(sweep_frame(s, port, sched[s].open_of(k) + 10, OcGood, sched[s].open_of(k) + 80, 40));
+    end
+    "M": w.fill = FillNone;
+    default: begin
+      w.fill = FillPending;
+      w.frames.push_back(sweep_frame(s, port, w.close - 10, (mark == "F") ? OcFail : OcGood,
+                                     w.close + after_ns, 60));
+      w.planned_end = w.close + after_ns;
+    end
+  endcase
+  return w;
+endfunction
+
+// Lists window w of its stream in close order, or takes it off the list
+function automatic void sweep_list(order_window w, bit listed);
+  int s = w.stream;
+  foreach (order_windows[s][i]) begin
+    if (order_windows[s][i] == w) begin
+      order_windows[s].delete(i);
+      break;
+    end
+  end
+  if (!listed) return;
+  for (int i = 0; i <= order_windows[s].size(); i++) begin
+    if (i == order_windows[s].size() || order_windows[s][i].close > w.close) begin
+      order_windows[s].insert(i, w);
+      break;
+    end
+  end
+endfunction
+
+function automatic void sweep_quiet(int r, longint from_ns, longint span_ns);
+  sweep_read_from[r].push_back(from_ns);
+  sweep_read_to[r].push_back(from_ns + span_ns);
+endfunction
+
+// Starts run r: its stream, windows 0 and 1, and the times of its reads
+task automatic sweep_configure(int r);
+  int     s = sweep_stream[r];
+  byte    kind = sweep_kind[r];
+  longint c1;
+  bit     crit = 1'b1;
+  int     limit = (kind == "G" || kind == "F" || kind == "P") ? 1 : 2;
+
+  configure(s, sweep_start[r], CommitPeriod, CommitWidth, 1, crit, limit);
+  order_break(s, engine, engine, 1'b1);
+  sweep_begin[r] = engine;
+  c1 = sched[s].close_of(1);
+  sweep_close[r] = c1;
+  unique case (kind)
+    "M", "W": begin
+      order_windows[s].push_back(sweep_window(r, 0, "M"));
+      sweep_target[r] = sweep_window(r, 1, "M");
+    end
+    "G": begin
+      order_windows[s].push_back(sweep_window(r, 0, "G"));
+      sweep_target[r] = sweep_window(r, 1, "G");
+    end
+    "F", "P": begin
+      order_windows[s].push_back(sweep_window(r, 0, "G"));
+      sweep_target[r] = sweep_window(r, 1, kind, 1500);
+    end
+    "S", "C": begin
+      order_windows[s].push_back(sweep_window(r, 0, "F", 1550));
+      sweep_target[r] = sweep_window(r, 1, "M");
+    end
+    default: begin
+      order_windows[s].push_back((kind == "E") ? sweep_window(r, 0, "F", 1800) :
+                                                 sweep_window(r, 0, "M"));
+      sweep_target[r] = sweep_window(r, 1, (kind == "Q") ? "P" : "F", 250);
+    end
+  endcase
+  sweep_list(sweep_target[r], 1'b1);
+  if (kind == "O" || kind == "Q" || kind == "E") begin
+    sweep_commit[r] = cycle_of(c1 + 250) - 8 + sweep_step[r];
+  end else begin
+    sweep_commit[r] = cycle_of(c1) + 1 + sweep_step[r];
+  end
+
+  // Quiet points: after the commit's service, after the close of window 2,
+  // after the outcome of window 1 and after the close of window 3
+  if (kind == "S" || kind == "C") begin
+    sweep_quiet(r, c1 + 330, 150);
+    sweep_quiet(r, c1 + 750, SweepWindow);
+  end else if (kind == "E") begin
+    sweep_quiet(r, c1 + 900, 100);
+  end else if (kind == "O" || kind == "Q") begin
+    sweep_quiet(r, c1 + 600, SweepWindow);
+  end else begin
+    sweep_quiet(r, c1 + 450, SweepWindow);
+  end
+  sweep_quiet(r, c1 + 1180, SweepWindow);
+  sweep_quiet(r, c1 + 1700, SweepWindow);
+  sweep_quiet(r, c1 + 2210, SweepWindow);
+  sweep_state[r] = 1;
+endtask
+
+// The commit of run r at its cycle, with the clear behind window 1 in the
+// model, then the windows of the new settings
+task automatic sweep_commit_run(int r);
+  int      s = sweep_stream[r];
+  byte     kind = sweep_kind[r];
+  longint  c1 = sweep_close[r];
+  bit      twice = kind == "C" || kind == "E";
+  bit      crit = twice ? 1'b0 : critical[s];
+  int      limit = twice ? 0 : thresh[s];
+
+  if (cyc + 1 > sweep_commit[r]) begin
+    fail($sformatf("sweep run %0d: commit placed %0d cycles late", r, cyc + 1 - sweep_commit[r]));
+  end
+  sweep_req[r] = engine;
+  sweep_recommit(s, crit, limit);
+  sweep_rsp[r] = engine;
+  order_break(s, engine, c1 + 1, 1'b1);
+  if (twice) begin
+    run_cycles(sweep_step[r] % 8);
+    if (kind == "E") sweep_recommit(s, 1'b0, 3);
+    else sweep_recommit(s, 1'b1, 1);
+    order_break(s, engine, c1 + 1, 1'b1);
+  end
+  order_windows[s].push_back(sweep_window(r, 2, "M"));
+  order_windows[s].push_back(sweep_window(r, 3, (kind == "S" || kind == "O" || kind == "Q" ||
+                                                 kind == "E") ? "M" : "G"));
+  sweep_state[r] = 2;
+endtask
+
+// One write of WD_CTRL_S with the schedule in force, kept as configure does
+task automatic sweep_recommit(int stream, bit crit, int limit);
+  wd_sched sc = sched[stream];
+  sc.valid_to = engine;
+  reg_write(stream_reg(stream, OffCtrlS), {16'h0, 8'(limit), 6'h0, crit, 1'b1});
+  critical[stream] = crit;
+  thresh[stream] = limit;
+  sched[stream] = new(sc.start, sc.period, sc.width);
+  sched[stream].arm_at(engine, 1'b0);
+  sched[stream].valid_from = engine;
+  history[stream].push_back(sched[stream]);
+  arm_busy_until = ((arm_busy_until > cyc) ? arm_busy_until : cyc) + 100;
+  settle_until[stream] = arm_busy_until + 20;
+  sched[stream].armed_by = engine + (settle_until[stream] - cyc) * 5 / 2 + 100;
+endtask
+
+// Latest time by which the close of window 1 of run r is declared: the
+// close delay, or the verdict of the last record counted before it ends
+function automatic longint sweep_declared(int r);
+  longint gate = sweep_close[r] + CloseDelay;
+  longint last = gate;
+  foreach (sweep_frames[i]) begin
+    wd_frame f = sweep_frames[i];
+    longint  judged;
+    if (sweep_count_ns[i] > gate + 3 || !f.judged) continue;
+    judged = sweep_cycle_ns(f.judge_cycle) + Latency * 5 / 2;
+    if (judged > last) last = judged;
+  end
+  return last + SweepSlack;
+endfunction
+
+// Whether run r's results match the model with window 1 counted or dropped
+function automatic bit sweep_match(int r, bit counted, bit report);
+  int     s = sweep_stream[r];
+  longint at         [$];
+  int     value      [$];
+  longint alarm_at   [$];
+  longint alarm_index[$];
+  longint due        [$];
+  int     stops = 0;
+  bit     ok = 1'b1;
+  int     want;
+  int     got;
+  string  name;
+
+  name = $sformatf("sweep run %0d (kind %c, step %0d, stream %0d, window 1 %s)", r, sweep_kind[r],
+                   sweep_step[r], s, counted ? "counted" : "dropped");
+  sweep_list(sweep_target[r], counted);
+
+  order_end(sweep_target[r]);
+  want = counted ? int'(sweep_target[r].missing) : 0;
+  got  = missing_count(s, sweep_close[r]);
+  if (got != want) begin
+    ok = 1'b0;
+    if (report) fail($sformatf("%s: %0d missing events for window 1, want %0d", name, got, want));
+  end
+
+  foreach (sweep_read_at[r][i]) begin
+    want = order_count_at(s, sweep_read_at[r][i]);
+    if (sweep_read_got[r][i] != want) begin
+      ok = 1'b0;
+      if (report) begin
+        fail($sformatf("%s: WD_STATUS at %0d ns counts %0d misses, want %0d", name,
+                       sweep_read_at[r][i], sweep_read_got[r][i], want));
+      end
+    end
+  end
+
+  order_replay(s, 64'h7FFF_FFFF_FFFF_FFFF, at, value, alarm_at, alarm_index);
+  foreach (alarm_at[i]) begin
+    if (alarm_at[i] >= sweep_begin[r] && alarm_at[i] <= sweep_end[r]) due.push_back(alarm_at[i]);
+  end
+  foreach (order_stop_at[j]) begin
+    if (order_stop_stream[j] == s && order_stop_at[j] >= sweep_begin[r] &&
+        order_stop_at[j] <= sweep_end[r] + OrderAlarmTolerance) begin
+      bit found = 1'b0;
+      stops++;
+      foreach (due[d]) begin
+        if (order_stop_at[j] >= due[d] - 3 && order_stop_at[j] <= due[d] + OrderAlarmTolerance) begin
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        ok = 1'b0;
+        if (report) fail($sformatf("%s: stop request at %0d ns, none due", name, order_stop_at[j]));
+      end
+    end
+  end
+  if (stops != due.size()) begin
+    ok = 1'b0;
+    if (report) fail($sformatf("%s: %0d stop requests, alarms due at %p ns", name, stops, due));
+  end
+  return ok;
+endfunction
+
+// Settles run r on the result it matches, or fails it
+function automatic void sweep_resolve(int r);
+  longint declared = sweep_declared(r);
+  longint lo = sweep_close[r] + CloseDelay;
+  bit     ambiguous = !(sweep_rsp[r] + 3 < lo || sweep_req[r] > declared);
+  bit     after = sweep_req[r] > declared;
+  bit     fit  [2];
+  int     kind = 0;
+
+  while (SweepKindNames[kind] != sweep_kind[r]) kind++;
+  fit[0] = sweep_match(r, 1'b0, 1'b0);
+  fit[1] = sweep_match(r, 1'b1, 1'b0);
+  if (ambiguous) begin
+    sweep_runs_of[kind][2]++;
+    if (fit[0] && fit[1]) sweep_both++;
+    if (fit[1]) void'(sweep_match(r, 1'b1, 1'b0));
+    else if (fit[0]) void'(sweep_match(r, 1'b0, 1'b0));
+    else begin
+      $display("sweep run %0d: commit %0d to %0d ns, close %0d, declared by %0d ns, either", r,
+               sweep_req[r], sweep_rsp[r], sweep_close[r], declared);
+      void'(sweep_match(r, 1'b1, 1'b1));
+      void'(sweep_match(r, 1'b0, 1'b1));
+      order_show(sweep_stream[r], sweep_begin[r], sweep_end[r]);
+    end
+  end else begin
+    sweep_runs_of[kind][after]++;
+    if (!fit[after]) begin
+      $display("sweep run %0d: commit %0d to %0d ns, close %0d, declared by %0d ns", r,
+               sweep_req[r], sweep_rsp[r], sweep_close[r], declared);
+      void'(sweep_match(r, after, 1'b1));
+      order_show(sweep_stream[r], sweep_begin[r], sweep_end[r]);
+    end else begin
+      void'(sweep_match(r, after, 1'b0));
+    end
+  end
+  sweep_state[r] = 4;
+endfunction
+
+// Where a commit of a swept stream finds the stream in the service engine,
+// counted for the cover report of the test
+task automatic sweep_cover();
+  while (order_watch) begin
+    @(posedge clk);
+    if (u_dut.clear_valid && u_dut.clear_stream >= SweepFirst &&
+        u_dut.clear_stream < SweepFirst + SweepPool) begin
+      int s = int'(u_dut.clear_stream);
+      if (u_dut.u_service.direct) sweep_seen["direct clear"]++;
+      if (u_dut.u_service.svc_rearm_i[s] && !u_dut.u_service.busy_q[s]) begin
+        sweep_seen["re-arm waiting"]++;
+      end
+      if (u_dut.u_service.clear_req_q[s] && !u_dut.u_service.busy_q[s]) begin
+        sweep_seen["clear owed"]++;
+      end
+      if (u_dut.u_service.pick_valid_q && u_dut.u_service.pick_stream_q == s) begin
+        sweep_seen[{sweep_op(int'(u_dut.u_service.pick_op_q)), " in the pick"}]++;
+      end
+      for (int i = 0; i < 5; i++) begin
+        if (u_dut.u_service.stage_valid[i] && u_dut.u_service.stage_stream[i] == s) begin
+          sweep_seen[$sformatf("%s in stage %0d", sweep_op(int'(u_dut.u_service.op_q[i])), i)]++;
+        end
+      end
+      if (u_dut.u_service.alloc_valid_i && u_dut.u_service.alloc_stream_i == s) begin
+        sweep_seen["record being linked"]++;
+      end
+    end
+  end
+endtask
+
+function automatic string sweep_op(int op);
+  unique case (op)
+    0: return "failed record";
+    1: return "good record";
+    2: return "re-arm";
+    default: return "clear";
+  endcase
+endfunction
+
+// Whether a commit of a run is due within a time
+function automatic bit sweep_commit_near(int first, longint within_ns);
+  for (int r = first; r < sweep_kind.size() && sweep_start[r] - SweepLead - 400 <= engine; r++) begin
+    if (sweep_state[r] == 1 && (sweep_commit[r] - cyc) * 5 / 2 < within_ns) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic test_commit_sweep();
+  int          runs = SweepKinds * SweepSteps;
+  int          first = 0;
+  int          list   [$];
+  logic [31:0] word;
+  longint      base;
+  longint      fill_open;
+
+  commit_begin();
+  fork
+    sweep_cover();
+  join_none
+  base = engine + SweepLead + 400;
+  for (int r = 0; r < runs; r++) begin
+    sweep_kind.push_back(byte'(SweepKindNames[r % SweepKinds]));
+    sweep_step.push_back(r / SweepKinds);
+    sweep_stream.push_back(SweepFirst + r % SweepPool);
+    sweep_start.push_back(base + longint'(r) * SweepSpacing);
+    sweep_close.push_back(0);
+    sweep_commit.push_back(0);
+    sweep_state.push_back(0);
+    sweep_begin.push_back(0);
+    sweep_end.push_back(0);
+    sweep_req.push_back(0);
+    sweep_rsp.push_back(0);
+    sweep_target.push_back(null);
+  end
+  for (int s = SweepFirst; s < SweepFirst + SweepPool; s++) begin
+    list.push_back(s);
+    order_checked[s] = -1;
+  end
+  $display("sweep: %0d runs over %0d streams, %0d cycles each", runs, SweepPool, SweepSteps);
+
+  // The fillers' period is the distance between runs of kind W, and their
+  // windows close with window 1 of each
+  for (int s = 1; s <= SweepFillers; s++) begin
+    configure(s, sweep_start[SweepKinds - 1] + CommitPeriod, SweepKinds * SweepSpacing,
+              CommitWidth);
+  end
+  fill_open = sweep_start[SweepKinds - 1] + CommitPeriod;
+
+  while (first < runs) begin
+    bit acted = 1'b0;
+
+    // Good frames of the fillers, a window ahead
+    while (fill_open < engine + 400) begin
+      for (int s = 1; s <= SweepFillers; s++) begin
+        void'(sweep_frame(s, s % NumPorts, fill_open + 10, OcGood, fill_open + 80, 40));
+      end
+      fill_open += SweepKinds * SweepSpacing;
+    end
+
+    // A commit at its cycle comes first
+    for (int r = first; r < runs && sweep_start[r] - SweepLead - 400 <= engine; r++) begin
+      if (sweep_state[r] == 1 && sweep_commit[r] <= cyc + 1) begin
+        sweep_commit_run(r);
+        acted = 1'b1;
+        break;
+      end
+    end
+    if (acted) continue;
+
+    // Other accesses keep clear of the commits
+    if (!sweep_commit_near(first, 100)) begin
+      if (alarm) begin
+        reg_read(AddrAlarm, word);
+        order_field_at.push_back(engine);
+        order_field.push_back(word[0] ? int'(word[31:16]) : -1);
+        reg_write(AddrAlarm, 32'h1);
+        continue;
+      end
+      for (int r = first; r < runs && sweep_start[r] - SweepLead - 400 <= engine; r++) begin
+        int s = sweep_stream[r];
+        if (sweep_state[r] == 0 && engine >= sweep_start[r] - SweepLead) begin
+          if (engine > sweep_start[r] - SweepLead + 400 || stream_on[s]) begin
+            fail($sformatf("sweep run %0d: stream %0d not free to start at %0d ns", r, s, engine));
+          end
+          sweep_configure(r);
+          acted = 1'b1;
+        end else if (sweep_state[r] == 2 && sweep_read_from[r].size() > 0 &&
+                     engine >= sweep_read_from[r][0]) begin
+          if (engine > sweep_read_to[r][0]) begin
+            fail($sformatf("sweep run %0d: WD_STATUS read at %0d ns, wanted by %0d ns", r, engine,
+                           sweep_read_to[r][0]));
+          end
+          void'(sweep_read_from[r].pop_front());
+          void'(sweep_read_to[r].pop_front());
+          reg_read(stream_reg(s, OffStatus), word);
+          sweep_read_at[r].push_back(engine);
+          sweep_read_got[r].push_back(int'(word[15:8]));
+          acted = 1'b1;
+        end else if (sweep_state[r] == 2 && sweep_read_from[r].size() == 0 &&
+                     engine >= sweep_close[r] + 2520) begin
+          commit_stop(s);
+          sweep_end[r] = engine;
+          sweep_state[r] = 3;
+          acted = 1'b1;
+        end
+        if (acted) break;
+      end
+      if (acted) continue;
+    end
+
+    // Runs settle once their alarms and flags are in
+    for (int r = first; r < runs && sweep_state[r] >= 3; r++) begin
+      if (sweep_state[r] == 3 && engine > sweep_end[r] + 2 * OrderAlarmTolerance) sweep_resolve(r);
+    end
+    while (first < runs && sweep_state[first] == 4) first++;
+    run_cycles(1);
+  end
+
+  for (int k = 0; k < SweepKinds; k++) begin
+    $display("sweep kind %c: %0d runs dropped window 1, %0d counted it, %0d either", SweepKindNames[
+             k], sweep_runs_of[k][0], sweep_runs_of[k][1], sweep_runs_of[k][2]);
+  end
+  $display("sweep: %0d runs where either result fits the checks", sweep_both);
+  foreach (sweep_seen[k]) $display("sweep: commits with %s: %0d", k, sweep_seen[k]);
+  foreach (SweepCover[i]) begin
+    if (!sweep_seen.exists(SweepCover[i])) fail($sformatf("sweep: no commit with %s", SweepCover[i]));
+  end
+  commit_end(list);
+endtask
+
 // ====================================================================// Dispatch
 // ====================================================================
 task automatic run_test(string name);
@@ -3321,6 +3866,7 @@ task automatic run_test(string name);
     "commit_order_cases":  test_commit_order_cases();
     "commit_order_config": test_commit_order_config();
     "commit_order_repeat": test_commit_order_repeat();
+    "commit_sweep":        test_commit_sweep();
     default:          fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
