@@ -259,3 +259,21 @@ in this release.
   ``top_wd_commit_config``, which come 150 ns or more after the close before
   them, fall in none of the permissive cases above, and the model takes
   their ends exactly.
+* The watchdog testbench cannot see in which cycle a close is declared, so
+  ``wd_commit_sweep_large`` and ``wd_commit_sweep_small`` accept either
+  result for a commit whose write, from its request to a cycle after its
+  response, meets the span from the close delay's end to 20 ns after the
+  later of that instant and the last verdict that the close waits for. The
+  window is then either counted ahead of the clear or dropped, and the run
+  must match one of the two in every check. That span takes 16 to 28 of the
+  60 cycles of each kind swept across a close in the listed rows. For a
+  window that closes good the two results differ in nothing the test reads,
+  so in those cycles the test checks only that the clear and the windows
+  after it count in order.
+* No test reaches the state in which a stream owes a second clear behind a
+  re-arm, or has a re-arm requested behind an owed clear (two commits with a
+  window declared between them while the first clear is still owed,
+  interface section 9.6). A probe over every watchdog test found neither.
+  It needs the first clear to stay owed across the arming of the stream and
+  a close, which takes a service engine held back for about 80 cycles or
+  more.

@@ -1072,6 +1072,47 @@ its end, and no other may come.
        while its re-arm waits for a record, which the test confirms. The
        window must still complete the run and alarm at the failure.
 
+The sweep test in the table below moves a commit one core cycle at a time
+over 60 cycles, from 2.5 ns after the close of window 1 of a stream, or from
+20 ns before the outcome of window 1 when it waits in the store. Each of its
+600 runs takes one of 24 streams, starts it with a period of 1,024 ns and
+windows of 200 ns, commits it again with one write of ``WD_CTRL_S`` at its
+cycle, and stops it after window 3. Runs start 600 ns apart. ``WD_STATUS`` is read at
+four or five quiet points of each run, and the count, the missing events
+and flags, the alarms, the stop requests and ``WD_ALARM`` must match the
+order model. The model takes window 1 as dropped when the commit's write
+ends before the close delay has passed, and as counted ahead of the clear
+when the write starts more than 20 ns after the later of that instant and
+the last verdict that the close waits for. Between the two it accepts either
+result, but the run must match one of them in every check. The test also counts where each commit finds
+its stream in the service engine, and fails if no commit finds the re-arm
+waiting, in the pick or in any stage, a record being linked, an owed clear
+in the pick or in stages 0, 2 or 4, a decided record in the pick, or a
+direct clear.
+
+.. list-table:: Commit sweep test
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``wd_commit_sweep_large``,
+       ``wd_commit_sweep_small``
+     - Ten kinds of run, 60 of each. Window 1 empty after an empty window
+       (threshold 2). Window 1 good after a good window (threshold 1).
+       Window 1 with a frame stamped 10 ns before its close that fails or
+       turns good 1,500 ns later (threshold 1). Window 1 empty while window
+       0 waits for a failure (threshold 2). The same committed twice, 0 to
+       7 cycles after the first write's response, first not critical with
+       threshold 0, then critical with threshold 1. The commit swept
+       across the failure or good outcome of window 1, 250 ns after its
+       close, and once more with window 0 waiting for a failure and two
+       commits, the second not critical with threshold 3. Last, window 1
+       empty while twelve lower streams close a good window at the same
+       instant, so that its re-arm waits behind theirs. In each kind window
+       2 is empty, and must count after the clear by the settings of the
+       last commit.
+
 10 Scheduler unit tests
 =======================
 
