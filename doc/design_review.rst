@@ -533,3 +533,127 @@ replaced the one held sequence per stream.
      - No fault. The clear wins over an action or a move in its cycle.
      - ``wd_miss_order_random_*`` commits while windows wait. No test aims
        a commit at a request in the pipeline.
+
+7 Review of a commit's clear in window order
+============================================
+
+The clear of a commit now goes behind every window declared before it
+(interface sections 9.6 and 12). It was reviewed in the RTL of the service
+engine, the stream state, the store of closed windows and the watchdog top.
+Each case below was worked through cycle by cycle, from the commit's clear
+through the owed state of its stream to the action that applies it. The
+cases that a test can place were then run in ``wd_commit_sweep_*``, which
+moves a commit one core cycle at a time across the close of a window and
+across the outcome of a waiting one, and counts the place in the service
+engine where each commit finds its stream. No case failed, so every row has
+severity none and gives the reason why the design meets it.
+
+.. list-table:: Review of the clear in window order
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - F1
+     - A commit with requests of the stream in the pick, the pipeline or the
+       move. This is case E7 of section 6 under the new mechanism.
+     - none
+     - No fault. A re-arm requested before the commit is still requested,
+       so the clear is owed behind it (pre). The re-arm gives its event and
+       moves its window into the store but links nothing, and its end is
+       applied ahead of the clear. A decided record or an owed clear in
+       flight keeps its stream busy, and the new clear is owed behind it.
+     - ``wd_commit_sweep_*``: commits found the re-arm waiting, in the
+       pick, in each of the five stages and in the cycle of the link, and
+       a decided record and an owed clear in the pick and in each stage.
+   * - F2
+     - A commit in the cycle the re-arm of its stream is picked.
+     - none
+     - No fault. The re-arm's request is still set, so the clear is owed
+       with pre, and the pick takes the stream's drop bit a cycle later,
+       when the commit has set it.
+     - ``wd_commit_sweep_*``
+   * - F3
+     - A commit in the cycle the re-arm acts.
+     - none
+     - No fault. The clear of the last stage drops the link and the window
+       write. The re-arm's action clears pre in the same cycle as the clear
+       is owed, so the clear follows the re-arm's end.
+     - ``wd_commit_sweep_*``
+   * - F4
+     - A commit in the cycle between a re-arm's hand-off and the link of
+       its record.
+     - none
+     - No fault. The record being linked stops the direct clear, and the
+       owed clear reads the stream's newest record at least three cycles
+       after the link. The commit is no move of that record, which starts at 0 moves
+       when linked. Its window's tag has then moved on by three, as
+       interface section 9.2 allows before a window enters the store.
+     - ``wd_commit_sweep_*``
+   * - F5
+     - A commit in the cycle an owed clear of its stream is picked or acts.
+     - none
+     - No fault. Before the clear acts, the commit shares it, as no window
+       was declared between. In the cycle it acts, a second clear owed
+       behind a waiting re-arm becomes the stream's owed clear with pre,
+       and otherwise the commit owes a new clear behind any waiting re-arm.
+     - ``wd_commit_sweep_*`` (kinds C and E)
+   * - F6
+     - Two commits a few cycles apart, with and without a window declared
+       between them.
+     - none
+     - No fault. Without a window between them they owe one clear. A window
+       cannot be declared between two commits a few cycles apart, because
+       the stream is armed again only after its waiting re-arm has acted,
+       and arming takes about 80 cycles. A second clear behind a re-arm
+       (after) needs the first clear to stay owed across an arm and a
+       close.
+     - ``wd_commit_sweep_*`` (kinds C and E) and
+       ``wd_commit_order_repeat_*`` without a window between. A probe over
+       every watchdog test found no second clear owed (after) and no re-arm
+       requested behind an owed clear, so that path is not covered.
+   * - F7
+     - A commit and a re-arming step in one cycle, and a step while a clear
+       is owed or in the pipeline.
+     - none
+     - No fault. A step drops a picked re-arm, whose request stays set, so
+       pre stays and the re-arm is picked again. A step drops no clear. A
+       clear in the pick is taken, and one held by a stall stays.
+     - None. No test aims a step at a commit or a clear.
+   * - F8
+     - A commit while the stream's re-arm waits for room in the store, or
+       behind the re-arms of lower streams.
+     - none
+     - No fault. The clear is owed with pre, and a re-arm of a stream that
+       owes a clear is picked only as the pre one.
+     - ``wd_commit_order_repeat_*`` for the store, and kind W of
+       ``wd_commit_sweep_*`` behind twelve lower streams.
+   * - F9
+     - A decided record of the stream in the pick at the commit, and the
+       direct clear racing the offer of a record.
+     - none
+     - No fault. A record stays on its list until its end is applied, and
+       the list and the busy register change in the same cycle after it,
+       so a commit sees either the record or its applied end. The record is
+       judged by the settings it took at its move.
+     - ``wd_commit_sweep_*`` (kinds O, Q and E)
+   * - F10
+     - A waiting record at its sixteenth move, where the move is a commit.
+     - none
+     - No fault. The record ends as failed and stays on its list. Its flag
+       goes out and its end counts in its place, ahead of the clear that
+       the record on the list makes owed.
+     - ``wd_pending_moves_*``
+   * - F11
+     - A threshold of 0, and a commit that changes the critical flag or
+       the threshold while windows of the old settings wait.
+     - none
+     - No fault. A run is checked against the settings of its own windows,
+       and a clear lies between any two windows of different settings. A
+       clear gives no alarm, as its own ends hold no miss and an alarm
+       needs a threshold other than 0.
+     - ``wd_commit_order_config_*``, and kinds C and E of
+       ``wd_commit_sweep_*``
