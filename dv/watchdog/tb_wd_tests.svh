@@ -3602,7 +3602,8 @@ function automatic bit sweep_match(int r, bit counted, bit report);
       bit found = 1'b0;
       stops++;
       foreach (due[d]) begin
-        if (order_stop_at[j] >= due[d] - 3 && order_stop_at[j] <= due[d] + OrderAlarmTolerance) begin
+        if (order_stop_at[j] >= due[d] - 3 &&
+            order_stop_at[j] <= due[d] + OrderAlarmTolerance) begin
           found = 1'b1;
         end
       end
@@ -3698,7 +3699,8 @@ endfunction
 
 // Whether a commit of a run is due within a time
 function automatic bit sweep_commit_near(int first, longint within_ns);
-  for (int r = first; r < sweep_kind.size() && sweep_start[r] - SweepLead - 400 <= engine; r++) begin
+  for (int r = first; r < sweep_kind.size() && sweep_start[r] - SweepLead - 400 <= engine;
+       r++) begin
     if (sweep_state[r] == 1 && (sweep_commit[r] - cyc) * 5 / 2 < within_ns) return 1'b1;
   end
   return 1'b0;
@@ -3822,7 +3824,9 @@ task automatic test_commit_sweep();
   $display("sweep: %0d runs where either result fits the checks", sweep_both);
   foreach (sweep_seen[k]) $display("sweep: commits with %s: %0d", k, sweep_seen[k]);
   foreach (SweepCover[i]) begin
-    if (!sweep_seen.exists(SweepCover[i])) fail($sformatf("sweep: no commit with %s", SweepCover[i]));
+    if (!sweep_seen.exists(SweepCover[i])) begin
+      fail($sformatf("sweep: no commit with %s", SweepCover[i]));
+    end
   end
   commit_end(list);
 endtask
