@@ -179,7 +179,7 @@ macro gives read data 218 ps after the clock edge, and every input has a setup
 and a hold time of 50 ps. Inputs load 5 fF and the clock pins 25 fF.
 
 The whole switch was synthesized flat, as one design, and was not split into
-units. With three threads a run took 9 to 30 minutes, as the load of the
+units. With three threads a run took 7 to 30 minutes, as the load of the
 machine varied, and at most 4.4 GB of memory.
 
 Besides its report, the synthesis program gives an estimate of the layout
@@ -210,41 +210,39 @@ Unit                 Cells       Area  Macros    Core    Port  Outputs  Estimate
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 sl_rx_mac           12,930    1,869.1       0       -   2,568    2,007     1,961  ``make synth-sl_rx_mac``
 sl_tx_mac            5,469      773.5       0       -   1,795      813       380  ``make synth-sl_tx_mac``
-sl_time_core        10,509    1,906.5       0   144.7       -    1,530       184  ``make synth-sl_time_core``
+sl_time_core        10,834    1,936.1       0   246.7       -    1,530       249  ``make synth-sl_time_core``
 sl_time_replica      7,759    1,182.3       0     857     766    1,576       863  ``make synth-sl_time_replica``
 sl_classifier       61,378   14,092.6      47     558       -      263       164  ``make synth-sl_classifier``
-sl_egress_sched     91,131   18,943.2      16     142       -      652       7.7  ``make synth-sl_egress_sched``
+sl_egress_sched     99,140   19,716.0      16   148.1       -      567       101  ``make synth-sl_egress_sched``
 sl_regs              3,007      445.7       0     567       -    1,224       692  ``make synth-sl_regs``
 sl_port             74,613   11,292.6       0     672     638      884       580  ``make synth-sl_port``
 sl_seq_unit         31,646    7,445.4      10     247       -      313        73  ``make synth-sl_seq_unit``
 sl_estop           131,189   18,110.5       0    58.8       -      431        25  ``make synth-sl_estop``
-sl_watchdog        281,205   54,494.0      52    92.4       -    330.2       4.5  ``make synth-sl_watchdog``
-sl_buffer           68,259  114,265.0      84     201       -      838       198  ``make synth-sl_buffer``
+sl_watchdog        283,145   54,846.6      52   100.2       -    556.9      26.5  ``make synth-sl_watchdog``
+sl_buffer           68,227  114,303.9      84   292.6       -      831       206  ``make synth-sl_buffer``
 sl_queue_mgr       113,775   31,251.8      50    28.5       -      237        85  ``make synth-sl_queue_mgr``
-sl_tsn_switch    1,345,368  343,738.8     249  -218.5     434      474        10  ``make synth-sl_tsn_switch``
+sl_tsn_switch    1,364,448  345,570.4     249    63.9     343      444       3.3  ``make synth-sl_tsn_switch``
 ===============  =========  =========  ======  ======  ======  =======  ========  ============================
 
 The port slack of the whole switch is the worst of its eight port clocks.
-Every path of the port clocks and every output meets its clock, and every
-unit alone meets the core clock. The whole switch misses the core clock by
-218.5 ps at 122 endpoints, every one in the gate window of one port's gate
-engine.
-The rows of the receive MAC, the replica, the scheduler, the port, the
-watchdog and the whole switch were measured on the RTL of this release with
-the crossing bounds of section 1. Those of the register block, the transmit
-MAC, the time core and the stop path were measured again on it with the same
-figures. The rows of the buffer and the queue manager were measured on RTL
-that has not changed since. The classifier's row predates one gate added to
-its result output, and the row of the sequence unit comes from an earlier
-run on RTL that has not changed since. The worst core path of the scheduler
-alone (142 ps) starts at a configuration input, whose delay in the unit's
-constraints stands for the register block outside it.
+Every unit alone and the whole switch meet the core clock, the port clocks
+and the output delays. The whole switch meets the core clock with 63.9 ps to
+spare, at an endpoint of the watchdog's store, and its layout estimate with
+3.3 ps. The rows of the time core, the scheduler, the watchdog, the buffer
+and the whole switch were measured on the RTL of this release. The rows of
+the receive MAC, the replica, the port, the register block, the transmit MAC
+and the stop path were measured on RTL that has not changed since, with the
+crossing bounds of section 1. The rows of the queue manager and the sequence
+unit come from earlier runs on RTL that has not changed since, and the
+classifier's row predates one gate added to its result output. The worst
+core path of the scheduler alone (148.1 ps) runs from its list RAM.
 
 Synthesis of the whole switch is flat, and the program trades the time left
 on a path for area, so paths that pass alone with 100 ps to spare can fail in
 the whole switch, and paths near the clock move between runs with no change
-of their RTL. The whole switch was run nine times while the paths it showed
-were fixed. Its results are listed in the following table.
+of their RTL. The whole switch was run thirteen times while the paths it
+showed were fixed. Its results are listed in the following table. Run 12
+used four threads and every other run three.
 
 ===  ===================================================  ========  =========
 Run  RTL                                                  Core      Endpoints
@@ -265,7 +263,15 @@ Run  RTL                                                  Core      Endpoints
 8    watchdog miss counts in window order for any number  -115.6    86
      of waiting windows and across steps
 9    one record select in the watchdog's service engine    -218.5    122
-     and one lowest-bit tree in its store (this release)
+     and one lowest-bit tree in its store
+10   scheduler's gate window decided from registered       -28.1     41
+     terms, without the watchdog change of run 12
+11   gate closes from the walker's valid, without the      -86.6     13
+     watchdog change of run 12
+12   watchdog's clear of a commit in window order          -62.6     5
+13   buffer free list's input stage from registered        63.9      0
+     terms, time core sums as prefix trees (this
+     release)
 ===  ===================================================  ========  =========
 
 The paths that failed in the last three runs are listed in the following
@@ -273,27 +279,23 @@ table, with the worst slack in ps of each group of endpoints. "Met" marks a
 path that does not fail in that run.
 
 ===========  ==========================================================  =======  =======  =======
-Unit         Path (start to end)                                         Run 7    Run 8    Run 9
+Unit         Path (start to end)                                         Run 11   Run 12   Run 13
 ===========  ==========================================================  =======  =======  =======
-scheduler    ``u_window.used_q`` to ``u_window.pipe_q``, ``slot_q``      -68.2    -82.8    -218.5
-time core    ``rate_q`` to ``copy_cy_q``                                 met      -115.6   met
-time core    ``rate_q`` to ``copy_part_q``                               met      -54.1    met
+buffer       ``u_free_list.in_cnt_q`` to ``u_free_list.in_q``            -86.6    met      met
+time core    ``rate_q`` to ``slope_q``                                   met      -62.6    met
+time core    ``off_q`` to ``copy_cy_q``                                  met      -1.6     met
 ===========  ==========================================================  =======  =======  =======
 
-The scheduler's path runs from the slots in use in a gate window, through
-the search for the slot that a list change cuts and the advance, to the
-select of every slot and its arithmetic. The scheduler alone meets the clock
-with 142 ps to spare, and the path has failed in the whole switch in five of
-the last seven runs. In run 9 it failed only in the engine of port 3, by
-218.5 ps to ``slot_q`` and 167.2 ps to ``pipe_q``.
-
-The time core keeps its copy of ptp time in three parts of 32 bits, and the
-carry out of each part is added to the part above at the next edge. Each
-part sums the copy, the rate and the gated offset in carry-save form ahead
-of a 32-bit carry chain, which missed the clock in runs 5 and 8 of the whole
-switch, from the offset in run 5 and from the rate in run 8, and met it in
-runs 6, 7 and 9. The RTL of the time core is the same in runs 6 to 9, and the
-time core alone meets the clock on this path with 144.7 ps to spare.
+The gate window of the scheduler, which failed in five of runs 3 to 9 by up
+to 218.5 ps, decides its slot update from registered terms formed a cycle
+ahead, and copies of them each drive the selects of one share of the slot
+words, so that no select net drives the whole window. The free list of the
+buffer forms the decisions of its input stage a cycle ahead as one-hot codes,
+with a register copy of its shift and landing selects for each group of
+entries. The time core forms its slope and the parts of its time copy as
+carry-save rows and prefix sums. Each of these changes was proved equal at
+the ports of the changed module to the RTL before it, by proofs with the open
+tools that are not kept in the project.
 
 The fixes of this release follow three rules, because synthesis builds
 every adder and comparison as a ripple chain, folds a carry select formed
