@@ -801,7 +801,7 @@ The rules below have no top-level test with an exact expected value.
 ``make synth-sl_tsn_switch`` writes to ``build/synth/sl_tsn_switch/netlist.v``,
 with the ASAP7 RVT cell models and the RAM macro models of ``syn/models``.
 The target fails when the netlist or a cell model is missing. It runs
-outside CI, because the netlist takes about 22 minutes to synthesize.
+outside CI, because the netlist takes 7 to 30 minutes to synthesize.
 
 The simulator runs in four states with the cells' timing paths and checks
 off, so the netlist is simulated with zero delay. No state is given a start
@@ -856,11 +856,11 @@ netlist alone took 34 s and 3.1 GB.
      - Cycles checked known
      - Result
    * - ``idle``
-     - 143 s
+     - 118 s
      - 12,515 core, at least 4,887 of each port
      - Passed, 328 output bits unknown before reset
    * - ``smoke``
-     - 129 s
+     - 145 s
      - 8,826 core, at least 3,446 of each port
      - Passed, 34 frames started, 0 errors
 
@@ -911,11 +911,11 @@ below, and each passed with no unknown output.
      - 51,943 core, at least 20,288 of each port
      - 320 started, 1,049 left
    * - ``resets``
-     - 382 s
+     - 324 s
      - 53,153 core, at least 20,760 of each port
      - 624 started, 593 left
    * - ``errors``
-     - 289 s
+     - 256 s
      - 33,539 core, at least 13,099 of each port
      - 384 started, 121 left
 
