@@ -191,20 +191,16 @@ in this release.
   continuation without its start has its bytes stored before it is dropped.
 * The RAM macro models have timing at one corner only, which synthesis also
   uses at the slow corner.
-* The longest rows are the four large rows of ``top_rx_overflow``, which
-  took 250 to 338 s each in a run of ``.ci/run`` with eight tests running
-  together, against the runner's limit of 600 s (``TEST_TIMEOUT``). Only
-  the flush round reaches a refusal alone, so every row runs it with one or
-  two other rounds and no row can be shorter than that. Their times alone
-  have not been measured.
-* ``.ci/run`` took 41 minutes on a machine of eight cores with nothing else
-  running, against the half hour that CI aims at, and its tests 34 of them.
-  The runner starts the tests of the whole switch first, so up to eight of
-  them run together, and several took up to twice their time in the run
-  before, which started them in list order among the unit tests. Eight
-  such tests run together took 208 s with one simulator thread each and
-  202 s with the simulator's own number of threads. The tests have not
-  been cut to fit.
+* The longest rows are ``regs_top_large_s1`` (123 s) and the four large
+  rows of ``top_rx_overflow`` (111 to 121 s each) in a run of ``.ci/run``
+  with eight tests running together, against the runner's limit of 600 s
+  (``TEST_TIMEOUT``). Only the flush round of ``top_rx_overflow`` reaches a
+  refusal alone, so every row runs it with one or two other rounds and no
+  row can be shorter than that. Their times alone have not been measured.
+* ``.ci/run`` took 18 minutes on a machine of eight cores with nothing else
+  running. The run of the release before took 41 minutes under the same
+  conditions, so the time of a run can vary by a factor of two, and a run
+  can exceed the half hour that CI aims at.
 * The crossing bounds ignore clock latency, so they limit the data path of
   each bit and not the skew of the clock tree between the registers that
   launch the bits of one pointer, or between the first synchronizer stages.
